@@ -1,17 +1,44 @@
 PYTHON    ?= python3
 VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
 BUILD     ?= build
-export TMPDIR ?= /tmp
+export TMPDIR := /tmp
+
+TOP_F      := rtl/bgm_top.f
+TOP_SRCS    = $(shell cat $(TOP_F))
+UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
+TOP_CASES   = $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.json))))
+KNOWN       = $(shell grep -v '^\#' dv/known_issues.txt | cut -d' ' -f1)
 
 VFLAGS = --binary --timing --assert -j 0 -Wall -Wno-fatal \
          --x-assign unique --x-initial unique -Irtl
 
-.PHONY: all lint elab test setup clean
+.PHONY: all ci lint elab test setup clean
 
 all: lint elab test
 
+ci: lint elab test
+
 setup:
-	$(PYTHON) -m pip install --quiet scipy
+	$(PYTHON) -m pip install --quiet scipy numpy
+
+# LINT
+# Waivers live next to the code they cover, each with its reason.
+lint:
+	$(VERILATOR) --lint-only -Wall -Irtl -f $(TOP_F) --top-module bgm_top
+	$(VERILATOR) --lint-only -Wall -Irtl -DBGM_ASAP7 -f $(TOP_F) syn/fakeram_stubs.sv --top-module bgm_top
+	$(SLANG) -q -f $(TOP_F) --top bgm_top
+	$(SLANG) -q -DBGM_ASAP7 -f $(TOP_F) syn/fakeram_stubs.sv --top bgm_top
+
+# ELABORATION
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "read_slang -D SYNTHESIS $(TOP_SRCS) --top bgm_top; \
+	  hierarchy -check -top bgm_top; proc; opt_clean; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
+	  check -assert"
+	@echo "elab: no latch, no combinational loop, no undriven or multiply driven net"
 
 # UNIT TESTS
 # A unit test lives in dv/unit/<name>/: files.f lists its sources, tb_<name>.sv is the
@@ -22,7 +49,73 @@ unit-%:
 	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit/$*/obj --top-module tb_$* \
 	  -f dv/unit/$*/files.f -o Vtb_$* > $(BUILD)/unit/$*/build.log 2>&1 || \
 	  (tail -40 $(BUILD)/unit/$*/build.log; exit 1)
-	cd $(BUILD)/unit/$* && ./obj/Vtb_$* +verilator+rand+reset+2 +dir=. | tee run.log
+	cd $(BUILD)/unit/$* && ./obj/Vtb_$* +verilator+rand+reset+2 +dir=. > run.log 2>&1; \
+	  status=$$?; tail -5 run.log; grep -q "TEST PASSED" run.log && [ $$status -eq 0 ]
+
+# TEST SUITE
+# Every unit test and top-level case runs. A failure of a test listed in dv/known_issues.txt is
+# reported but does not fail the suite; a listed test that passes is reported too.
+test:
+	@mkdir -p $(BUILD)
+	@pass=0; fail=0; known=0; failed=""; \
+	for t in $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_CASES)); do \
+	  if $(MAKE) --no-print-directory $$t > $(BUILD)/$$t.log 2>&1; then \
+	    echo "PASS $$t"; pass=$$((pass+1)); \
+	    if echo " $(KNOWN) " | grep -q " $$t "; then echo "  (listed as a known issue but passed)"; fi; \
+	  elif echo " $(KNOWN) " | grep -q " $$t "; then \
+	    echo "KNOWN $$t (known issue, see dv/known_issues.txt)"; known=$$((known+1)); \
+	  else \
+	    echo "FAIL $$t"; tail -15 $(BUILD)/$$t.log | sed 's/^/  /'; fail=$$((fail+1)); failed="$$failed $$t"; \
+	  fi; \
+	done; \
+	echo "known issues failing: $$known"; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
 
 clean:
 	rm -rf $(BUILD)
+
+# TOP-LEVEL TESTBENCH
+# top-<case> writes dv/tests/cases/<case>.json into $(BUILD)/top/<case>/ with the reference model
+# and runs the class-based bench on it. The Verilator model is built once in $(BUILD)/top/obj.
+TOP_TB_F   := dv/tb/files.f
+TOP_TB     := $(BUILD)/top/obj/Vtb_bgm_top
+TOP_RUN     = ../obj/Vtb_bgm_top +verilator+rand+reset+2 +case=.
+JOBS       ?= $(shell nproc)
+
+.PHONY: top-all top-targets top-acq top-falselock top-ber top-jitter model-yardstick
+
+$(TOP_TB): $(TOP_F) $(TOP_SRCS) $(TOP_TB_F) $(filter %.sv,$(shell cat $(TOP_TB_F)))
+	@mkdir -p $(BUILD)/top
+	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/top/obj --top-module tb_bgm_top \
+	  -f $(TOP_F) -f $(TOP_TB_F) -o Vtb_bgm_top > $(BUILD)/top/build.log 2>&1 || \
+	  (tail -40 $(BUILD)/top/build.log; exit 1)
+
+top-%: $(TOP_TB)
+	$(PYTHON) dv/model/case.py dv/tests/cases/$*.json $(BUILD)/top/$*
+	cd $(BUILD)/top/$* && $(TOP_RUN) > run.log 2>&1; \
+	  status=$$?; tail -8 run.log; grep -q "TEST PASSED" run.log && [ $$status -eq 0 ]
+
+# Every default case, $(JOBS) at a time
+top-all: $(TOP_TB)
+	@printf '%s\n' $(TOP_CASES) | xargs -P $(JOBS) -I{} sh -c \
+	  '$(MAKE) --no-print-directory top-{} > $(BUILD)/top-{}.log 2>&1 && echo "PASS top-{}" || echo "FAIL top-{}"'
+
+# MEASURED TARGETS
+# Seeded case sets outside the default suite. Each writes its cases, runs them $(JOBS) at a time
+# and judges the logs (BER against the float model, acquisition 15 of 16, no false lock 16 of 16,
+# phase-error variance against the MCRB).
+model-yardstick: $(BUILD)/model/yardstick.json
+
+$(BUILD)/model/yardstick.json: $(wildcard dv/model/*.py)
+	$(PYTHON) dv/model/yardstick.py $(BUILD)/model
+
+top-targets: top-acq top-falselock top-jitter top-ber
+
+top-ber: $(BUILD)/model/yardstick.json
+top-acq top-falselock top-ber top-jitter: $(TOP_TB)
+	rm -rf $(BUILD)/top/$@
+	$(PYTHON) dv/model/targets.py write $(@:top-%=%) $(BUILD)/top/$@
+	@ls -d $(BUILD)/top/$@/*/ | xargs -P $(JOBS) -I{} sh -c \
+	  'cd {} && ../../obj/Vtb_bgm_top +verilator+rand+reset+2 +case=. +phase_dump=phase.bin > run.log 2>&1; true'
+	$(PYTHON) dv/model/targets.py judge $(@:top-%=%) $(BUILD)/top/$@

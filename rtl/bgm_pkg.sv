@@ -1,6 +1,10 @@
 // Shared types, widths, states and register map of the demodulator.
 package bgm_pkg;
 
+  // Offsets and field positions serve software, the register header check and the testbench, so not
+  // every constant is read by the RTL.
+  /* verilator lint_off UNUSEDPARAM */
+
   // DATAPATH WIDTHS
   localparam int IN_W = 12;  // input I and Q
   localparam int FE_W = 16;  // conditioning and decimator output
@@ -72,7 +76,7 @@ package bgm_pkg;
   } bgm_bb_smp_t;
 
   typedef struct packed {
-    logic signed [SOFT_W-1:0] soft;  // negative means data bit 1
+    logic signed [SOFT_W-1:0] soft_value;  // negative means data bit 1
     bgm_flags_t flags;
   } bgm_bit_t;
 
@@ -365,5 +369,7 @@ package bgm_pkg;
   localparam int NUM_IRQ = 14;
 
   localparam logic [31:0] BLOCK_ID = 32'h4247_4D4B;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -489,8 +489,9 @@ module bgm_top
   );
 
   // VERIFICATION PROBES
-  // These nets are named in the interface document so that the testbench can read the
-  // NCO phase and ring read index without reaching into unit bodies.
+  // These nets are named in the interface document so that the testbench can read the NCO phase and
+  // ring indices without reaching into unit bodies. Nothing inside the block reads them.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [PHASE_W-1:0] probe_nco_phase;
   logic               probe_nco_phase_valid;
   logic [INDEX_W-1:0] probe_ring_rd_index;
@@ -504,5 +505,6 @@ module bgm_top
   assign probe_ring_wr_index   = ring_wr_index;
   assign probe_car_err         = car_phase_err;
   assign probe_car_err_valid   = car_phase_err_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -1,0 +1,256 @@
+Bilby-GMSK interface
+====================
+
+One instance of ``bgm_top`` takes complex baseband at 360 MS/s on its own clock and delivers soft bits
+and frames on AXI4-Stream. Software controls it through an APB4 register port and one level interrupt.
+Everything here is seen at the ports of ``bgm_top`` and is enough to write tests from. The register map
+follows in its own section.
+
+Clock and reset
+---------------
+
+There is one clock, ``i_clk``, at 360 MHz. It is also the input sample rate. Every port is sampled or
+driven on its rising edge.
+
+``i_rst_n`` is a synchronous active-low reset. It must be held low for at least two clock cycles. While it
+is low and in the first cycle after it rises:
+
+- ``o_pready`` is low, so no APB transfer completes.
+- ``o_tvalid`` is low. A beat that was pending when reset was asserted is dropped without a handshake.
+- Samples on ``i_smp_*`` are ignored.
+- ``o_irq`` is low.
+
+After reset every register holds its reset value, the datapath is held clear and the controller is idle
+(``STATUS.STATE`` = 0). The block has one clock domain, so hardware reset always resets all of it. The
+datapath alone is reset by ``CTRL.SOFT_RESET`` and by clearing ``CTRL.ENABLE`` (see the register section).
+These leave the register file, the counters and the interrupt status as they are. The APB port keeps
+working through them. The AXI port finishes the beat in flight and closes any open frame before the
+datapath is cleared.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 8 66
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - Block clock, 360 MHz
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``i_smp_valid``
+     - in
+     - 1
+     - Sample qualifier. In normal use it is high every cycle.
+   * - ``i_smp_i``, ``i_smp_q``
+     - in
+     - 12
+     - Complex baseband sample, two's complement, full scale -2048 to +2047
+   * - ``i_smp_ovr``
+     - in
+     - 1
+     - Overrange from the down-converter, for this sample
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``i_paddr``
+     - in
+     - 12
+     - APB4 byte address. Bits 1:0 are ignored.
+   * - ``i_pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``i_pstrb``
+     - in
+     - 4
+     - APB4 byte strobes, honoured on read-write registers
+   * - ``i_pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``o_pready``
+     - out
+     - 1
+     - APB4 ready
+   * - ``o_prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``o_pslverr``
+     - out
+     - 1
+     - APB4 error response
+   * - ``o_tvalid``
+     - out
+     - 1
+     - AXI4-Stream valid
+   * - ``i_tready``
+     - in
+     - 1
+     - AXI4-Stream ready
+   * - ``o_tdata``
+     - out
+     - 32
+     - Eight soft bits
+   * - ``o_tlast``
+     - out
+     - 1
+     - Last beat of a frame
+   * - ``o_tuser``
+     - out
+     - 16
+     - Frame status on a last beat
+   * - ``o_irq``
+     - out
+     - 1
+     - Level interrupt, active high
+
+Sample input
+------------
+
+The input has no ready. A sample is taken in every cycle in which ``i_smp_valid`` is high. The rest of the
+design assumes one sample per clock. Gaps in ``i_smp_valid`` are treated as missing samples and shift the
+timing of the signal, so they are only useful in tests. ``i_smp_ovr`` and a sample at either full-scale
+value (-2048 or +2047 on I or Q) both set the overrange flag of that sample, and the flag travels with the
+data to the frame that contains it.
+
+APB4 register port
+------------------
+
+The port follows AMBA APB4. A transfer takes the setup cycle and one access cycle. ``o_pready`` is high in
+every access cycle once reset has finished, so there are no wait states. Read data is valid in the access
+cycle. ``o_pslverr`` is raised in the access cycle in these cases, and the write then has no effect:
+
+- the address is not in the register map,
+- a write to a read-only register (a counter is the exception, see below),
+- a write of 1 to ``CTRL.COMMIT`` while a commit is still pending. The whole write is dropped, including
+  the other ``CTRL`` bits.
+
+A read never has side effects. Writes take effect at the end of the access cycle, so a read in the next
+transfer returns the new value.
+
+AXI4-Stream output
+------------------
+
+The output is an AXI4-Stream master with ``TVALID``, ``TREADY``, ``TDATA``, ``TLAST`` and ``TUSER``. Once
+``o_tvalid`` is high it stays high, with ``o_tdata``, ``o_tlast`` and ``o_tuser`` unchanged, until a cycle
+in which ``i_tready`` is high. Hardware reset is the only exception. The consumer may hold ``i_tready``
+low for as long as it likes. The block then holds samples in its 65,536-sample ring, and when the ring
+overruns, the oldest samples are dropped and the frame that spans the gap is ended with abort status.
+
+Each beat carries eight soft bits. Bit ``k`` of the beat (``k`` = 0 is the earliest) sits in
+``o_tdata[4k+3:4k]``. A soft bit is a 4-bit two's complement value from -7 to +7. A negative value means
+data bit 1, so the hard decision is the sign bit ``o_tdata[4k+3]``. The magnitude is the confidence,
+scaled by the running Eb/N0 estimate.
+
+In framed mode (``OUT_CFG.RAW_MODE`` = 0) one AXI packet is one frame. It contains the payload bits of the
+frame, that is ``FRAME_LEN - MARKER_LEN`` bits after the marker, so a complete frame is
+``(FRAME_LEN - MARKER_LEN) / 8`` beats. The marker is not delivered. Bits are corrected for the carrier
+loop's phase ambiguity, so the delivered bits equal the transmitted data bits. A frame cut short by an
+abort is shorter, and its last beat is padded with soft value 0.
+
+``o_tuser`` is zero on every beat except a last beat, where it holds the frame status:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - ABORT
+     - The frame was cut short: ring overrun, loss of delivery (lock loss ending in reacquisition), soft
+       reset, disable, or a configuration switch while not locked
+   * - 1
+     - SLIP
+     - The trailing marker was found in a different rotation than the leading one
+   * - 2
+     - MISSED
+     - The trailing marker was not found
+   * - 3
+     - OVR
+     - A sample in the frame was overrange or clipped
+   * - 4
+     - GAP
+     - Samples were dropped by a ring overrun inside the frame
+   * - 5
+     - LOWQ
+     - The detector flagged low signal quality (fade or dropout)
+   * - 6
+     - PARITY
+     - The detector changed its arm parity near the frame
+   * - 7
+     - EXCURSION
+     - The carrier loop's phase correction departed from its average by more than the excursion
+       threshold
+   * - 8
+     - NOTRACK
+     - The controller was not in TRACK (for example in HOLD) for some bit of the frame
+   * - 10:9
+     - ROT
+     - Rotation of the leading marker: 0 as sent, 1 inverted, 2 odd bits inverted, 3 even bits
+       inverted
+   * - 11
+     - RAW
+     - Beat of raw mode
+   * - 15:12
+     - Reserved
+     - Zero
+
+A frame is *flagged* when any of bits 8:0 is set, and *good* otherwise. A good frame holds exactly the
+transmitted payload. The status of a frame includes every flag raised on its bits and on the
+``FLAG_LAG`` = 256 bits that follow it, because some detectors decide late. A frame's last beat is
+therefore held back until 256 bits after its end have been demodulated.
+
+In raw mode (``OUT_CFG.RAW_MODE`` = 1) every delivered bit goes out, eight per beat, with no marker
+processing and no phase-ambiguity correction. ``o_tlast`` is set only on the beat that ends the stream at
+a soft reset, disable or loss of delivery, and that beat has ABORT set. ``o_tuser`` on every raw beat is
+the OR of its bits' flags with RAW set.
+
+Bits are delivered only while the controller is in TRACK or HOLD. When delivery stops with a frame open,
+the frame is ended at once with ABORT, in stream order, before any later frame starts.
+
+Interrupt
+---------
+
+``o_irq`` is high while any bit of ``IRQ_STATUS`` is set together with the same bit of ``IRQ_ENABLE``. It
+follows the registers with one cycle of delay.
+
+Verification probes
+-------------------
+
+These nets of ``bgm_top`` carry internal values for the testbench. They are not ports and are removed by
+synthesis.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 62
+
+   * - Net
+     - Width
+     - Meaning
+   * - ``probe_nco_phase``
+     - 32
+     - NCO phase applied to the derotated sample, one turn = 2^32, valid with ``probe_nco_phase_valid``
+   * - ``probe_ring_rd_index``
+     - 40
+     - Absolute index of the oldest sample the ring presents to the Farrow
+   * - ``probe_ring_wr_index``
+     - 40
+     - Absolute index of the next sample the ring writes
+   * - ``probe_car_err``
+     - 16
+     - Per-bit carrier phase detector output in track, valid with ``probe_car_err_valid``
+
+.. include:: registers.rst
