@@ -1,0 +1,319 @@
+Acquisition controller
+~~~~~~~~~~~~~~~~~~~~~~
+
+The controller steps the demodulator through presence, estimate, pull-in, verify, track, hold and
+reacquire. It is ``bgm_acq_ctrl``, with the in-track estimate check in ``bgm_acq_ctrl_check`` and a
+pipelined 32 by 32 multiply in ``bgm_acq_ctrl_mul``. It is event driven: its inputs are levels and
+pulses from the presence detector, the estimator, the two lock detectors, the Farrow and the ring, and
+its outputs are mode levels and one-cycle pulses to those units. Every state has a bound on the time it
+can hold, and a clear or a disable returns it to IDLE at once.
+
+Timing conventions
+^^^^^^^^^^^^^^^^^^
+
+The state register changes at the end of the cycle in which the controller sees the condition, so the
+reaction time to any input is one cycle. Every pulse output is registered and high in the first cycle
+of the new state (or, for a pulse without a state change, in the cycle after the condition). Mode
+outputs are decoded from the state register.
+
+Time in a state is counted in microsecond ticks. A tick divider restarts at every state entry and
+produces a tick every ``TICK_DIV`` clocks (0 acts as 1). The state timer counts ticks from 0 at entry
+and saturates at 65,535. A timeout fires in the cycle in which the timer reaches the programmed value,
+so a state with timeout T left by its timeout lasts exactly T · ``TICK_DIV`` + 1 cycles. The verify
+window is measured on the same timer.
+
+States and outputs
+^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 10 10 10 10 10 24
+
+   * - State (code)
+     - ``o_est_collect``
+     - ``o_car_mode``
+     - ``o_gear``
+     - ``o_deliver``
+     - ``o_track``
+     - ``o_freeze``
+     - Timeout
+   * - IDLE (0)
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - none
+   * - PRESENCE (1)
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - ``TO_PRESENCE``
+   * - ESTIMATE (2)
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - ``TO_ESTIMATE``
+   * - PULLIN (3)
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - ``TO_PULLIN``
+   * - VERIFY (4)
+     - 0
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+     - ``TO_VERIFY``
+   * - TRACK (5)
+     - 0
+     - 1
+     - 1
+     - 1
+     - 1
+     - 0
+     - none
+   * - HOLD (6)
+     - 0
+     - 1
+     - 1
+     - 1
+     - 0
+     - 1
+     - ``TO_HOLD``
+   * - REACQUIRE (7)
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - ``TO_REACQ``
+
+``o_state`` carries the state code and is read back in ``STATUS.STATE``.
+
+Transitions
+^^^^^^^^^^^
+
+Lock below means ``i_car_lock`` and ``i_tim_lock`` both high. A rate epoch is ``i_tim_epoch`` with
+``i_rate_change`` high. A presence rise is ``i_presence`` high after a cycle in which it was low. The
+presence history is held low in IDLE, so a signal that is already present at enable counts as a rise in
+the first PRESENCE cycle. An estimate result is ``i_est_done`` after the controller's own start (see
+below). Within a state the rows are in priority order, and ``i_clear`` low with ``i_enable`` high is
+assumed. When ``i_clear`` is high or ``i_enable`` is low the next state is IDLE, whatever the state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 34 14 38
+
+   * - State
+     - Condition
+     - Next
+     - Pulses
+   * - IDLE
+     - always
+     - PRESENCE
+     -
+   * - PRESENCE
+     - presence rise
+     - ESTIMATE
+     - ``o_mark_set``, ``o_est_start``
+   * -
+     - timeout (blind retry)
+     - ESTIMATE
+     - ``o_mark_oldest``, ``o_est_start``, ``o_ev_timeout``
+   * - ESTIMATE
+     - result with ``i_est_valid``
+     - PULLIN
+     - ``o_nco_est_load``
+   * -
+     - result without ``i_est_valid``
+     - PRESENCE
+     - ``o_ev_est_fail``
+   * -
+     - timeout
+     - PRESENCE
+     - ``o_ev_timeout``
+   * - PULLIN
+     - rate epoch
+     - REACQUIRE
+     - ``o_nco_rescale``
+   * -
+     - lock
+     - VERIFY
+     -
+   * -
+     - timeout
+     - ESTIMATE
+     - ``o_ev_timeout``, ``o_est_start``
+   * - VERIFY
+     - rate epoch
+     - REACQUIRE
+     - ``o_nco_rescale``
+   * -
+     - no lock
+     - ESTIMATE
+     - ``o_est_start``
+   * -
+     - timer at ``VERIFY_WINDOW``
+     - TRACK
+     - ``o_ev_lock``, ``o_rewind_req``
+   * -
+     - timeout
+     - ESTIMATE
+     - ``o_ev_timeout``, ``o_est_start``
+   * - TRACK
+     - rate epoch
+     - REACQUIRE
+     - ``o_nco_rescale``, ``o_mark_clear``
+   * -
+     - false lock (see below)
+     - REACQUIRE
+     - ``o_ev_false_lock``, ``o_nco_est_load``, ``o_mark_clear``
+   * -
+     - no lock and ``i_rewind_busy`` low
+     - HOLD
+     - ``o_ev_lock_loss``
+   * - HOLD
+     - rate epoch
+     - REACQUIRE
+     - ``o_nco_rescale``, ``o_mark_clear``
+   * -
+     - lock
+     - TRACK
+     -
+   * -
+     - timeout
+     - REACQUIRE
+     - ``o_ev_timeout``, ``o_mark_clear``
+   * - REACQUIRE
+     - lock
+     - VERIFY
+     -
+   * -
+     - timeout
+     - ESTIMATE
+     - ``o_ev_timeout``, ``o_est_start``
+
+Further rules:
+
+- A presence rise in ESTIMATE, PULLIN or REACQUIRE pulses ``o_mark_set`` without a change of state, so
+  replay is armed again after a failed reacquisition.
+- Every entry to ESTIMATE without a valid mark pulses ``o_mark_oldest``. The controller counts a mark as
+  valid from ``o_mark_set`` or ``o_mark_oldest`` until ``o_mark_clear``, ``i_rewind_done``, ``i_clear``
+  or a disable. The blind retry from PRESENCE always pulses ``o_mark_oldest``.
+- Leaving TRACK or HOLD for any state other than TRACK or HOLD pulses ``o_mark_clear``. This includes a
+  clear or disable from those states. ``o_mark_clear`` never meets ``o_mark_set`` or ``o_mark_oldest``.
+- A rate epoch in REACQUIRE pulses ``o_nco_rescale`` and stays in REACQUIRE without restarting its
+  timer. A rate epoch in IDLE, PRESENCE or ESTIMATE is ignored, since no frequency is held there.
+- VERIFY has no frequency check of its own. A false lock that passes VERIFY is caught by the first
+  in-track estimate.
+- ``o_rewind_req`` goes out at every VERIFY to TRACK step. The ring decides whether a fresh mark makes
+  it rewind. While ``i_rewind_busy`` is high a loss of lock in TRACK is not acted on, because the loops
+  then run on replayed samples.
+- When VERIFY reaches its window in the same cycle as its timeout, the window wins. When an estimate
+  result meets the ESTIMATE timeout, the result wins.
+
+Estimator starts
+^^^^^^^^^^^^^^^^
+
+``o_est_start`` is a one-cycle pulse, sent only in a cycle after ``i_est_busy`` was low. On entry to
+ESTIMATE the start goes out in the first cycle that finds the estimator idle, normally the first cycle of
+the state. Only an ``i_est_done`` that follows the controller's own start is taken as a result, and any
+state change drops an outstanding start, so a late result from an earlier run is ignored. The
+ESTIMATE timeout runs from entry, including any wait for the estimator.
+
+In TRACK the estimator reruns on ``i_est_request`` and, when ``ACQ_CFG.EST_PERIODIC`` is set, every
+``EST_PERIOD`` microseconds. The period counter restarts at TRACK entry and at every rerun. A request or
+a period slot that finds the estimator busy, or a run of its own still outstanding, is dropped. Requests
+outside TRACK are ignored.
+
+False lock, Doppler rate and ramp preload
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A valid in-track result is converted to frequency-word units exactly as the NCO loads it:
+W = (EST_FREQ · NCO_SCALE)[55:24], with ``i_nco_scale`` taken in the cycle of ``i_est_done``. Five cycles
+after ``i_est_done`` the controller forms D = W − ``i_nco_freq`` (32-bit wrap), and in the seventh cycle it
+compares the magnitude of D with ``FALSE_LOCK_THRESH``. Above it, the loop has false-locked and the controller enters
+REACQUIRE in the eighth cycle with ``o_nco_est_load``, so the NCO restarts from this estimate. An invalid
+in-track result is ignored and not counted.
+
+Otherwise W is kept, and when an earlier in-track result is kept as well, ``o_doppler_rate`` takes
+W − W_previous from the eighth cycle on. Its unit is one frequency-word LSB per estimate interval, which
+is ``EST_PERIOD`` microseconds for periodic reruns. At 10 Mbps one LSB is 9.3 mHz, so 3 kHz/s over 8.192
+ms reads about 2,640. The history is dropped on leaving TRACK, on an invalid result and on a dropped
+period slot, and ``o_doppler_rate`` returns to 0 on ``i_clear``.
+
+With ``ACQ_CFG.RAMP_PRELOAD`` set and a periodic result, the controller also preloads the NCO ramp. The
+ramp in F_ext LSB per sample is Δ·2^24 / (samples per interval), and the 4-sps sample rate follows from
+``NCO_SCALE`` as 0.6 · 2^24 / ``NCO_SCALE`` samples per microsecond. With ``EST_PERIOD`` = 2^P µs this
+gives
+
+   ramp = Δ · NCO_SCALE · 5/3 / 2^P
+
+which needs no divider. The controller computes it as
+
+   ramp = sat32(sat32((Δ · NCO_SCALE) >>> P) · 109,227 >>> 16)
+
+with P the index of the highest set bit of ``EST_PERIOD`` and 109,227 = 5/3 in Q1.16 (relative error
+3·10^-6). ``o_nco_ramp_load`` pulses with ``o_nco_ramp`` 19 cycles after ``i_est_done``. A period that is
+not a power of two is rounded down to one, which overstates the ramp by up to a factor of two. A rerun
+on request starts the next period count afresh, so a periodic result that follows it spans the same
+interval to within one microsecond.
+
+Bounds
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - State
+     - Bound
+   * - PRESENCE, ESTIMATE, PULLIN, VERIFY, HOLD, REACQUIRE
+     - Left within T · max(``TICK_DIV``, 1) + 1 cycles of entry, T the state's timeout. With the
+       register widths this is at most 65,535 · 65,535 + 1 cycles, whatever the inputs and even if the
+       registers change during the state.
+   * - TRACK
+     - Left in the cycle after lock is seen missing with ``i_rewind_busy`` low, after a rate epoch, or
+       after a false-lock decision.
+   * - IDLE
+     - Left in the cycle after ``i_enable`` is high with ``i_clear`` low.
+
+Each bound is an assertion in the RTL, written as a clocked ``assert property`` of one expression over a
+cycles-in-state counter, so that both Verilator and the formal flow read it. ``formal/acq_ctrl`` proves
+all of them with ``abc pdr`` (an unbounded proof) on the controller with 3-bit timeouts and a 2-bit tick
+divider, where the timed bound is 7 · 3 = 21 cycles. The proof takes a few seconds, and lowering the
+stated bound by one cycle makes it fail. Run it with
+``cd formal/acq_ctrl && sby -f -d ../../build/formal_acq acq_ctrl.sby``.
+
+Verification
+^^^^^^^^^^^^
+
+``make unit-acq_ctrl`` compares the controller with a cycle model written from this section, on every
+output in every cycle. A directed walk covers each transition with its pulses, the exact verify-window
+and hold-timeout lengths, a loss of lock held off during a rewind, a false lock from a 40 kHz estimate
+error at 10 Mbps, a rate epoch in TRACK and a periodic run with ramp preload, checked against
+Δ · NCO_SCALE · 5/3 / 2^P. Then 150,000 cycles of random inputs and 50,000 cycles of steady lock with
+periodic estimates run with resets in mid-traffic. The bench fails if any arc of the state table, any
+clear arc, a false lock or ten ramp preloads is missing.
+
+Known limits:
+
+- The conversion uses the pending ``NCO_SCALE``. Between a commit that changes it and the epoch reaching
+  the Farrow, an in-track estimate is converted with the new scale. In normal use the scale changes only
+  with the bit rate, which also changes ``FARROW_RATIO`` or ``DLOG2``, and the rate epoch then sends the
+  controller to REACQUIRE anyway.
+- The ramp preload assumes a power-of-two ``EST_PERIOD``.

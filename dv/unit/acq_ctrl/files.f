@@ -1,0 +1,5 @@
+rtl/bgm_pkg.sv
+rtl/bgm_acq_ctrl_mul.sv
+rtl/bgm_acq_ctrl_check.sv
+rtl/bgm_acq_ctrl.sv
+dv/unit/acq_ctrl/tb_acq_ctrl.sv

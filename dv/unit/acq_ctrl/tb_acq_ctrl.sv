@@ -1,0 +1,837 @@
+// Acquisition controller bench: cycle model of the state table, directed walk and random inputs.
+module tb_acq_ctrl;
+  import bgm_pkg::*;
+
+  localparam int WATCHDOG = 300000;
+  localparam int RANDOM_CYCLES = 150000;
+  localparam int CHECK_AT = 7;  // cycles from i_est_done to the false-lock decision
+  localparam int RAMP_AT = 18;  // cycles from i_est_done to the ramp result
+
+  // DUT
+  logic               clk = 1'b0;
+  logic               rst_n;
+  logic               clear;
+  logic               enable;
+  bgm_acfg_t          cfg;
+  logic               rate_change;
+  logic               presence;
+  logic               est_busy;
+  logic               est_done;
+  logic               est_valid;
+  logic signed [31:0] est_freq;
+  logic               est_request;
+  logic               car_lock;
+  logic               tim_lock;
+  logic               tim_epoch;
+  logic               rewind_busy;
+  logic               rewind_done;
+  logic        [31:0] nco_freq;
+  logic        [31:0] nco_scale;
+
+  logic               est_collect;
+  logic               est_start;
+  bgm_state_e         state;
+  logic               mark_set;
+  logic               mark_clear;
+  logic               mark_oldest;
+  logic               rewind_req;
+  logic               deliver;
+  logic               track;
+  logic               car_mode;
+  logic               gear;
+  logic               freeze;
+  logic               nco_est_load;
+  logic               nco_rescale;
+  logic               nco_ramp_load;
+  logic signed [31:0] nco_ramp;
+  logic signed [31:0] doppler_rate;
+  logic               ev_lock;
+  logic               ev_lock_loss;
+  logic               ev_false_lock;
+  logic               ev_est_fail;
+  logic               ev_timeout;
+
+  always #5 clk = ~clk;
+
+  bgm_acq_ctrl dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_clear        (clear),
+      .i_enable       (enable),
+      .i_cfg          (cfg),
+      .i_rate_change  (rate_change),
+      .i_presence     (presence),
+      .o_est_collect  (est_collect),
+      .o_est_start    (est_start),
+      .i_est_busy     (est_busy),
+      .i_est_done     (est_done),
+      .i_est_valid    (est_valid),
+      .i_est_freq     (est_freq),
+      .i_est_request  (est_request),
+      .i_car_lock     (car_lock),
+      .i_tim_lock     (tim_lock),
+      .i_tim_epoch    (tim_epoch),
+      .i_rewind_busy  (rewind_busy),
+      .i_rewind_done  (rewind_done),
+      .i_nco_freq     (nco_freq),
+      .i_nco_scale    (nco_scale),
+      .o_state        (state),
+      .o_mark_set     (mark_set),
+      .o_mark_clear   (mark_clear),
+      .o_mark_oldest  (mark_oldest),
+      .o_rewind_req   (rewind_req),
+      .o_deliver      (deliver),
+      .o_track        (track),
+      .o_car_mode     (car_mode),
+      .o_gear         (gear),
+      .o_freeze       (freeze),
+      .o_nco_est_load (nco_est_load),
+      .o_nco_rescale  (nco_rescale),
+      .o_nco_ramp_load(nco_ramp_load),
+      .o_nco_ramp     (nco_ramp),
+      .o_doppler_rate (doppler_rate),
+      .o_ev_lock      (ev_lock),
+      .o_ev_lock_loss (ev_lock_loss),
+      .o_ev_false_lock(ev_false_lock),
+      .o_ev_est_fail  (ev_est_fail),
+      .o_ev_timeout   (ev_timeout)
+  );
+
+  // REFERENCE MODEL
+  // Model state after the last edge. Pulses are those visible in the current cycle.
+  typedef struct packed {
+    logic mark_set;
+    logic mark_clear;
+    logic mark_oldest;
+    logic rewind_req;
+    logic nco_est_load;
+    logic nco_rescale;
+    logic ev_lock;
+    logic ev_lock_loss;
+    logic ev_false_lock;
+    logic ev_est_fail;
+    logic ev_timeout;
+    logic est_start;
+    logic ramp_load;
+  } pulses_t;
+
+  bgm_state_e         m_state;
+  pulses_t            m_pulse;
+  int                 m_tick;
+  int                 m_timer;
+  logic               m_pres_d;
+  logic               m_mark_valid;
+  logic               m_want;
+  logic               m_run;
+  logic               m_job_periodic;
+  longint             m_period_count;
+  int                 m_calc_age;  // 0 idle, else cycles since the accepted i_est_done
+  logic signed [31:0] m_word;
+  logic signed [31:0] m_diff;
+  logic signed [31:0] m_delta;
+  logic               m_cur_periodic;
+  logic               m_chain;
+  logic               m_hist_valid;
+  logic signed [31:0] m_prev_word;
+  logic signed [31:0] m_doppler;
+  logic signed [31:0] m_ramp;
+  logic signed [31:0] m_ramp_next;
+  logic signed [31:0] m_est_freq_at_done;
+  logic        [31:0] m_scale_at_done;
+
+  function automatic logic signed [31:0] sat(longint value);
+    if (value > 64'sd2147483647) return 32'sh7FFF_FFFF;
+    if (value < -64'sd2147483648) return 32'sh8000_0000;
+    return 32'(value);
+  endfunction
+
+  function automatic int log2_floor(logic [31:0] value);
+    int result = 0;
+    for (int b = 0; b < 32; b++) if (value[b]) result = b;
+    return result;
+  endfunction
+
+  task automatic m_reset();
+    m_state        = ST_IDLE;
+    m_pulse        = '0;
+    m_tick         = 0;
+    m_timer        = 0;
+    m_pres_d       = 1'b0;
+    m_mark_valid   = 1'b0;
+    m_want         = 1'b0;
+    m_run          = 1'b0;
+    m_job_periodic = 1'b0;
+    m_period_count = 0;
+    m_calc_age     = 0;
+    m_hist_valid   = 1'b0;
+    m_cur_periodic = 1'b0;
+    m_chain        = 1'b0;
+    m_doppler      = '0;
+    m_ramp         = '0;
+  endtask
+
+  task automatic m_step();
+    bgm_state_e next;
+    pulses_t    p;
+    logic       lock_now;
+    logic       rise;
+    logic       result;
+    logic       tick;
+    logic       timed_out;
+    int         limit;
+    int         div;
+    logic       changed;
+    logic       due;
+    logic       rerun_req;
+    logic       rerun;
+    logic       skip;
+    logic       false_lock;
+    logic       want;
+    logic       run;
+    logic       leave_track;
+    longint     product;
+
+    if (!rst_n) begin
+      m_reset();
+      return;
+    end
+
+    p        = '0;
+    next     = m_state;
+    lock_now = car_lock && tim_lock;
+    rise     = presence && !m_pres_d;
+    result   = m_run && est_done;
+    div      = (cfg.tick_div == 0) ? 1 : int'(cfg.tick_div);
+    tick     = m_tick + 1 >= div;
+    case (m_state)
+      ST_PRESENCE:  limit = int'(cfg.to_presence);
+      ST_ESTIMATE:  limit = int'(cfg.to_estimate);
+      ST_PULLIN:    limit = int'(cfg.to_pullin);
+      ST_VERIFY:    limit = int'(cfg.to_verify);
+      ST_HOLD:      limit = int'(cfg.to_hold);
+      ST_REACQUIRE: limit = int'(cfg.to_reacq);
+      default:      limit = 65535;
+    endcase
+    timed_out = m_timer >= limit;
+    false_lock = m_calc_age == CHECK_AT && m_state == ST_TRACK &&
+        $unsigned(m_diff[31] ? -m_diff : m_diff) > cfg.false_lock_thresh;
+
+    // state table
+    if (clear || !enable) begin
+      next = ST_IDLE;
+    end else begin
+      case (m_state)
+        ST_IDLE: next = ST_PRESENCE;
+        ST_PRESENCE: begin
+          if (rise) begin
+            p.mark_set = 1'b1;
+            next = ST_ESTIMATE;
+          end else if (timed_out) begin
+            p.mark_oldest = 1'b1;
+            p.ev_timeout = 1'b1;
+            next = ST_ESTIMATE;
+          end
+        end
+        ST_ESTIMATE: begin
+          p.mark_set = rise;
+          if (result) begin
+            p.nco_est_load = est_valid;
+            p.ev_est_fail = !est_valid;
+            next = est_valid ? ST_PULLIN : ST_PRESENCE;
+          end else if (timed_out) begin
+            p.ev_timeout = 1'b1;
+            next = ST_PRESENCE;
+          end
+        end
+        ST_PULLIN: begin
+          p.mark_set = rise;
+          if (tim_epoch && rate_change) begin
+            p.nco_rescale = 1'b1;
+            next = ST_REACQUIRE;
+          end else if (lock_now) begin
+            next = ST_VERIFY;
+          end else if (timed_out) begin
+            p.ev_timeout = 1'b1;
+            next = ST_ESTIMATE;
+          end
+        end
+        ST_VERIFY: begin
+          if (tim_epoch && rate_change) begin
+            p.nco_rescale = 1'b1;
+            next = ST_REACQUIRE;
+          end else if (!lock_now) begin
+            next = ST_ESTIMATE;
+          end else if (m_timer >= cfg.verify_window) begin
+            p.ev_lock = 1'b1;
+            p.rewind_req = 1'b1;
+            next = ST_TRACK;
+          end else if (timed_out) begin
+            p.ev_timeout = 1'b1;
+            next = ST_ESTIMATE;
+          end
+        end
+        ST_TRACK: begin
+          if (tim_epoch && rate_change) begin
+            p.nco_rescale = 1'b1;
+            next = ST_REACQUIRE;
+          end else if (false_lock) begin
+            p.ev_false_lock = 1'b1;
+            p.nco_est_load = 1'b1;
+            next = ST_REACQUIRE;
+          end else if (!lock_now && !rewind_busy) begin
+            p.ev_lock_loss = 1'b1;
+            next = ST_HOLD;
+          end
+        end
+        ST_HOLD: begin
+          if (tim_epoch && rate_change) begin
+            p.nco_rescale = 1'b1;
+            next = ST_REACQUIRE;
+          end else if (lock_now) begin
+            next = ST_TRACK;
+          end else if (timed_out) begin
+            p.ev_timeout = 1'b1;
+            next = ST_REACQUIRE;
+          end
+        end
+        ST_REACQUIRE: begin
+          p.mark_set = rise;
+          p.nco_rescale = tim_epoch && rate_change;
+          if (lock_now) begin
+            next = ST_VERIFY;
+          end else if (timed_out) begin
+            p.ev_timeout = 1'b1;
+            next = ST_ESTIMATE;
+          end
+        end
+        default: next = ST_IDLE;
+      endcase
+    end
+    changed = next != m_state;
+    leave_track = (m_state == ST_TRACK || m_state == ST_HOLD) && next != ST_TRACK &&
+        next != ST_HOLD;
+    p.mark_clear = leave_track;
+    if (next == ST_ESTIMATE && changed && !m_mark_valid && !p.mark_set) p.mark_oldest = 1'b1;
+    if (clear || !enable || p.mark_clear || rewind_done) m_mark_valid = 1'b0;
+    if (p.mark_set || p.mark_oldest) m_mark_valid = 1'b1;
+
+    // estimator starts and in-track reruns
+    due       = cfg.est_periodic && m_period_count >= longint'(cfg.est_period);
+    rerun_req = m_state == ST_TRACK && !changed && (est_request || due);
+    rerun     = rerun_req && !est_busy && !m_run && !m_want;
+    skip      = rerun_req && due && !rerun;
+    want      = m_want;
+    run       = m_run;
+    if (result) run = 1'b0;
+    if (changed) begin
+      want = next == ST_ESTIMATE;
+      run  = 1'b0;
+    end else if (rerun) begin
+      want = 1'b1;
+      m_job_periodic = due && !est_request;
+    end
+    if (want && !run && !est_busy) begin
+      p.est_start = 1'b1;
+      want = 1'b0;
+      run = 1'b1;
+    end
+    if (next == ST_ESTIMATE && changed) m_job_periodic = 1'b0;
+
+    // in-track estimate check, at fixed distances from the accepted i_est_done
+    if (m_calc_age == 0) begin
+      if (m_state == ST_TRACK && result && est_valid) begin
+        m_calc_age = 1;
+        m_est_freq_at_done = est_freq;
+        m_scale_at_done = nco_scale;
+        m_cur_periodic = m_job_periodic;
+      end
+    end else begin
+      if (m_calc_age == 5) begin
+        product = longint'(m_est_freq_at_done) * longint'({32'd0, m_scale_at_done});
+        m_word  = product[55:24];
+        m_diff  = product[55:24] - nco_freq;
+      end
+      if (m_calc_age == 6) m_delta = m_word - m_prev_word;
+      if (m_calc_age == CHECK_AT) begin
+        m_chain = 1'b0;
+        if (!false_lock) begin
+          m_prev_word = m_word;
+          if (m_hist_valid) begin
+            m_doppler = m_delta;
+            if (cfg.ramp_preload && m_cur_periodic) begin
+              product = (longint'(m_delta) * longint'({32'd0, nco_scale})) >>>
+                  log2_floor(cfg.est_period);
+              m_ramp_next = sat((longint'(sat(product)) * 109227) >>> 16);
+              m_chain = 1'b1;
+            end
+          end
+          m_hist_valid = 1'b1;
+        end
+      end
+      if (m_calc_age == RAMP_AT) begin
+        m_ramp = m_ramp_next;
+        p.ramp_load = 1'b1;
+      end
+      if ((m_calc_age == CHECK_AT && !m_chain) || m_calc_age == RAMP_AT) m_calc_age = 0;
+      else m_calc_age++;
+    end
+    if (skip || (result && !est_valid)) m_hist_valid = 1'b0;
+    if (m_state != ST_TRACK || changed) begin
+      m_calc_age   = 0;
+      m_hist_valid = 1'b0;
+      p.ramp_load  = 1'b0;
+    end
+    if (clear) m_doppler = '0;
+
+    // period counter and time base
+    if (m_state != ST_TRACK || changed || rerun || skip) m_period_count = 0;
+    else if (tick) m_period_count++;
+    if (changed) begin
+      m_tick  = 0;
+      m_timer = 0;
+    end else begin
+      m_tick = tick ? 0 : m_tick + 1;
+      if (tick && m_timer < 65535) m_timer++;
+    end
+
+    m_pres_d = presence && m_state != ST_IDLE;
+    m_want   = want;
+    m_run    = run;
+    m_state  = next;
+    m_pulse  = p;
+  endtask
+
+  // CYCLE CHECK
+  int cycle = 0;
+  int errors = 0;
+  int visits[8];
+  int transitions[8][8];
+
+  task automatic fail(string what);
+    $display("cycle %0d: %s (model state %s, dut %s)", cycle, what, m_state.name(), state.name());
+    errors++;
+    if (errors > 10) $fatal(1, "too many mismatches");
+  endtask
+
+  bgm_state_e last_state = ST_IDLE;
+
+  always @(negedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog");
+    if (rst_n) begin
+      if (state !== m_state) fail("state");
+      if (est_collect !== (m_state == ST_PRESENCE)) fail("o_est_collect");
+      if (deliver !== (m_state == ST_TRACK || m_state == ST_HOLD)) fail("o_deliver");
+      if (track !== (m_state == ST_TRACK)) fail("o_track");
+      if (car_mode !== (m_state inside {ST_VERIFY, ST_TRACK, ST_HOLD})) fail("o_car_mode");
+      if (gear !== (m_state inside {ST_VERIFY, ST_TRACK, ST_HOLD})) fail("o_gear");
+      if (freeze !== (m_state == ST_HOLD)) fail("o_freeze");
+      if (est_start !== m_pulse.est_start) fail("o_est_start");
+      if (mark_set !== m_pulse.mark_set) fail("o_mark_set");
+      if (mark_clear !== m_pulse.mark_clear) fail("o_mark_clear");
+      if (mark_oldest !== m_pulse.mark_oldest) fail("o_mark_oldest");
+      if (rewind_req !== m_pulse.rewind_req) fail("o_rewind_req");
+      if (nco_est_load !== m_pulse.nco_est_load) fail("o_nco_est_load");
+      if (nco_rescale !== m_pulse.nco_rescale) fail("o_nco_rescale");
+      if (nco_ramp_load !== m_pulse.ramp_load) fail("o_nco_ramp_load");
+      if (m_pulse.ramp_load && nco_ramp !== m_ramp)
+        fail($sformatf("o_nco_ramp %0d, model %0d", nco_ramp, m_ramp));
+      if (doppler_rate !== m_doppler)
+        fail($sformatf("o_doppler_rate %0d, model %0d", doppler_rate, m_doppler));
+      if (ev_lock !== m_pulse.ev_lock) fail("o_ev_lock");
+      if (ev_lock_loss !== m_pulse.ev_lock_loss) fail("o_ev_lock_loss");
+      if (ev_false_lock !== m_pulse.ev_false_lock) fail("o_ev_false_lock");
+      if (ev_est_fail !== m_pulse.ev_est_fail) fail("o_ev_est_fail");
+      if (ev_timeout !== m_pulse.ev_timeout) fail("o_ev_timeout");
+      visits[state]++;
+      transitions[last_state][state]++;
+      last_state = state;
+    end
+    m_step();
+  end
+
+  // STIMULUS HELPERS
+  task automatic step(input int cycles = 1);
+    repeat (cycles) @(posedge clk);
+    #2;
+  endtask
+
+  task automatic wait_state(input bgm_state_e target, input int limit);
+    int waited = 0;
+    while (state != target) begin
+      step();
+      waited++;
+      if (waited > limit)
+        $fatal(1, "no %s within %0d cycles (in %s)", target.name(), limit, state.name());
+    end
+  endtask
+
+  task automatic expect_pulse(input string name, input logic value);
+    if (!value) $fatal(1, "expected %s at cycle %0d", name, cycle);
+  endtask
+
+  // Estimator stand-in: busy for a few cycles after a start, then done.
+  logic start_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (est_start) start_seen = 1'b1;
+    else if (!(state inside {ST_ESTIMATE, ST_TRACK})) start_seen = 1'b0;
+  end
+
+  task automatic run_estimate(input logic valid, input logic signed [31:0] freq);
+    while (!start_seen) step();
+    start_seen = 1'b0;
+    step();
+    est_busy = 1'b1;
+    step(6);
+    est_busy  = 1'b0;
+    est_done  = 1'b1;
+    est_valid = valid;
+    est_freq  = freq;
+    step();
+    est_done  = 1'b0;
+    est_valid = 1'b0;
+  endtask
+
+  task automatic set_lock(input logic value);
+    car_lock = value;
+    tim_lock = value;
+  endtask
+
+  task automatic default_inputs();
+    clear       = 1'b0;
+    enable      = 1'b0;
+    rate_change = 1'b0;
+    presence    = 1'b0;
+    est_busy    = 1'b0;
+    est_done    = 1'b0;
+    est_valid   = 1'b0;
+    est_freq    = '0;
+    est_request = 1'b0;
+    car_lock    = 1'b0;
+    tim_lock    = 1'b0;
+    tim_epoch   = 1'b0;
+    rewind_busy = 1'b0;
+    rewind_done = 1'b0;
+    nco_freq    = '0;
+    nco_scale   = 32'd251658;
+  endtask
+
+  task automatic default_cfg();
+    cfg                   = '0;
+    cfg.tick_div          = 16'd3;
+    cfg.to_presence       = 16'd20;
+    cfg.to_estimate       = 16'd30;
+    cfg.to_pullin         = 16'd15;
+    cfg.to_verify         = 16'd12;
+    cfg.to_hold           = 16'd10;
+    cfg.to_reacq          = 16'd14;
+    cfg.verify_window     = 16'd4;
+    cfg.false_lock_thresh = 32'd2_147_484;
+    cfg.settle_len        = 16'd100;
+    cfg.est_period        = 32'd16;
+    cfg.est_periodic      = 1'b0;
+    cfg.ramp_preload      = 1'b0;
+  endtask
+
+  // Frequency word of an estimate, by the documented conversion
+  function automatic logic [31:0] to_word(logic signed [31:0] freq, logic [31:0] scale);
+    longint product = longint'(freq) * longint'({32'd0, scale});
+    return product[55:24];
+  endfunction
+
+  // Reach TRACK from enable with a given estimate
+  task automatic acquire(input logic signed [31:0] freq);
+    presence = 1'b0;
+    set_lock(1'b0);
+    enable = 1'b1;
+    wait_state(ST_PRESENCE, 5);
+    step(3);
+    presence = 1'b1;
+    wait_state(ST_ESTIMATE, 3);
+    run_estimate(1'b1, freq);
+    wait_state(ST_PULLIN, 3);
+    nco_freq = to_word(freq, nco_scale);
+    step(4);
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    wait_state(ST_TRACK, 40);
+  endtask
+
+  int     ramp_loads = 0;
+  int     false_locks = 0;
+  longint last_ramp = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && ev_false_lock) false_locks++;
+    if (rst_n && nco_ramp_load) begin
+      ramp_loads++;
+      last_ramp = longint'(nco_ramp);
+    end
+  end
+
+  // DIRECTED WALK
+  task automatic directed();
+    int     t0;
+    longint ideal_ramp;
+
+    // enable, presence, estimate, pull-in, verify, track
+    enable = 1'b1;
+    wait_state(ST_PRESENCE, 3);
+    step(5);
+    presence = 1'b1;
+    wait_state(ST_ESTIMATE, 3);
+    expect_pulse("mark_set", mark_set);
+    expect_pulse("est_start", est_start);
+    run_estimate(1'b1, 32'sd715_827_883);
+    wait_state(ST_PULLIN, 3);
+    expect_pulse("nco_est_load", nco_est_load);
+    nco_freq = to_word(32'sd715_827_883, nco_scale);
+    step(5);
+    car_lock = 1'b1;
+    step(3);
+    if (state != ST_PULLIN) $fatal(1, "VERIFY on carrier lock alone");
+    tim_lock = 1'b1;
+    wait_state(ST_VERIFY, 3);
+    t0 = cycle;
+    wait_state(ST_TRACK, 40);
+    expect_pulse("ev_lock", ev_lock);
+    expect_pulse("rewind_req", rewind_req);
+    if (cycle - t0 != 4 * 3 + 1) $fatal(1, "verify window took %0d cycles", cycle - t0);
+
+    // rerun on request, matching estimate: stays in TRACK
+    step(3);
+    est_request = 1'b1;
+    step();
+    est_request = 1'b0;
+    run_estimate(1'b1, 32'sd715_827_883);
+    step(20);
+    if (state != ST_TRACK) $fatal(1, "left TRACK on a good estimate");
+
+    // rerun, estimate 40 kHz away at 10 Mbps: false lock
+    est_request = 1'b1;
+    step();
+    est_request = 1'b0;
+    run_estimate(1'b1, 32'sd715_827_883 + 32'sd286_331_153);
+    wait_state(ST_REACQUIRE, 12);
+    expect_pulse("ev_false_lock", ev_false_lock);
+    expect_pulse("nco_est_load", nco_est_load);
+    expect_pulse("mark_clear", mark_clear);
+
+    // reacquire with lock still held goes to VERIFY, then TRACK
+    wait_state(ST_VERIFY, 3);
+    wait_state(ST_TRACK, 40);
+
+    // lock loss, then lock back: HOLD and TRACK
+    step(2);
+    car_lock = 1'b0;
+    wait_state(ST_HOLD, 2);
+    expect_pulse("ev_lock_loss", ev_lock_loss);
+    step(4);
+    car_lock = 1'b1;
+    wait_state(ST_TRACK, 2);
+
+    // loss during a rewind waits for the rewind
+    rewind_busy = 1'b1;
+    tim_lock = 1'b0;
+    step(10);
+    if (state != ST_TRACK) $fatal(1, "lock loss taken during a rewind");
+    rewind_busy = 1'b0;
+    wait_state(ST_HOLD, 2);
+
+    // hold timeout: REACQUIRE, mark cleared, then reacquire timeout: ESTIMATE with oldest mark
+    t0 = cycle;
+    wait_state(ST_REACQUIRE, 40);
+    if (cycle - t0 > 10 * 3 + 1) $fatal(1, "hold timeout late");
+    expect_pulse("ev_timeout", ev_timeout);
+    expect_pulse("mark_clear", mark_clear);
+    if (deliver) $fatal(1, "delivery on in REACQUIRE");
+    wait_state(ST_ESTIMATE, 50);
+    expect_pulse("ev_timeout", ev_timeout);
+    expect_pulse("mark_oldest", mark_oldest);
+
+    // presence rising again while estimating re-arms the mark
+    presence = 1'b0;
+    step(2);
+    presence = 1'b1;
+    step();
+    expect_pulse("mark_set", mark_set);
+
+    // invalid estimate: PRESENCE with est_fail
+    run_estimate(1'b0, '0);
+    wait_state(ST_PRESENCE, 3);
+    expect_pulse("ev_est_fail", ev_est_fail);
+
+    // blind retry with presence already high
+    wait_state(ST_ESTIMATE, 70);
+    expect_pulse("mark_oldest", mark_oldest);
+    expect_pulse("ev_timeout", ev_timeout);
+
+    // estimate timeout
+    wait_state(ST_PRESENCE, 100);
+    expect_pulse("ev_timeout", ev_timeout);
+
+    // pull-in timeout, then verify loss and verify timeout
+    presence = 1'b0;
+    set_lock(1'b0);
+    wait_state(ST_ESTIMATE, 70);
+    run_estimate(1'b1, 32'sd5);
+    wait_state(ST_PULLIN, 3);
+    wait_state(ST_ESTIMATE, 60);
+    expect_pulse("ev_timeout", ev_timeout);
+    run_estimate(1'b1, 32'sd5);
+    wait_state(ST_PULLIN, 3);
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    step(2);
+    tim_lock = 1'b0;
+    wait_state(ST_ESTIMATE, 2);
+    if (ev_timeout) $fatal(1, "verify loss counted as a timeout");
+    tim_lock = 1'b1;
+    cfg.verify_window = 16'd40;
+    run_estimate(1'b1, 32'sd5);
+    wait_state(ST_VERIFY, 5);
+    wait_state(ST_ESTIMATE, 60);
+    expect_pulse("ev_timeout", ev_timeout);
+    cfg.verify_window = 16'd4;
+
+    // rate change in TRACK: REACQUIRE with rescale
+    enable = 1'b0;
+    step(2);
+    if (state != ST_IDLE) $fatal(1, "disable did not reach IDLE");
+    acquire(32'sd77);
+    rate_change = 1'b1;
+    step(3);
+    if (state != ST_TRACK) $fatal(1, "rate change without an epoch");
+    tim_epoch = 1'b1;
+    step();
+    tim_epoch   = 1'b0;
+    rate_change = 1'b0;
+    if (state != ST_REACQUIRE || !nco_rescale || !mark_clear) $fatal(1, "rate change");
+    wait_state(ST_TRACK, 40);
+
+    // periodic estimates with ramp preload: rate and ramp from two estimates
+    cfg.est_periodic = 1'b1;
+    cfg.ramp_preload = 1'b1;
+    cfg.false_lock_thresh = 32'hFFFF_FFFF;
+    for (int n = 0; n < 3; n++) begin
+      run_estimate(1'b1, 32'sd715_827_883 + n * 32'sd71_583);
+    end
+    step(30);
+    if (doppler_rate != $signed(
+            to_word(32'sd715_971_049, nco_scale) - to_word(32'sd715_899_466, nco_scale)
+        ))
+      $fatal(1, "doppler rate %0d", doppler_rate);
+    if (ramp_loads != 2) $fatal(1, "%0d ramp preloads, expected 2", ramp_loads);
+    // 5/3 * delta * NCO_SCALE / EST_PERIOD in F_ext LSB per sample, within the 5/3 rounding
+    ideal_ramp = longint'(doppler_rate) * 251658 * 5 / 3 / 16;
+    if (last_ramp - ideal_ramp > ideal_ramp / 50000 + 2 ||
+        ideal_ramp - last_ramp > ideal_ramp / 50000 + 2)
+      $fatal(1, "ramp preload %0d for rate %0d", last_ramp, doppler_rate);
+    cfg.est_periodic = 1'b0;
+    cfg.ramp_preload = 1'b0;
+    cfg.false_lock_thresh = 32'd2_147_484;
+
+    // clear from TRACK
+    clear = 1'b1;
+    step();
+    if (state != ST_IDLE || !mark_clear) $fatal(1, "clear from TRACK");
+    step(3);
+    clear = 1'b0;
+    wait_state(ST_PRESENCE, 3);
+  endtask
+
+  // RANDOM INPUTS
+  // A steady run keeps lock for long stretches so that periodic estimates chain up.
+  task automatic random_inputs(input int cycles, input logic steady);
+    int flip = steady ? 3000 : 30;
+    for (int n = 0; n < cycles; n++) begin
+      if (($urandom % 40) == 0) presence = !presence;
+      if (($urandom % flip) == 0) car_lock = !car_lock;
+      if (($urandom % flip) == 0) tim_lock = !tim_lock;
+      if (steady && !(car_lock && tim_lock) && ($urandom % 100) == 0) set_lock(1'b1);
+      est_done  = ($urandom % 24) == 0;
+      est_valid = ($urandom % 3) != 0;
+      if (!steady) est_freq = $signed($urandom) >>> ($urandom % 8);
+      else if (($urandom % 200) == 0) est_freq = est_freq + 32'($signed($urandom) >>> 20);
+      est_request = ($urandom % (steady ? 2000 : 50)) == 0;
+      if (($urandom % 20) == 0) est_busy = !est_busy && !(steady && ($urandom % 8) != 0);
+      tim_epoch   = ($urandom % (steady ? 5000 : 200)) == 0;
+      rate_change = ($urandom % 2) == 0;
+      if (($urandom % 60) == 0) rewind_busy = !rewind_busy;
+      rewind_done = ($urandom % 100) == 0;
+      clear       = ($urandom % 3000) == 0;
+      if (($urandom % 5000) == 0) enable = !enable;
+      else if (!enable && ($urandom % 50) == 0) enable = 1'b1;
+      nco_freq = to_word(est_freq, nco_scale) + 32'(($urandom % (steady ? 2 : 8)) * 400_000);
+      if (($urandom % 500) == 0 && state != ST_TRACK) begin
+        cfg.tick_div     = 16'($urandom % 5);
+        cfg.est_periodic = steady || 1'($urandom);
+        cfg.ramp_preload = steady || 1'($urandom);
+        cfg.est_period   = 32'(1 << ($urandom % 5));
+      end
+      if (($urandom % 20000) == 0) begin
+        rst_n = 1'b0;
+        step(2);
+        rst_n = 1'b1;
+      end
+      step();
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    void'($urandom(32'd7349));
+    rst_n = 1'b0;
+    default_inputs();
+    default_cfg();
+    m_reset();
+    step(3);
+    rst_n = 1'b1;
+    step();
+    if (state != ST_IDLE) $fatal(1, "not idle after reset");
+
+    directed();
+
+    rst_n = 1'b0;
+    step(2);
+    rst_n = 1'b1;
+    default_inputs();
+    random_inputs(RANDOM_CYCLES, 1'b0);
+    cfg.est_periodic = 1'b1;
+    cfg.ramp_preload = 1'b1;
+    random_inputs(RANDOM_CYCLES / 3, 1'b1);
+
+    if (errors != 0) $fatal(1, "%0d mismatches against the model", errors);
+    for (int s = 1; s < 8; s++) begin
+      if (visits[s] == 0) $fatal(1, "state %0d never visited", s);
+    end
+    // every arc of the state table, and the clear arcs
+    for (int a = 0; a < 8; a++) begin
+      if (a != int'(ST_IDLE) && transitions[a][ST_IDLE] == 0)
+        $fatal(1, "no clear from state %0d", a);
+    end
+    if (transitions[ST_IDLE][ST_PRESENCE] == 0 || transitions[ST_PRESENCE][ST_ESTIMATE] == 0 ||
+        transitions[ST_ESTIMATE][ST_PRESENCE] == 0 || transitions[ST_ESTIMATE][ST_PULLIN] == 0 ||
+        transitions[ST_PULLIN][ST_VERIFY] == 0 || transitions[ST_PULLIN][ST_ESTIMATE] == 0 ||
+        transitions[ST_PULLIN][ST_REACQUIRE] == 0 || transitions[ST_VERIFY][ST_TRACK] == 0 ||
+        transitions[ST_VERIFY][ST_ESTIMATE] == 0 || transitions[ST_VERIFY][ST_REACQUIRE] == 0 ||
+        transitions[ST_TRACK][ST_HOLD] == 0 || transitions[ST_TRACK][ST_REACQUIRE] == 0 ||
+        transitions[ST_HOLD][ST_TRACK] == 0 || transitions[ST_HOLD][ST_REACQUIRE] == 0 ||
+        transitions[ST_REACQUIRE][ST_VERIFY] == 0 || transitions[ST_REACQUIRE][ST_ESTIMATE] == 0)
+      $fatal(1, "a transition of the state table was never taken");
+    if (false_locks == 0 || ramp_loads < 10)
+      $fatal(1, "false locks %0d, ramp loads %0d", false_locks, ramp_loads);
+    $display("false locks %0d, ramp preloads %0d", false_locks, ramp_loads);
+    $display("transitions seen:");
+    for (int a = 0; a < 8; a++) begin
+      for (int b = 0; b < 8; b++) begin
+        if (a != b && transitions[a][b] != 0)
+          $display("  %s -> %s: %0d", bgm_state_e'(a), bgm_state_e'(b), transitions[a][b]);
+      end
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

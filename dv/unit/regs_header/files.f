@@ -1,0 +1,2 @@
+rtl/bgm_pkg.sv
+dv/unit/regs_header/tb_regs_header.sv

@@ -1,0 +1,517 @@
+// Acquisition controller: presence, estimate, pull-in, verify, track, hold and reacquire.
+module bgm_acq_ctrl
+  import bgm_pkg::*;
+#(
+    parameter int TO_W   = 16,  // timeout and verify window bits used, 16 in the design
+    parameter int TICK_W = 16   // TICK_DIV bits used, 16 in the design
+) (
+    input logic      i_clk,
+    input logic      i_rst_n,
+    input logic      i_clear,
+    input logic      i_enable,
+    input bgm_acfg_t i_cfg,
+    input logic      i_rate_change,
+
+    // PRESENCE AND ESTIMATOR
+    input  logic               i_presence,
+    output logic               o_est_collect,
+    output logic               o_est_start,
+    input  logic               i_est_busy,
+    input  logic               i_est_done,
+    input  logic               i_est_valid,
+    input  logic signed [31:0] i_est_freq,
+    input  logic               i_est_request,
+
+    // LOOPS AND RING
+    input logic        i_car_lock,
+    input logic        i_tim_lock,
+    input logic        i_tim_epoch,
+    input logic        i_rewind_busy,
+    input logic        i_rewind_done,
+    input logic [31:0] i_nco_freq,
+    input logic [31:0] i_nco_scale,
+
+    // CONTROL OUTPUTS
+    output bgm_state_e         o_state,
+    output logic               o_mark_set,
+    output logic               o_mark_clear,
+    output logic               o_mark_oldest,
+    output logic               o_rewind_req,
+    output logic               o_deliver,
+    output logic               o_track,
+    output logic               o_car_mode,
+    output logic               o_gear,
+    output logic               o_freeze,
+    output logic               o_nco_est_load,
+    output logic               o_nco_rescale,
+    output logic               o_nco_ramp_load,
+    output logic signed [31:0] o_nco_ramp,
+    output logic signed [31:0] o_doppler_rate,
+
+    // EVENTS
+    output logic o_ev_lock,
+    output logic o_ev_lock_loss,
+    output logic o_ev_false_lock,
+    output logic o_ev_est_fail,
+    output logic o_ev_timeout
+);
+
+  localparam logic [TO_W-1:0] TIMER_MAX = '1;
+
+  // MICROSECOND TICK
+  // The tick divider restarts at every state entry, so a timeout of T lands exactly
+  // T * TICK_DIV cycles after entry. TICK_DIV = 0 behaves as 1.
+  bgm_state_e              state_r;
+  bgm_state_e              state_nxt;
+  logic                    state_change;
+
+  logic       [TICK_W-1:0] tick_count_r;
+  logic       [TICK_W-1:0] tick_count_nxt;
+  logic       [  TO_W-1:0] timer_r;
+  logic       [  TO_W-1:0] timer_nxt;
+  logic                    tick;
+
+  assign state_change = state_nxt != state_r;
+  assign tick = ({1'b0, tick_count_r} + 1'b1) >= {1'b0, i_cfg.tick_div[TICK_W-1:0]};
+
+  always_comb begin
+    if (state_change) begin
+      tick_count_nxt = '0;
+      timer_nxt      = '0;
+    end else begin
+      tick_count_nxt = tick ? '0 : tick_count_r + 1'b1;
+      timer_nxt      = (tick && timer_r != TIMER_MAX) ? timer_r + 1'b1 : timer_r;
+    end
+  end
+
+  // STATE TIMEOUTS
+  logic [TO_W-1:0] timeout_value;
+  logic            timeout;
+  logic            window_done;
+
+  always_comb begin
+    case (state_r)
+      ST_PRESENCE:  timeout_value = i_cfg.to_presence[TO_W-1:0];
+      ST_ESTIMATE:  timeout_value = i_cfg.to_estimate[TO_W-1:0];
+      ST_PULLIN:    timeout_value = i_cfg.to_pullin[TO_W-1:0];
+      ST_VERIFY:    timeout_value = i_cfg.to_verify[TO_W-1:0];
+      ST_HOLD:      timeout_value = i_cfg.to_hold[TO_W-1:0];
+      ST_REACQUIRE: timeout_value = i_cfg.to_reacq[TO_W-1:0];
+      default:      timeout_value = TIMER_MAX;
+    endcase
+    timeout     = timer_r >= timeout_value;
+    window_done = timer_r >= i_cfg.verify_window[TO_W-1:0];
+  end
+
+  // INPUT CONDITIONS
+  // Presence history is held low in IDLE, so a signal that is already present at enable
+  // counts as an onset.
+  logic presence_d_r;
+  logic presence_rise;
+  logic lock;
+  logic rate_epoch;
+
+  assign presence_rise = i_presence && !presence_d_r;
+  assign lock          = i_car_lock && i_tim_lock;
+  assign rate_epoch    = i_tim_epoch && i_rate_change;
+
+  // ESTIMATOR HANDSHAKE
+  // A start waits until the estimator is idle, and only the done of our own start is taken.
+  logic est_want_r;
+  logic est_want_nxt;
+  logic est_run_r;
+  logic est_run_nxt;
+  logic est_start_r;
+  logic est_start_nxt;
+  logic est_result;
+  logic job_periodic_r;
+  logic job_periodic_nxt;
+
+  assign est_result = est_run_r && i_est_done;
+
+  // PERIODIC RERUN
+  logic [31:0] period_count_r;
+  logic [31:0] period_count_nxt;
+  logic        period_due;
+  logic        rerun_req;
+  logic        rerun;
+  logic        skip;
+
+  assign period_due = i_cfg.est_periodic && period_count_r >= i_cfg.est_period;
+
+  // A request or a periodic slot that finds the estimator busy is dropped. A dropped slot
+  // also breaks the estimate history, so the next rate is taken over a full period.
+  always_comb begin
+    rerun_req = state_r == ST_TRACK && !state_change && (i_est_request || period_due);
+    rerun     = rerun_req && !i_est_busy && !est_run_r && !est_want_r;
+    skip      = rerun_req && period_due && !rerun;
+
+    if (state_r != ST_TRACK || state_change || rerun || skip) begin
+      period_count_nxt = '0;
+    end else begin
+      period_count_nxt = period_count_r + {31'd0, tick};
+    end
+  end
+
+  // IN-TRACK ESTIMATE CHECK
+  logic false_lock;
+
+  bgm_acq_ctrl_check u_check (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (i_clear),
+      .i_active       (state_r == ST_TRACK && !state_change),
+      .i_start        (state_r == ST_TRACK && est_result && i_est_valid),
+      .i_drop_history (skip || (est_result && !i_est_valid)),
+      .i_periodic     (job_periodic_r),
+      .i_est_freq     (i_est_freq),
+      .i_nco_scale    (i_nco_scale),
+      .i_nco_freq     (i_nco_freq),
+      .i_thresh       (i_cfg.false_lock_thresh),
+      .i_ramp_preload (i_cfg.ramp_preload),
+      .i_est_period   (i_cfg.est_period),
+      .o_false_lock   (false_lock),
+      .o_doppler_rate (o_doppler_rate),
+      .o_nco_ramp     (o_nco_ramp),
+      .o_nco_ramp_load(o_nco_ramp_load)
+  );
+
+  // STATE MACHINE
+  logic mark_valid_r;
+  logic mark_valid_nxt;
+  logic mark_set_nxt;
+  logic mark_clear_nxt;
+  logic mark_oldest_nxt;
+  logic blind_retry;
+  logic rewind_req_nxt;
+  logic nco_est_load_nxt;
+  logic nco_rescale_nxt;
+  logic ev_lock_nxt;
+  logic ev_lock_loss_nxt;
+  logic ev_false_lock_nxt;
+  logic ev_est_fail_nxt;
+  logic ev_timeout_nxt;
+
+  always_comb begin
+    state_nxt         = state_r;
+    mark_set_nxt      = 1'b0;
+    blind_retry       = 1'b0;
+    rewind_req_nxt    = 1'b0;
+    nco_est_load_nxt  = 1'b0;
+    nco_rescale_nxt   = 1'b0;
+    ev_lock_nxt       = 1'b0;
+    ev_lock_loss_nxt  = 1'b0;
+    ev_false_lock_nxt = 1'b0;
+    ev_est_fail_nxt   = 1'b0;
+    ev_timeout_nxt    = 1'b0;
+
+    if (i_clear || !i_enable) begin
+      state_nxt = ST_IDLE;
+    end else begin
+      case (state_r)
+        ST_IDLE: begin
+          state_nxt = ST_PRESENCE;
+        end
+
+        ST_PRESENCE: begin
+          if (presence_rise) begin
+            mark_set_nxt = 1'b1;
+            state_nxt    = ST_ESTIMATE;
+          end else if (timeout) begin
+            blind_retry    = 1'b1;
+            ev_timeout_nxt = 1'b1;
+            state_nxt      = ST_ESTIMATE;
+          end
+        end
+
+        ST_ESTIMATE: begin
+          mark_set_nxt = presence_rise;
+          if (est_result && i_est_valid) begin
+            nco_est_load_nxt = 1'b1;
+            state_nxt        = ST_PULLIN;
+          end else if (est_result) begin
+            ev_est_fail_nxt = 1'b1;
+            state_nxt       = ST_PRESENCE;
+          end else if (timeout) begin
+            ev_timeout_nxt = 1'b1;
+            state_nxt      = ST_PRESENCE;
+          end
+        end
+
+        ST_PULLIN: begin
+          mark_set_nxt = presence_rise;
+          if (rate_epoch) begin
+            nco_rescale_nxt = 1'b1;
+            state_nxt       = ST_REACQUIRE;
+          end else if (lock) begin
+            state_nxt = ST_VERIFY;
+          end else if (timeout) begin
+            ev_timeout_nxt = 1'b1;
+            state_nxt      = ST_ESTIMATE;
+          end
+        end
+
+        ST_VERIFY: begin
+          if (rate_epoch) begin
+            nco_rescale_nxt = 1'b1;
+            state_nxt       = ST_REACQUIRE;
+          end else if (!lock) begin
+            state_nxt = ST_ESTIMATE;
+          end else if (window_done) begin
+            ev_lock_nxt    = 1'b1;
+            rewind_req_nxt = 1'b1;
+            state_nxt      = ST_TRACK;
+          end else if (timeout) begin
+            ev_timeout_nxt = 1'b1;
+            state_nxt      = ST_ESTIMATE;
+          end
+        end
+
+        ST_TRACK: begin
+          if (rate_epoch) begin
+            nco_rescale_nxt = 1'b1;
+            state_nxt       = ST_REACQUIRE;
+          end else if (false_lock) begin
+            ev_false_lock_nxt = 1'b1;
+            nco_est_load_nxt  = 1'b1;
+            state_nxt         = ST_REACQUIRE;
+          end else if (!lock && !i_rewind_busy) begin
+            ev_lock_loss_nxt = 1'b1;
+            state_nxt        = ST_HOLD;
+          end
+        end
+
+        ST_HOLD: begin
+          if (rate_epoch) begin
+            nco_rescale_nxt = 1'b1;
+            state_nxt       = ST_REACQUIRE;
+          end else if (lock) begin
+            state_nxt = ST_TRACK;
+          end else if (timeout) begin
+            ev_timeout_nxt = 1'b1;
+            state_nxt      = ST_REACQUIRE;
+          end
+        end
+
+        ST_REACQUIRE: begin
+          mark_set_nxt    = presence_rise;
+          nco_rescale_nxt = rate_epoch;
+          if (lock) begin
+            state_nxt = ST_VERIFY;
+          end else if (timeout) begin
+            ev_timeout_nxt = 1'b1;
+            state_nxt      = ST_ESTIMATE;
+          end
+        end
+
+        default: state_nxt = ST_IDLE;
+      endcase
+    end
+  end
+
+  // MARK HOUSEKEEPING
+  always_comb begin
+    mark_clear_nxt  = 1'b0;
+    mark_oldest_nxt = blind_retry;
+    if ((state_r == ST_TRACK || state_r == ST_HOLD) && state_nxt != ST_TRACK &&
+        state_nxt != ST_HOLD) begin
+      mark_clear_nxt = 1'b1;
+    end
+    if (state_nxt == ST_ESTIMATE && state_change && !mark_valid_r && !mark_set_nxt) begin
+      mark_oldest_nxt = 1'b1;
+    end
+
+    mark_valid_nxt = mark_valid_r;
+    if (i_clear || !i_enable || mark_clear_nxt || i_rewind_done) begin
+      mark_valid_nxt = 1'b0;
+    end
+    if (mark_set_nxt || mark_oldest_nxt) begin
+      mark_valid_nxt = 1'b1;
+    end
+  end
+
+  // ESTIMATOR STARTS
+  always_comb begin
+    est_want_nxt     = est_want_r;
+    est_run_nxt      = est_run_r;
+    est_start_nxt    = 1'b0;
+    job_periodic_nxt = job_periodic_r;
+
+    if (est_result) begin
+      est_run_nxt = 1'b0;
+    end
+
+    if (state_change) begin
+      est_want_nxt = state_nxt == ST_ESTIMATE;
+      est_run_nxt  = 1'b0;
+    end else if (rerun) begin
+      est_want_nxt     = 1'b1;
+      job_periodic_nxt = period_due && !i_est_request;
+    end
+
+    if (est_want_nxt && !est_run_nxt && !i_est_busy) begin
+      est_start_nxt = 1'b1;
+      est_want_nxt  = 1'b0;
+      est_run_nxt   = 1'b1;
+    end
+    if (state_nxt == ST_ESTIMATE && state_change) begin
+      job_periodic_nxt = 1'b0;
+    end
+  end
+
+  // REGISTERS
+  logic mark_set_r;
+  logic mark_clear_r;
+  logic mark_oldest_r;
+  logic rewind_req_r;
+  logic nco_est_load_r;
+  logic nco_rescale_r;
+  logic ev_lock_r;
+  logic ev_lock_loss_r;
+  logic ev_false_lock_r;
+  logic ev_est_fail_r;
+  logic ev_timeout_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r         <= ST_IDLE;
+      tick_count_r    <= '0;
+      timer_r         <= '0;
+      presence_d_r    <= 1'b0;
+      mark_valid_r    <= 1'b0;
+      mark_set_r      <= 1'b0;
+      mark_clear_r    <= 1'b0;
+      mark_oldest_r   <= 1'b0;
+      rewind_req_r    <= 1'b0;
+      nco_est_load_r  <= 1'b0;
+      nco_rescale_r   <= 1'b0;
+      ev_lock_r       <= 1'b0;
+      ev_lock_loss_r  <= 1'b0;
+      ev_false_lock_r <= 1'b0;
+      ev_est_fail_r   <= 1'b0;
+      ev_timeout_r    <= 1'b0;
+      est_want_r      <= 1'b0;
+      est_run_r       <= 1'b0;
+      est_start_r     <= 1'b0;
+      job_periodic_r  <= 1'b0;
+      period_count_r  <= '0;
+    end else begin
+      state_r         <= state_nxt;
+      tick_count_r    <= tick_count_nxt;
+      timer_r         <= timer_nxt;
+      presence_d_r    <= i_presence && state_r != ST_IDLE;
+      mark_valid_r    <= mark_valid_nxt;
+      mark_set_r      <= mark_set_nxt;
+      mark_clear_r    <= mark_clear_nxt;
+      mark_oldest_r   <= mark_oldest_nxt;
+      rewind_req_r    <= rewind_req_nxt;
+      nco_est_load_r  <= nco_est_load_nxt;
+      nco_rescale_r   <= nco_rescale_nxt;
+      ev_lock_r       <= ev_lock_nxt;
+      ev_lock_loss_r  <= ev_lock_loss_nxt;
+      ev_false_lock_r <= ev_false_lock_nxt;
+      ev_est_fail_r   <= ev_est_fail_nxt;
+      ev_timeout_r    <= ev_timeout_nxt;
+      est_want_r      <= est_want_nxt;
+      est_run_r       <= est_run_nxt;
+      est_start_r     <= est_start_nxt;
+      job_periodic_r  <= job_periodic_nxt;
+      period_count_r  <= period_count_nxt;
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_cfg;  // SETTLE_LEN belongs to the ring
+  assign unused_cfg      = ^i_cfg.settle_len;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // OUTPUTS
+  assign o_state         = state_r;
+  assign o_est_collect   = state_r == ST_PRESENCE;
+  assign o_est_start     = est_start_r;
+  assign o_mark_set      = mark_set_r;
+  assign o_mark_clear    = mark_clear_r;
+  assign o_mark_oldest   = mark_oldest_r;
+  assign o_rewind_req    = rewind_req_r;
+  assign o_deliver       = state_r == ST_TRACK || state_r == ST_HOLD;
+  assign o_track         = state_r == ST_TRACK;
+  assign o_car_mode      = state_r == ST_VERIFY || state_r == ST_TRACK || state_r == ST_HOLD;
+  assign o_gear          = o_car_mode;
+  assign o_freeze        = state_r == ST_HOLD;
+  assign o_nco_est_load  = nco_est_load_r;
+  assign o_nco_rescale   = nco_rescale_r;
+  assign o_ev_lock       = ev_lock_r;
+  assign o_ev_lock_loss  = ev_lock_loss_r;
+  assign o_ev_false_lock = ev_false_lock_r;
+  assign o_ev_est_fail   = ev_est_fail_r;
+  assign o_ev_timeout    = ev_timeout_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Cycles spent in the current state, for the bound checks
+  localparam int STAY_W = TO_W + TICK_W + 1;
+  localparam logic [STAY_W-1:0] TIMED_BOUND =
+      STAY_W'((2 ** TO_W - 1) * ((TICK_W > 0) ? (2 ** TICK_W - 1) : 1));
+
+  logic [STAY_W-1:0] stay_r;
+  logic              track_lost_r;
+  logic              idle_go_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stay_r       <= '0;
+      track_lost_r <= 1'b0;
+      idle_go_r    <= 1'b0;
+    end else begin
+      stay_r       <= state_change ? '0 : (stay_r == '1) ? stay_r : stay_r + 1'b1;
+      track_lost_r <= state_r == ST_TRACK && !lock && !i_rewind_busy;
+      idle_go_r    <= state_r == ST_IDLE && i_enable && !i_clear;
+    end
+  end
+
+  // Bounds, one expression each so that the formal flow can read them
+  ap_presence_bound :
+  assert property (@(posedge i_clk) !i_rst_n || !(state_r == ST_PRESENCE && stay_r > TIMED_BOUND));
+  ap_estimate_bound :
+  assert property (@(posedge i_clk) !i_rst_n || !(state_r == ST_ESTIMATE && stay_r > TIMED_BOUND));
+  ap_pullin_bound :
+  assert property (@(posedge i_clk) !i_rst_n || !(state_r == ST_PULLIN && stay_r > TIMED_BOUND));
+  ap_verify_bound :
+  assert property (@(posedge i_clk) !i_rst_n || !(state_r == ST_VERIFY && stay_r > TIMED_BOUND));
+  ap_hold_bound :
+  assert property (@(posedge i_clk) !i_rst_n || !(state_r == ST_HOLD && stay_r > TIMED_BOUND));
+  ap_reacq_bound :
+  assert property (@(posedge i_clk) !i_rst_n || !(state_r == ST_REACQUIRE && stay_r > TIMED_BOUND));
+  ap_track_reaction :
+  assert property (@(posedge i_clk) !i_rst_n || !(track_lost_r && state_r == ST_TRACK));
+  ap_idle_exit :
+  assert property (@(posedge i_clk) !i_rst_n || !(idle_go_r && state_r == ST_IDLE));
+  ap_deliver_states :
+  assert property (@(posedge i_clk) !i_rst_n || !(o_deliver && state_r != ST_TRACK && state_r != ST_HOLD));
+  ap_mark_exclusive :
+  assert property (@(posedge i_clk) !i_rst_n || !(o_mark_clear && (o_mark_set || o_mark_oldest)));
+
+`ifndef FORMAL
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_clear || !i_enable) |=> state_r == ST_IDLE)
+  else $error("clear or disable did not reach IDLE");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rewind_req |-> state_r == ST_TRACK && $past(
+      state_r
+  ) == ST_VERIFY)
+  else $error("rewind request outside the VERIFY to TRACK step");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_est_start |-> !$past(i_est_busy))
+  else $error("estimator started while busy");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_PULLIN |-> !o_car_mode && !o_gear && !o_deliver)
+  else $error("PULLIN outputs");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_timeout |-> $past(timeout))
+  else $error("timeout event without a timeout");
+`endif
+`endif
+
+endmodule
