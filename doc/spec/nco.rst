@@ -1,0 +1,198 @@
+NCO and derotator
+~~~~~~~~~~~~~~~~~
+
+The NCO sits between the Farrow and the carrier unit, at four samples per bit. It keeps a 32-bit phase,
+the frequency word F_ext and the ramp word R_ext, applies one loop correction from the carrier unit to
+every sample, and turns each sample by exp(−j·2π·phase/2^32) with 16-bit sine and cosine from a
+quarter-wave table. A positive carrier offset therefore needs a positive F.
+
+The unit is ``bgm_nco``. It contains the phase accumulator with the frequency and ramp words
+(``bgm_nco_phase``) with a sequential multiplier for word loads (``bgm_nco_mul``), the sine and cosine
+lookup (``bgm_sincos`` with the generated table
+``bgm_sincos_table``), the complex multiplier (``bgm_derotator``) and the primed correction FIFO
+(``bgm_timing_fifo``).
+
+Ports
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``i_rcfg``, ``i_cfg_load``
+     - in
+     - reader-side configuration and its immediate-load pulse
+   * - ``i_valid``, ``i_smp``
+     - in
+     - Farrow output, at most one sample per clock
+   * - ``o_valid``, ``o_smp``
+     - out
+     - derotated samples, flags passed through unchanged
+   * - ``i_corr_valid``, ``i_corr``
+     - in
+     - one ``bgm_car_corr_t`` per derotated sample, in order
+   * - ``i_est_load``, ``i_est_freq``
+     - in
+     - load F_ext from the estimator result, R_ext = 0
+   * - ``i_rescale``
+     - in
+     - multiply F_ext by RATE_RATIO and R_ext by its square
+   * - ``i_ramp_load``, ``i_ramp``
+     - in
+     - load the RAMP word
+   * - ``o_freq``, ``o_freq_frac``
+     - out
+     - F_ext[55:24] and F_ext[23:0]
+   * - ``o_ramp``
+     - out
+     - R_ext[39:8]
+   * - ``o_phase``, ``o_phase_valid``
+     - out
+     - phase applied to each ``o_smp`` sample, aligned with ``o_valid`` (verification probe)
+
+``i_clear`` and reset set the phase, F_ext and R_ext to zero, empty the pipeline and prime the correction
+FIFO again with K zeros. ``i_clear`` keeps the configuration.
+
+Phase and frequency
+^^^^^^^^^^^^^^^^^^^
+
+F_ext is 56 bits signed (Q32.24, one turn per sample = 2^56). R_ext is 40 bits signed with its LSB
+2^-8 of the F_ext LSB. For input sample m with correction c popped by that sample:
+
+   phase[m] = phase[m−1] + F_ext[55:24] + c.phase   (modulo 2^32)
+
+   then F_ext += (R_ext >>> 8) + c.dfreq,   R_ext += c.dramp
+
+F_ext[55:24] is the word as it stands when sample m arrives, so a change of F_ext or R_ext, from a
+correction or from a load, alters only the increments of later samples. The phase never changes except
+by this step. ``bgm_nco_phase`` carries the property as a one-expression assertion (phase of a sample
+equals the phase of the previous sample plus the increment then due plus the correction), and
+``formal/nco`` proves it by k-induction with SymbiYosys on free inputs.
+
+Every input sample pops one correction from a FIFO primed with K = LOOP_DELAY = 32 zero entries, and
+every ``i_corr_valid`` pushes one. The correction that the carrier unit computes from derotated sample
+n is popped by input sample n + K. Its phase step is part of the phase of that sample, and its
+``dfreq`` and ``dramp`` change the increments from sample n + K + 1 on. At one sample per clock the
+carrier may take up to 26 clocks from ``o_valid`` to the matching ``i_corr_valid`` before the FIFO runs
+dry.
+
+Loads
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - pulse
+     - new value
+     - written
+   * - ``i_est_load``
+     - F_ext = low 56 bits of EST_FREQ × NCO_SCALE (signed by unsigned), R_ext = 0
+     - 15 clocks after the pulse
+   * - ``i_rescale``
+     - F_ext = (F_ext × RATE_RATIO) >>> 30, R_ext = (R_ext × Q) >>> 30 with Q = (RATE_RATIO²) >> 30
+       (UQ4.30), from the words at the pulse
+     - 43 clocks after the pulse
+   * - ``i_ramp_load``
+     - R_ext[39:8] = RAMP, R_ext[7:0] = 0
+     - at the clock edge that samples the pulse
+
+Loads are rare, so one multiplier forms a 17 by 17 bit chunk product per clock and sums the result
+column by column. Sample updates made between a pulse and its write are overwritten, so the controller
+issues loads while the loop integrators are held. An ``i_est_load`` or ``i_rescale`` pulse must not
+arrive while the previous one is still being multiplied, which an assertion checks. When writes meet on
+one edge, an estimate load wins over a rescale, which wins over ``i_ramp_load``, which wins over the
+sample update.
+
+NCO_SCALE = round(2^24·150e3/R) for bit rate R, for example 629,146 at 4 Mbps and 251,658 at 10 Mbps.
+NCO_SCALE and RATE_RATIO are loaded during reset, on ``i_cfg_load`` and when an input sample carries
+``flags.epoch``.
+
+Rewind
+^^^^^^
+
+The settle pass starts at a sample with ``flags.rewind`` whose predecessor had no ``flags.settle``. The
+unit records that sample's phase and adds to it the phase step of every correction popped during the
+settle pass. At the delivery-pass rewind sample (``flags.rewind`` after a ``flags.settle`` sample) the
+phase is that record plus the sample's own correction, instead of the previous phase plus F_ext[55:24].
+
+This steps the phase back by exactly the sum of the increments F_ext[55:24] applied over the N settle
+samples. With the frequency word held, as the carrier unit does during settle, that sum is
+N·F + N(N−1)/2·R, with F the word after the first settle sample and R = R_ext >>> 8. The hardware adds
+the truncated words, so it needs no multiplier and differs from the closed form by less than N LSB of
+phase (2^-32 turn each). The delivery pass thus starts with the carrier phase reached at the end of the
+settle pass, minus nothing that the loop did not correct.
+
+Sine, cosine and derotation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The phase is rounded to a 12-bit angle a = round(phase/2^20) modulo 4096. A table of 1,025 entries
+T[k] = round(32767·sin(πk/2048)), k = 0 to 1024, gives sin(2πa/4096) by quadrant folding (T[i], T[1024 − i],
+−T[i], −T[1024 − i] for quadrants 0 to 3, i the low 10 bits), and the cosine is the sine of a + 1024.
+The table is ``rtl/bgm_sincos_table.sv``, written by ``dv/unit/nco/gen_sincos_table.py``.
+
+   I' = round((I·cos + Q·sin) / 2^15),   Q' = round((Q·cos − I·sin) / 2^15)
+
+both saturated to 16 bits. The 12-bit angle limits spurs to about −72 dBc.
+
+Latency
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - clocks
+   * - ``i_valid`` to ``o_valid``, ``o_phase_valid``
+     - 5
+   * - ``i_est_load`` to new ``o_freq``
+     - 15
+   * - ``i_rescale`` to new ``o_freq`` and ``o_ramp``
+     - 43
+   * - ``i_ramp_load`` to new ``o_ramp``
+     - 1
+
+Verification
+^^^^^^^^^^^^
+
+``make unit-nco`` runs ``dv/unit/nco``. The bench holds its own model of the phase, F_ext, R_ext and the
+correction FIFO, written from this section, and checks the phase of every sample exactly and every
+derotated value against floating point. ``gen.py`` computes the expected rewind step-back with an
+integer model of F_ext and R_ext. The proof runs with
+``sby -f -d build/formal_nco formal/nco/nco.sby`` from the repository root.
+
+.. list-table:: Results of the last run
+   :header-rows: 1
+
+   * - check
+     - limit
+     - result
+   * - phase of 3,200 samples with random gaps and random corrections, across an estimate load, a ramp
+       load and rescales by 1.5 and 2/3
+     - exact
+     - exact
+   * - frequency and ramp words after each load
+     - exact
+     - exact
+   * - derotation against floating point at the 12-bit angle
+     - 3 LSB
+     - 2 LSB
+   * - reset and ``i_clear`` in mid traffic, then 200 samples each
+     - exact
+     - exact
+   * - rewind step-back for N = 300, 1,000 and 4,000 with ramps of 5,000, −70,000 and 123,456
+     - integer model
+     - equal
+   * - step-back against N·F + N(N−1)/2·R
+     - N LSB
+     - within N
+   * - SFDR, 4,096-point Blackman-Harris DFT of a full-scale tone
+     - 70 dBc
+     - 72.2 dBc
+   * - phase continuity and the load sequencing invariants, k-induction
+     - proof
+     - passed (depth 4)
+
+Not run yet: synthesis timing. The F_ext update is a three-operand 56-bit add in one clock, which is
+the path most likely to need splitting at 360 MHz.

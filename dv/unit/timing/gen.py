@@ -1,0 +1,169 @@
+#!/usr/bin/env python3
+"""Stimulus and expected values for tb_timing: Farrow accuracy and a closed GMSK timing loop."""
+import sys
+from pathlib import Path
+
+import numpy as np
+from scipy.special import erf
+
+OUT = Path(sys.argv[1])
+OUT.mkdir(parents=True, exist_ok=True)
+RNG = np.random.default_rng(7)
+FRAC = 2**30
+
+# FARROW ACCURACY
+# Band-limited complex noise at up to 8 samples per bit, cubic Lagrange at exact positions.
+N_IN = 6000
+RATIOS = [1.0, 1.37, 2.0, 0.93]
+N_OUT = 2500
+START = 4
+
+
+def lagrange(x, pos):
+    base = np.floor(pos).astype(int)
+    f = pos - base
+    xm1, x0, x1, x2 = x[base - 1], x[base], x[base + 1], x[base + 2]
+    return (xm1 * (-f * (f - 1) * (f - 2) / 6) + x0 * ((f + 1) * (f - 1) * (f - 2) / 2)
+            + x1 * (-(f + 1) * f * (f - 2) / 2) + x2 * ((f + 1) * f * (f - 1) / 6))
+
+
+spec = np.fft.fft(RNG.normal(size=N_IN) + 1j * RNG.normal(size=N_IN))
+freqs = np.fft.fftfreq(N_IN)
+spec[np.abs(freqs) > 0.11] = 0
+sig = np.fft.ifft(spec)
+sig *= 1500 / np.max(np.abs(np.concatenate([sig.real, sig.imag])))
+xi = np.round(sig.real).astype(int)
+xq = np.round(sig.imag).astype(int)
+np.savetxt(OUT / "farrow_in.txt", np.c_[xi, xq], fmt="%d")
+
+with open(OUT / "farrow_exp.txt", "w") as fh:
+    for ratio in RATIOS:
+        fixed = int(round(ratio * FRAC))
+        pos = START + np.arange(N_OUT) * fixed / FRAC
+        yi = 8 * lagrange(xi.astype(float), pos)
+        yq = 8 * lagrange(xq.astype(float), pos)
+        fh.write(f"{fixed} {N_OUT}\n")
+        for a, b in zip(yi, yq):
+            fh.write(f"{a:.3f} {b:.3f}\n")
+
+# GMSK MODEL
+OS = 64
+BT = 0.25
+N_BITS = 6000
+
+
+def freq_pulse():
+    t = (np.arange(-2 * OS, 2 * OS) + 0.5) / OS
+    k = np.pi * BT * np.sqrt(2 / np.log(2))
+    g = 0.5 * (erf(k * (t + 0.5)) - erf(k * (t - 0.5)))
+    return g / g.sum()
+
+
+def c0_pulse(t):
+    """Laurent main pulse for h = 0.5, L = 4, t in bit periods."""
+    gp = freq_pulse()
+    q = np.concatenate([[0.0], np.cumsum(gp) * 0.5])
+    tq = np.arange(len(q)) / OS
+
+    def qf(tt):
+        return np.interp(tt, tq, q, left=0.0, right=0.5)
+
+    def s(tt):
+        out = np.zeros_like(tt)
+        m1 = (tt >= 0) & (tt < 4)
+        out[m1] = np.sin(np.pi * qf(tt[m1]))
+        m2 = (tt >= 4) & (tt < 8)
+        out[m2] = np.sin(np.pi / 2 - np.pi * qf(tt[m2] - 4))
+        return out
+
+    c = np.ones_like(t)
+    for i in range(4):
+        c = c * s(t + i)
+    c[(t < 0) | (t > 5)] = 0
+    return c
+
+
+d = 1 - 2 * RNG.integers(0, 2, N_BITS)
+alpha = d * np.roll(d, 1) * (-1) ** np.arange(N_BITS)
+up = np.zeros(N_BITS * OS)
+up[::OS] = alpha
+phase = np.pi / 2 * np.cumsum(np.convolve(up, freq_pulse())[: N_BITS * OS])
+fine_t = np.arange(N_BITS * OS) / OS  # in bits
+
+
+def sample(times_bits, carrier):
+    ph = np.interp(times_bits, fine_t, phase)
+    return np.exp(1j * (ph + carrier))
+
+
+# C0 taps at four samples per bit, Q1.14 with unit DC gain
+taps = c0_pulse(np.arange(21) / 4.0)
+taps = taps / taps.sum()
+taps_q = np.round(taps * 2**14).astype(int)
+np.savetxt(OUT / "c0_taps.txt", taps_q, fmt="%d")
+
+# Float replica of the loop detector on ideally timed 4-sps samples
+AMP = 1400.0
+CARRIER = 0.9
+
+
+def detector_mean(offset_bits):
+    t = 40 + offset_bits + np.arange(4 * (N_BITS - 120)) / 4.0
+    x = 8 * AMP * sample(t, CARRIER)
+    y = np.convolve(x, taps_q[::-1] / 2**14)[20:]  # y[n] centred on x[n+10]
+    r = y * y / 2**15
+    n = np.arange(40, len(r) - 40, 4)
+    e = np.real(np.conj(r[n - 2]) * (r[n] - r[n - 4])) / 2**8
+    return e.mean(), np.mean(np.abs(y) ** 2)
+
+
+grid = np.linspace(-0.5, 0.5, 81)
+curve = np.array([detector_mean(g)[0] for g in grid])
+# stable zero: negative to positive crossing
+idx = np.where((curve[:-1] < 0) & (curve[1:] >= 0))[0][0]
+tau0 = grid[idx] - curve[idx] * (grid[idx + 1] - grid[idx]) / (curve[idx + 1] - curve[idx])
+kd_bit = (detector_mean(tau0 + 0.02)[0] - detector_mean(tau0 - 0.02)[0]) / 0.04
+kd = kd_bit / 4  # error LSB per output sample
+power = detector_mean(tau0)[1]
+
+
+def gains(blt, zeta=0.707):
+    theta = blt / (zeta + 1 / (4 * zeta))
+    den = 1 + 2 * zeta * theta + theta**2
+    kp_tot = 4 * zeta * theta / den
+    ki_tot = 4 * theta**2 / den
+    return kp_tot / kd, ki_tot / (4 * kd)
+
+
+def encode(value, offset):
+    for shift in range(32):
+        mant = value * 2 ** (offset + shift)
+        if mant >= 127.5:
+            return int(round(mant)), shift
+    return 255, 31
+
+
+BLT = 0.005
+kp, ki = gains(BLT)
+kp_m, kp_s = encode(kp, 14)
+ki_m, ki_s = encode(ki, 22)
+
+# Input stream: 4.6 samples per bit with a 200 ppm rate error and a fractional start
+SPS = 4.6 * (1 + 2e-4)
+N_LOOP = int((N_BITS - 200) * SPS)
+START_BITS = 60.37
+t_in = START_BITS + np.arange(N_LOOP) / SPS
+x_in = AMP * sample(t_in, CARRIER)
+np.savetxt(OUT / "loop_in.txt", np.c_[np.round(x_in.real), np.round(x_in.imag)].astype(int), fmt="%d")
+
+# The replica's C0 output n is centred on sample n + 10, two and a half bits later, so the
+# loop settles with bit instants at tau0 + 2.5 modulo one bit.
+bit_phase = (tau0 + 2.5) % 1.0
+first = np.ceil(START_BITS - bit_phase)
+t0_samples = (first + bit_phase - START_BITS) * SPS
+ratio_nominal = int(round(4.6 / 4 * FRAC))
+with open(OUT / "loop_cfg.txt", "w") as fh:
+    fh.write(f"{ratio_nominal} {kp_m} {kp_s} {ki_m} {ki_s} {N_LOOP}\n")
+    fh.write(f"{t0_samples:.6f} {SPS:.9f}\n")
+print(f"tau0 {tau0:.4f} bit, Kd {kd:.1f} LSB per output sample, power {power:.0f}")
+print(f"Kp {kp_m}*2^-(14+{kp_s}), Ki {ki_m}*2^-(22+{ki_s}), ratio {ratio_nominal}")

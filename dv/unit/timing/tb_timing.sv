@@ -1,0 +1,454 @@
+// Unit bench for bgm_timing: Farrow accuracy, intake and stalls, closed loop and rewind.
+module tb_timing;
+  import bgm_pkg::*;
+
+  localparam int MAX_IN = 40000;
+  localparam int WATCHDOG = 600000;
+  localparam real FRAC = 1073741824.0;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic clear = 1'b0;
+  bgm_rcfg_t rcfg;
+  logic cfg_load = 1'b0;
+  logic [1:0] rd_count;
+  bgm_ring_smp_t rd_smp0;
+  bgm_ring_smp_t rd_smp1;
+  logic [1:0] rd_take;
+  logic far_valid;
+  bgm_bb_smp_t far_smp;
+  logic c0_valid;
+  bgm_bb_smp_t c0_smp;
+  logic gear = 1'b0;
+  logic freeze = 1'b0;
+  logic lock;
+  logic [31:0] rate;
+  logic epoch;
+
+  always #1 clk = ~clk;
+
+  bgm_timing dut (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_clear   (clear),
+      .i_rcfg    (rcfg),
+      .i_cfg_load(cfg_load),
+      .i_rd_count(rd_count),
+      .i_rd_smp0 (rd_smp0),
+      .i_rd_smp1 (rd_smp1),
+      .o_rd_take (rd_take),
+      .o_valid   (far_valid),
+      .o_smp     (far_smp),
+      .i_c0_valid(c0_valid),
+      .i_c0      (c0_smp),
+      .i_gear    (gear),
+      .i_freeze  (freeze),
+      .o_lock    (lock),
+      .o_rate    (rate),
+      .o_epoch   (epoch)
+  );
+
+  // STIMULUS MEMORY AND RING MODEL
+  int in_i[MAX_IN];
+  int in_q[MAX_IN];
+  int in_count;
+  int order[MAX_IN * 2];  // sample index of each ring read, replays included
+  logic [MAX_IN*2-1:0] order_settle;
+  logic [MAX_IN*2-1:0] order_rewind;
+  logic [MAX_IN*2-1:0] order_epoch;
+  int order_len;
+  int rd_pos;  // next entry of order to present
+  int written;  // live mode: entries of order released so far
+  int mode;  // 0 all available, 1 one per clock, 2 fixed pattern of gaps
+  int taken_hist[6];
+  int cycle = 0;
+
+  function automatic bgm_ring_smp_t ring_entry(int k);
+    bgm_ring_smp_t s;
+    s = '0;
+    s.i = RING_W'(in_i[order[k]]);
+    s.q = RING_W'(in_q[order[k]]);
+    s.flags.settle = order_settle[k];
+    s.flags.rewind = order_rewind[k];
+    s.flags.epoch = order_epoch[k];
+    s.flags.dlv = 1'b1;
+    return s;
+  endfunction
+
+  int avail;
+  always_comb begin
+    avail = ((mode == 1) ? written : order_len) - rd_pos;
+    if (avail > 2) avail = 2;
+    if (avail < 0) avail = 0;
+    rd_count = 2'(avail);
+    if (mode == 2 && (cycle % 7 == 3 || cycle % 11 == 5)) rd_count = (avail > 0) ? 2'd1 : 2'd0;
+    if (mode == 2 && cycle % 13 == 0) rd_count = 2'd0;
+    rd_smp0 = (rd_pos < order_len) ? ring_entry(rd_pos) : '0;
+    rd_smp1 = (rd_pos + 1 < order_len) ? ring_entry(rd_pos + 1) : '0;
+  end
+
+  // Ring read and position probe share one block so that both see the values before the edge.
+  int out_count;
+  int issue_count;
+  int out_epoch;
+  int epoch_pulses;
+  int stall_with_output;
+  int max_backlog;
+  int since_strobe;
+  int seen_lead;
+  logic track_positions = 1'b0;
+  real bit_t0;
+  real bit_sps;
+  real strobe_err[$];
+  int strobe_src[$];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog expired");
+    if (rst_n && !clear) begin
+      if (rd_take > rd_count) $fatal(1, "took %0d with %0d presented", rd_take, rd_count);
+      if (dut.u_farrow.restart && dut.u_farrow.pass2) seen_lead = int'(dut.u_farrow.lead);
+      if (dut.u_farrow.issue) begin
+        issue_count++;
+        if (rd_take == 2'd0) stall_with_output++;
+        if (track_positions && dut.u_farrow.out_flags.strobe) begin
+          real pos, err;
+          pos = real'(taken_hist[2+int'(rd_take)]) + real'(dut.u_farrow.mu_r) / FRAC;
+          err = pos - bit_t0;
+          err = err - bit_sps * $floor(err / bit_sps + 0.5);
+          strobe_err.push_back(err / bit_sps);
+          strobe_src.push_back(rd_pos);
+        end
+      end
+      for (int k = 0; k < int'(rd_take); k++) begin
+        for (int h = 0; h < 5; h++) taken_hist[h] = taken_hist[h+1];
+        taken_hist[5] = order[rd_pos+k];
+      end
+      rd_pos = rd_pos + int'(rd_take);
+      if (mode == 1) begin
+        if (written < order_len) written = written + 1;
+        if (written - rd_pos > max_backlog) max_backlog = written - rd_pos;
+      end
+      if (epoch) epoch_pulses++;
+      if (far_valid) begin
+        if (far_smp.flags.strobe) begin
+          if (since_strobe < 4) $fatal(1, "strobes %0d outputs apart", since_strobe);
+          since_strobe = 1;
+        end else begin
+          since_strobe++;
+        end
+        out_count++;
+        if (far_smp.flags.epoch) out_epoch++;
+      end
+    end
+  end
+
+  // C0 FILTER MODEL
+  int taps[C0_TAPS];
+  bgm_bb_smp_t line[C0_TAPS];
+  logic [2:0] c0_pipe_valid;
+  bgm_bb_smp_t c0_pipe[3];
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (int k = 0; k < C0_TAPS; k++) line[k] = '0;
+      c0_pipe_valid <= '0;
+    end else begin
+      bgm_bb_smp_t y;
+      longint acc_i, acc_q;
+      y = '0;
+      if (far_valid) begin
+        for (int k = C0_TAPS - 1; k > 0; k--) line[k] = line[k-1];
+        line[0] = far_smp;
+        acc_i   = 0;
+        acc_q   = 0;
+        for (int k = 0; k < C0_TAPS; k++) begin
+          acc_i += longint'(taps[k]) * longint'(line[k].i);
+          acc_q += longint'(taps[k]) * longint'(line[k].q);
+        end
+        y.i = BB_W'(acc_i >>> 14);
+        y.q = BB_W'(acc_q >>> 14);
+        y.flags = line[C0_TAPS/2].flags;
+      end
+      c0_pipe_valid <= {c0_pipe_valid[1:0], far_valid};
+      c0_pipe[0] <= y;
+      c0_pipe[1] <= c0_pipe[0];
+      c0_pipe[2] <= c0_pipe[1];
+    end
+  end
+
+  assign c0_valid = c0_pipe_valid[2];
+  assign c0_smp   = c0_pipe[2];
+
+  // OUTPUT CAPTURE
+  int cap_i[$];
+  int cap_q[$];
+  always @(posedge clk) begin
+    if (rst_n && !clear && far_valid) begin
+      cap_i.push_back(int'(far_smp.i));
+      cap_q.push_back(int'(far_smp.q));
+    end
+  end
+
+  // HELPERS
+  function automatic real fabs(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  task automatic read_samples(string name, output int count);
+    int fd, a, b;
+    fd = $fopen(name, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", name);
+    count = 0;
+    while ($fscanf(
+        fd, "%d %d", a, b
+    ) == 2) begin
+      in_i[count] = a;
+      in_q[count] = b;
+      count++;
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic linear_order(int n);
+    for (int k = 0; k < n; k++) begin
+      order[k] = k;
+      order_settle[k] = 1'b0;
+      order_rewind[k] = 1'b0;
+      order_epoch[k] = 1'b0;
+    end
+    order_len = n;
+  endtask
+
+  task automatic restart_ring();
+    rd_pos = 0;
+    written = 0;
+    max_backlog = 0;
+    for (int h = 0; h < 6; h++) taken_hist[h] = 0;
+    cap_i.delete();
+    cap_q.delete();
+    issue_count = 0;
+    out_count = 0;
+    out_epoch = 0;
+    epoch_pulses = 0;
+    stall_with_output = 0;
+    since_strobe = 4;
+  endtask
+
+  task automatic pulse_reset(bit use_clear);
+    @(negedge clk);
+    if (use_clear) clear = 1'b1;
+    else rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    restart_ring();
+    clear = 1'b0;
+    rst_n = 1'b1;
+  endtask
+
+  task automatic set_gains(int kp_m, int kp_s, int ki_m, int ki_s);
+    rcfg.tim_kp_pull  = '{mant: 8'(kp_m), shift: 5'(kp_s)};
+    rcfg.tim_ki_pull  = '{mant: 8'(ki_m), shift: 5'(ki_s)};
+    rcfg.tim_kp_track = rcfg.tim_kp_pull;
+    rcfg.tim_ki_track = rcfg.tim_ki_pull;
+  endtask
+
+  // FARROW ACCURACY AND INTAKE
+  task automatic farrow_case(int fd, int use_mode, bit use_clear, bit with_epoch);
+    longint fixed;
+    int n, got, window_start, window_issues;
+    real exp_i, exp_q, worst;
+    void'($fscanf(fd, "%d %d", fixed, n));
+    rcfg.farrow_ratio = 32'(fixed);
+    set_gains(0, 0, 0, 0);
+    mode = use_mode;
+    linear_order(in_count);
+    if (with_epoch) order_epoch[100] = 1'b1;
+    if (use_clear) begin
+      // clear keeps the configuration, so load it explicitly first
+      @(negedge clk);
+      cfg_load = 1'b1;
+      @(negedge clk);
+      cfg_load = 1'b0;
+    end
+    pulse_reset(use_clear);
+    wait (issue_count >= 400);
+    window_start  = cycle;
+    window_issues = issue_count;
+    repeat (1500) @(posedge clk);
+    window_issues = issue_count - window_issues;
+    wait (cap_i.size() >= n || cycle > WATCHDOG);
+    worst = 0.0;
+    for (int k = 0; k < n; k++) begin
+      void'($fscanf(fd, "%f %f", exp_i, exp_q));
+      if (fabs(real'(cap_i[k]) - exp_i) > worst) worst = fabs(real'(cap_i[k]) - exp_i);
+      if (fabs(real'(cap_q[k]) - exp_q) > worst) worst = fabs(real'(cap_q[k]) - exp_q);
+      if (fabs(real'(cap_i[k]) - exp_i) > 3.0 || fabs(real'(cap_q[k]) - exp_q) > 3.0)
+        $fatal(
+            1,
+            "ratio %0d output %0d: got %0d %0d expected %.2f %.2f",
+            fixed,
+            k,
+            cap_i[k],
+            cap_q[k],
+            exp_i,
+            exp_q
+        );
+    end
+    $display(
+        "ratio %.4f mode %0d: %0d outputs, worst error %.2f LSB, %0d outputs in 1500 clocks, backlog %0d, stalls %0d",
+        real'(fixed) / FRAC, use_mode, n, worst, window_issues, max_backlog, stall_with_output);
+    got = window_issues;
+    if ((use_mode == 0 || use_mode == 1) && got < 1499)
+      $fatal(1, "output rate fell below one per clock (%0d in 1500)", got);
+    if (use_mode == 1 && max_backlog > 4) $fatal(1, "ring backlog grew to %0d", max_backlog);
+    if (fixed < 2 ** 30 && stall_with_output == 0) $fatal(1, "no read stall seen below ratio 1");
+    if (with_epoch && (epoch_pulses != 1 || out_epoch != 1))
+      $fatal(1, "epoch: %0d pulses, %0d flagged outputs", epoch_pulses, out_epoch);
+  endtask
+
+  // CLOSED LOOP AND REWIND
+  task automatic loop_case(int mark, int settle);
+    int fd, fixed, kp_m, kp_s, ki_m, ki_s, n, part_a, p2_start;
+    real sum, sum2, rate_true, rate_err, rate_p1_start, rate_p1_end;
+    int count, p2_checked;
+    real p1_first;
+    bit p1_seen = 1'b0;
+    real p2_sum = 0.0;
+    logic lock_a;
+    logic [31:0] rate_hold;
+    read_samples("loop_in.txt", in_count);
+    fd = $fopen("loop_cfg.txt", "r");
+    void'($fscanf(fd, "%d %d %d %d %d %d", fixed, kp_m, kp_s, ki_m, ki_s, n));
+    void'($fscanf(fd, "%f %f", bit_t0, bit_sps));
+    $fclose(fd);
+    rcfg.farrow_ratio = 32'(fixed);
+    set_gains(kp_m, kp_s, ki_m, ki_s);
+    gear = 1'b0;
+    strobe_err.delete();
+    strobe_src.delete();
+    rcfg.tim_lock = '{on: 8'd192, off: 8'd128, window: 4'd8};
+
+    part_a = 16000;
+    linear_order(part_a);
+    for (int k = 0; k < settle; k++) begin
+      order[part_a+k] = mark + k;
+      order_settle[part_a+k] = 1'b1;
+      order_rewind[part_a+k] = (k == 0);
+      order_epoch[part_a+k] = 1'b0;
+    end
+    p2_start = part_a + settle;
+    for (int k = 0; mark + k < n; k++) begin
+      order[p2_start+k] = mark + k;
+      order_settle[p2_start+k] = 1'b0;
+      order_rewind[p2_start+k] = (k == 0);
+      order_epoch[p2_start+k] = 1'b0;
+    end
+    order_len = p2_start + n - mark;
+
+    mode = 2;
+    pulse_reset(1'b0);
+    track_positions = 1'b1;
+    // Hold the integrator for a while, then switch to the track gains
+    wait (rd_pos >= 6000);
+    freeze = 1'b1;
+    repeat (200) @(posedge clk);
+    rate_hold = rate;
+    repeat (1500) @(posedge clk);
+    if (rate != rate_hold) $fatal(1, "rate moved while the integrator was held");
+    freeze = 1'b0;
+    rcfg.tim_kp_track = '{mant: 8'(kp_m), shift: 5'(kp_s + 1)};
+    rcfg.tim_ki_track = '{mant: 8'(ki_m), shift: 5'(ki_s + 2)};
+    @(negedge clk);
+    cfg_load = 1'b1;
+    @(negedge clk);
+    cfg_load = 1'b0;
+    gear = 1'b1;
+    wait (rd_pos >= part_a - 4);
+    lock_a = lock;
+    rate_true = bit_sps / 4.0;
+    rate_err = real'(rate) / FRAC - rate_true;
+    wait (rd_pos >= part_a + 600);
+    rate_p1_start = real'(rate) / FRAC;
+    wait (rd_pos >= p2_start - 4);
+    rate_p1_end = real'(rate) / FRAC;
+    wait (rd_pos >= order_len - 8);
+    repeat (50) @(posedge clk);
+    track_positions = 1'b0;
+
+    sum = 0.0;
+    sum2 = 0.0;
+    count = 0;
+    p2_checked = 0;
+    foreach (strobe_err[k]) begin
+      if (strobe_src[k] > 8000 && strobe_src[k] < part_a) begin
+        sum += strobe_err[k];
+        sum2 += strobe_err[k] * strobe_err[k];
+        count++;
+      end
+      if (strobe_src[k] > part_a && !p1_seen) begin
+        p1_first = strobe_err[k];
+        p1_seen  = 1'b1;
+      end
+      if (strobe_src[k] > p2_start + 8 && p2_checked < 40) begin
+        if (fabs(strobe_err[k]) > 0.15)
+          $fatal(1, "delivery pass strobe %0d off by %.3f bit", p2_checked, strobe_err[k]);
+        p2_sum += strobe_err[k];
+        p2_checked++;
+      end
+    end
+    $display("loop: mean %.4f bit, rms %.4f bit over %0d strobes, rate error %.2e, lock %0b",
+             sum / count, $sqrt(sum2 / count), count, rate_err / rate_true, lock_a);
+    $display("rewind from %0d, counter lead %0d", mark, seen_lead);
+    $display(
+        "rewind: settle pass starts %.3f bit off, rate change %.2e, %0d delivery strobes average %.3f bit",
+        p1_first, rate_p1_end - rate_p1_start, p2_checked, p2_sum / p2_checked);
+    if (fabs(p2_sum / p2_checked) > 0.06) $fatal(1, "timing not carried into the delivery pass");
+    if (fabs(sum / count) > 0.04) $fatal(1, "timing offset %.4f bit", sum / count);
+    if ($sqrt(sum2 / count) > 0.06) $fatal(1, "timing jitter %.4f bit", $sqrt(sum2 / count));
+    if (fabs(rate_err / rate_true) > 3e-4) $fatal(1, "rate error %.2e", rate_err / rate_true);
+    if (!lock_a) $fatal(1, "timing lock not declared");
+    if (rate_p1_end != rate_p1_start) $fatal(1, "integrator moved during the settle pass");
+    if (p2_checked < 40) $fatal(1, "too few delivery strobes");
+  endtask
+
+  initial begin
+    int fd;
+    rcfg = '0;
+    rcfg.farrow_ratio = 32'h4000_0000;
+    rcfg.tim_lock = '{on: 8'd96, off: 8'd64, window: 4'd6};
+    mode = 0;
+    order_len = 0;
+    for (int k = 0; k < C0_TAPS; k++) taps[k] = 0;
+    begin
+      int tf, v, k;
+      tf = $fopen("c0_taps.txt", "r");
+      if (tf == 0) $fatal(1, "cannot open c0_taps.txt");
+      k = 0;
+      while ($fscanf(
+          tf, "%d", v
+      ) == 1) begin
+        taps[k] = v;
+        k++;
+      end
+      $fclose(tf);
+    end
+    read_samples("farrow_in.txt", in_count);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    fd = $fopen("farrow_exp.txt", "r");
+    farrow_case(fd, 1, 1'b0, 1'b0);  // ratio 1.0, one input per clock
+    farrow_case(fd, 2, 1'b1, 1'b1);  // ratio 1.37, random presentation, i_clear, epoch
+    farrow_case(fd, 0, 1'b0, 1'b0);  // ratio 2.0, two per clock
+    farrow_case(fd, 0, 1'b0, 1'b0);  // ratio 0.93, read stalls
+    $fclose(fd);
+
+    loop_case(9001, 2800);
+    loop_case(9002, 2801);
+    loop_case(9003, 2802);
+    loop_case(9004, 2804);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

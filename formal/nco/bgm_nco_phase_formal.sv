@@ -1,0 +1,69 @@
+// Formal harness for the NCO phase accumulator: free inputs, spaced loads, reset first.
+module bgm_nco_phase_formal
+  import bgm_pkg::*;
+(
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input logic                      i_clear,
+    input logic                      i_valid,
+    input logic                      i_rewind,
+    input logic                      i_settle,
+    input logic signed [PHASE_W-1:0] i_corr_phase,
+    input logic signed [       39:0] i_corr_dfreq,
+    input logic signed [       31:0] i_corr_dramp,
+    input logic                      i_est_load,
+    input logic signed [       31:0] i_est_freq,
+    input logic        [       31:0] i_nco_scale,
+    input logic                      i_rescale,
+    input logic        [       31:0] i_rate_ratio,
+    input logic                      i_ramp_load,
+    input logic signed [       31:0] i_ramp
+);
+
+  logic [PHASE_W-1:0] phase;
+  logic signed [FREQ_EXT_W-1:0] freq_ext;
+  logic signed [RAMP_EXT_W-1:0] ramp_ext;
+  logic busy;
+
+  bgm_nco_phase u_phase (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_clear),
+      .i_valid     (i_valid),
+      .i_rewind    (i_rewind),
+      .i_settle    (i_settle),
+      .i_corr_phase(i_corr_phase),
+      .i_corr_dfreq(i_corr_dfreq),
+      .i_corr_dramp(i_corr_dramp),
+      .i_est_load  (i_est_load),
+      .i_est_freq  (i_est_freq),
+      .i_nco_scale (i_nco_scale),
+      .i_rescale   (i_rescale),
+      .i_rate_ratio(i_rate_ratio),
+      .i_ramp_load (i_ramp_load),
+      .i_ramp      (i_ramp),
+      .o_phase     (phase),
+      .o_freq_ext  (freq_ext),
+      .o_ramp_ext  (ramp_ext),
+      .o_busy      (busy)
+  );
+
+  // ENVIRONMENT
+  // The harness starts in reset and issues a word load only when the previous one is done,
+  // as the controller does.
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+    if (busy) begin
+      assume (!i_est_load && !i_rescale);
+    end
+  end
+
+endmodule

@@ -1,0 +1,278 @@
+// NCO phase accumulator with frequency and ramp words, loads and rewind step-back.
+module bgm_nco_phase
+  import bgm_pkg::*;
+(
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_clear,
+    input  logic                         i_valid,
+    input  logic                         i_rewind,
+    input  logic                         i_settle,
+    input  logic signed [   PHASE_W-1:0] i_corr_phase,
+    input  logic signed [          39:0] i_corr_dfreq,
+    input  logic signed [          31:0] i_corr_dramp,
+    input  logic                         i_est_load,
+    input  logic signed [          31:0] i_est_freq,
+    input  logic        [          31:0] i_nco_scale,
+    input  logic                         i_rescale,
+    input  logic        [          31:0] i_rate_ratio,
+    input  logic                         i_ramp_load,
+    input  logic signed [          31:0] i_ramp,
+    output logic        [   PHASE_W-1:0] o_phase,       // phase applied to this sample
+    output logic signed [FREQ_EXT_W-1:0] o_freq_ext,
+    output logic signed [RAMP_EXT_W-1:0] o_ramp_ext,
+    output logic                         o_busy         // a load is being multiplied
+);
+
+  localparam int RATIO_FRAC = 30;
+
+  typedef logic signed [FREQ_EXT_W-1:0] freq_t;
+  typedef logic signed [RAMP_EXT_W-1:0] ramp_t;
+
+  // STATE
+  logic [PHASE_W-1:0] phase_r;  // phase of the last sample
+  logic [PHASE_W-1:0] phase_nxt;
+  logic [PHASE_W-1:0] replay_r;  // phase the delivery pass starts from
+  logic [PHASE_W-1:0] replay_nxt;
+  logic prev_settle_r;
+  logic prev_settle_nxt;
+  freq_t freq_r;
+  freq_t freq_nxt;
+  ramp_t ramp_r;
+  ramp_t ramp_nxt;
+
+  // PHASE OF THIS SAMPLE
+  // At the first sample of the delivery pass the phase restarts from the settle pass start
+  // plus the loop corrections made during that pass, which removes exactly the frequency
+  // and ramp increments applied over the settle pass.
+  logic pass2;
+  logic [PHASE_W-1:0] phase_base;
+  logic [PHASE_W-1:0] phase_now;
+
+  assign pass2 = i_rewind && prev_settle_r;
+  assign phase_base = pass2 ? replay_r : phase_r + PHASE_W'(freq_r >>> FREQ_FRAC_W);
+  assign phase_now = phase_base + i_corr_phase;
+
+  // WORD LOADS
+  // Loads are rare, so one sequential multiplier serves them: an estimate load takes one
+  // product, a rescale three (ratio squared, then F_ext and R_ext). The new words are written
+  // when the last product is ready. Per-sample updates made meanwhile are overwritten, so the
+  // controller issues loads while the loop integrators are held.
+  typedef enum logic [2:0] {
+    LD_IDLE,
+    LD_EST,
+    LD_SQUARE,
+    LD_FREQ,
+    LD_RAMP
+  } load_e;
+
+  localparam int MUL_A_W = FREQ_EXT_W;
+  localparam int MUL_B_W = 34;
+  localparam int MUL_P_W = MUL_A_W + MUL_B_W;
+
+  load_e load_r;
+  load_e load_nxt;
+  freq_t freq_hold_r;
+  freq_t freq_hold_nxt;
+  ramp_t ramp_hold_r;
+  ramp_t ramp_hold_nxt;
+  logic [31:0] ratio_r;
+  logic [31:0] ratio_nxt;
+  logic [MUL_B_W-1:0] ratio_sq_r;  // UQ4.30
+  logic [MUL_B_W-1:0] ratio_sq_nxt;
+  freq_t freq_new_r;
+  freq_t freq_new_nxt;
+  logic mul_start;
+  logic signed [MUL_A_W-1:0] mul_a;
+  logic [MUL_B_W-1:0] mul_b;
+  logic mul_busy;
+  logic mul_done;
+  logic signed [MUL_P_W-1:0] mul_product;
+  logic write_est;
+  logic write_rescale;
+  logic busy;
+
+  always_comb begin
+    load_nxt = load_r;
+    freq_hold_nxt = freq_hold_r;
+    ramp_hold_nxt = ramp_hold_r;
+    ratio_nxt = ratio_r;
+    ratio_sq_nxt = ratio_sq_r;
+    freq_new_nxt = freq_new_r;
+    mul_start = 1'b0;
+    mul_a = '0;
+    mul_b = '0;
+    write_est = 1'b0;
+    write_rescale = 1'b0;
+
+    unique case (load_r)
+      LD_IDLE: begin
+        if (i_est_load) begin
+          mul_start = 1'b1;
+          mul_a = MUL_A_W'(i_est_freq);
+          mul_b = MUL_B_W'(i_nco_scale);
+          load_nxt = LD_EST;
+        end else if (i_rescale) begin
+          mul_start = 1'b1;
+          mul_a = MUL_A_W'({1'b0, i_rate_ratio});
+          mul_b = MUL_B_W'(i_rate_ratio);
+          freq_hold_nxt = freq_r;
+          ramp_hold_nxt = ramp_r;
+          ratio_nxt = i_rate_ratio;
+          load_nxt = LD_SQUARE;
+        end
+      end
+      LD_EST: begin
+        if (mul_done) begin
+          write_est = 1'b1;
+          load_nxt  = LD_IDLE;
+        end
+      end
+      LD_SQUARE: begin
+        if (mul_done) begin
+          ratio_sq_nxt = MUL_B_W'(mul_product >>> RATIO_FRAC);
+          mul_start = 1'b1;
+          mul_a = freq_hold_r;
+          mul_b = MUL_B_W'(ratio_r);
+          load_nxt = LD_FREQ;
+        end
+      end
+      LD_FREQ: begin
+        if (mul_done) begin
+          freq_new_nxt = freq_t'(mul_product >>> RATIO_FRAC);
+          mul_start = 1'b1;
+          mul_a = MUL_A_W'(ramp_hold_r);
+          mul_b = ratio_sq_r;
+          load_nxt = LD_RAMP;
+        end
+      end
+      default: begin
+        if (mul_done) begin
+          write_rescale = 1'b1;
+          load_nxt = LD_IDLE;
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      load_r <= LD_IDLE;
+    end else begin
+      load_r <= load_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    freq_hold_r <= freq_hold_nxt;
+    ramp_hold_r <= ramp_hold_nxt;
+    ratio_r     <= ratio_nxt;
+    ratio_sq_r  <= ratio_sq_nxt;
+    freq_new_r  <= freq_new_nxt;
+  end
+
+  bgm_nco_mul #(
+      .A_W(MUL_A_W),
+      .B_W(MUL_B_W)
+  ) u_mul (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_clear  (i_clear),
+      .i_start  (mul_start),
+      .i_a      (mul_a),
+      .i_b      (mul_b),
+      .o_busy   (mul_busy),
+      .o_done   (mul_done),
+      .o_product(mul_product)
+  );
+
+  assign busy = (load_r != LD_IDLE);
+
+  // STATE UPDATE
+  always_comb begin
+    phase_nxt = phase_r;
+    replay_nxt = replay_r;
+    prev_settle_nxt = prev_settle_r;
+    freq_nxt = freq_r;
+    ramp_nxt = ramp_r;
+
+    if (i_valid) begin
+      phase_nxt = phase_now;
+      prev_settle_nxt = i_settle;
+      freq_nxt = freq_r + freq_t'(ramp_t'(ramp_r >>> RAMP_FRAC_W)) + freq_t'(i_corr_dfreq);
+      ramp_nxt = ramp_r + ramp_t'(i_corr_dramp);
+      if (i_rewind && !pass2) begin
+        replay_nxt = phase_now;
+      end else if (i_settle) begin
+        replay_nxt = replay_r + i_corr_phase;
+      end
+    end
+
+    if (i_ramp_load) begin
+      ramp_nxt = {i_ramp, RAMP_FRAC_W'(0)};
+    end
+    if (write_rescale) begin
+      freq_nxt = freq_new_r;
+      ramp_nxt = ramp_t'(mul_product >>> RATIO_FRAC);
+    end
+    if (write_est) begin
+      freq_nxt = freq_t'(mul_product);
+      ramp_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      phase_r       <= '0;
+      replay_r      <= '0;
+      prev_settle_r <= 1'b0;
+      freq_r        <= '0;
+      ramp_r        <= '0;
+    end else begin
+      phase_r       <= phase_nxt;
+      replay_r      <= replay_nxt;
+      prev_settle_r <= prev_settle_nxt;
+      freq_r        <= freq_nxt;
+      ramp_r        <= ramp_nxt;
+    end
+  end
+
+  assign o_phase = phase_now;
+  assign o_freq_ext = freq_r;
+  assign o_ramp_ext = ramp_r;
+  assign o_busy = busy;
+
+`ifndef SYNTHESIS
+  // PHASE CONTINUITY
+  // The checker keeps its own copy of the last phase and the increment that was due, so
+  // a frequency load, rescale or ramp load can never move the phase.
+  logic chk_armed_r;
+  logic chk_rewind_r;
+  logic [PHASE_W-1:0] chk_expect_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      chk_armed_r <= 1'b0;
+    end else begin
+      chk_armed_r <= 1'b1;
+    end
+    chk_rewind_r <= i_valid && pass2;
+    chk_expect_r <= i_valid ? phase_r + freq_r[FREQ_EXT_W-1-:PHASE_W] + i_corr_phase : phase_r;
+  end
+
+  a_phase_continuous :
+  assert property (@(posedge i_clk) !i_rst_n || !chk_armed_r || chk_rewind_r
+    || phase_r == chk_expect_r);
+
+  a_load_when_idle :
+  assert property (@(posedge i_clk) !i_rst_n || !(i_est_load || i_rescale) || !busy);
+
+  a_multiplier_owned :
+  assert property (@(posedge i_clk) !i_rst_n
+    || ((load_r == LD_IDLE) ? !mul_busy && !mul_done : mul_busy || mul_done));
+
+  a_multiplier_free :
+  assert property (@(posedge i_clk) !i_rst_n || !mul_start || !mul_busy);
+`endif
+
+endmodule

@@ -1,0 +1,58 @@
+// Sine and cosine of a 32-bit phase from one quarter-wave table each, two clocks.
+module bgm_sincos (
+    input  logic               i_clk,
+    input  logic        [31:0] i_phase,
+    output logic signed [15:0] o_sin,
+    output logic signed [15:0] o_cos
+);
+
+  localparam int ANGLE_W = 12;  // table resolution, 4096 steps per turn
+  localparam int ADDR_W = ANGLE_W - 2;
+
+  // ROUND PHASE TO TABLE STEPS
+  logic [ANGLE_W-1:0] angle;
+  logic [ANGLE_W-1:0] angle_cos;
+
+  assign angle = i_phase[31-:ANGLE_W] + ANGLE_W'(i_phase[31-ANGLE_W]);
+  assign angle_cos = angle + ANGLE_W'(2 ** ADDR_W);
+
+  // QUADRANT FOLDING
+  logic [ADDR_W:0] addr_sin_r;
+  logic [ADDR_W:0] addr_cos_r;
+  logic neg_sin_r;
+  logic neg_cos_r;
+
+  function automatic logic [ADDR_W:0] fold(input logic [ANGLE_W-1:0] value);
+    if (value[ADDR_W]) begin
+      return (ADDR_W + 1)'(2 ** ADDR_W) - (ADDR_W + 1)'(value[ADDR_W-1:0]);
+    end
+    return (ADDR_W + 1)'(value[ADDR_W-1:0]);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    addr_sin_r <= fold(angle);
+    addr_cos_r <= fold(angle_cos);
+    neg_sin_r  <= angle[ANGLE_W-1];
+    neg_cos_r  <= angle_cos[ANGLE_W-1];
+  end
+
+  // TABLES
+  logic signed [15:0] sin_mag;
+  logic signed [15:0] cos_mag;
+
+  bgm_sincos_table u_sin_table (
+      .i_addr (addr_sin_r),
+      .o_value(sin_mag)
+  );
+
+  bgm_sincos_table u_cos_table (
+      .i_addr (addr_cos_r),
+      .o_value(cos_mag)
+  );
+
+  always_ff @(posedge i_clk) begin
+    o_sin <= neg_sin_r ? -sin_mag : sin_mag;
+    o_cos <= neg_cos_r ? -cos_mag : cos_mag;
+  end
+
+endmodule

@@ -1,0 +1,246 @@
+// Square-law Gardner timing error detector on the C0 filter output.
+module bgm_ted
+  import bgm_pkg::*;
+(
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_clear,
+    input  logic               i_valid,
+    input  bgm_bb_smp_t        i_smp,
+    output logic               o_valid,      // one per input sample, fixed latency
+    output logic               o_strobe,     // o_err holds a bit's error
+    output logic               o_settle,
+    output logic signed [15:0] o_err,        // eight-bit average, valid with o_strobe
+    output logic               o_sq_valid,   // squared sample r[n] for the lock detector
+    output logic               o_sq_strobe,
+    output logic signed [15:0] o_sq_re,
+    output logic signed [15:0] o_sq_im
+);
+
+  localparam int SQ_SHIFT = 15;  // squared sample scaled back to 16 bits
+  localparam int ERR_SHIFT = 8;
+  localparam int R_W = 16;
+  localparam int HIST = 5;
+  localparam int LAT = 6;
+
+  typedef struct packed {
+    logic signed [R_W-1:0] re;
+    logic signed [R_W-1:0] im;
+  } sq_t;
+
+  // VALID AND FLAG PIPE
+  logic [LAT-1:0] valid_r;
+  logic [2:0] strobe_r;
+  logic [LAT-1:0] settle_r;
+  logic [LAT-1:0] rewind_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[LAT-2:0], i_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    strobe_r <= {strobe_r[1:0], i_smp.flags.strobe};
+    settle_r <= {settle_r[LAT-2:0], i_smp.flags.settle};
+    rewind_r <= {rewind_r[LAT-2:0], i_smp.flags.rewind};
+  end
+
+  // SQUARE
+  logic signed [2*BB_W-1:0] ii_r;
+  logic signed [2*BB_W-1:0] qq_r;
+  logic signed [2*BB_W-1:0] iq_r;
+  logic signed [2*BB_W+1:0] sq_re;
+  logic signed [2*BB_W+1:0] sq_im;
+  sq_t sq_r;
+
+  always_ff @(posedge i_clk) begin
+    ii_r <= i_smp.i * i_smp.i;
+    qq_r <= i_smp.q * i_smp.q;
+    iq_r <= i_smp.i * i_smp.q;
+  end
+
+  assign sq_re = ((2 * BB_W + 2)'(ii_r) - (2 * BB_W + 2)'(qq_r)) >>> SQ_SHIFT;
+  assign sq_im = (2 * BB_W + 2)'(iq_r) >>> (SQ_SHIFT - 1);
+
+  function automatic logic signed [R_W-1:0] sat(input logic signed [2*BB_W+1:0] value);
+    if (value > (2 * BB_W + 2)'(2 ** (R_W - 1) - 1)) begin
+      return R_W'(2 ** (R_W - 1) - 1);
+    end else if (value < -(2 * BB_W + 2)'(2 ** (R_W - 1))) begin
+      return -R_W'(2 ** (R_W - 1));
+    end
+    return R_W'(value);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    sq_r.re <= sat(sq_re);
+    sq_r.im <= sat(sq_im);
+  end
+
+  // SQUARED STREAM FOR THE LOCK DETECTOR
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      o_sq_valid <= 1'b0;
+    end else begin
+      o_sq_valid <= valid_r[1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_sq_strobe <= strobe_r[1];
+    o_sq_re     <= sq_r.re;
+    o_sq_im     <= sq_r.im;
+  end
+
+  // SAMPLE HISTORY
+  // The history restarts at a rewind sample, so no error is formed across a ring jump.
+  sq_t hist_r[HIST];
+  logic [2:0] fill_r;
+  logic [2:0] fill_nxt;
+  logic ready;
+
+  always_comb begin
+    fill_nxt = fill_r;
+    if (valid_r[1]) begin
+      if (rewind_r[1]) begin
+        fill_nxt = 3'd1;
+      end else if (fill_r != 3'(HIST)) begin
+        fill_nxt = fill_r + 3'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      fill_r <= '0;
+    end else begin
+      fill_r <= fill_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[1]) begin
+      hist_r[0] <= sq_r;
+      for (int k = 1; k < HIST; k++) begin
+        hist_r[k] <= hist_r[k-1];
+      end
+    end
+  end
+
+  assign ready = (fill_r == 3'(HIST));
+
+  // GARDNER TERMS
+  logic signed [R_W:0] diff_re_r;
+  logic signed [R_W:0] diff_im_r;
+  sq_t mid_r;
+  logic use_r;
+
+  always_ff @(posedge i_clk) begin
+    diff_re_r <= (R_W + 1)'(hist_r[0].re) - (R_W + 1)'(hist_r[4].re);
+    diff_im_r <= (R_W + 1)'(hist_r[0].im) - (R_W + 1)'(hist_r[4].im);
+    mid_r <= hist_r[2];
+    use_r <= ready && strobe_r[2];
+  end
+
+  logic signed [2*R_W:0] err_re_r;
+  logic signed [2*R_W:0] err_im_r;
+  logic use_d_r;
+
+  always_ff @(posedge i_clk) begin
+    err_re_r <= mid_r.re * diff_re_r;
+    err_im_r <= mid_r.im * diff_im_r;
+    use_d_r  <= use_r;
+  end
+
+  // ERROR AND METRIC OUTPUT
+  logic signed [2*R_W+1:0] err_sum;
+  logic signed [2*R_W+1:0] err_scaled;
+
+  assign err_sum = (2 * R_W + 2)'(err_re_r) + (2 * R_W + 2)'(err_im_r);
+  assign err_scaled = err_sum >>> ERR_SHIFT;
+
+  // SELF-NOISE SMOOTHING
+  // The square-law error carries strong pattern noise with a zero at DC, so it is averaged
+  // over the last eight bits before the loop filter, which removes most of it.
+  localparam int AVG_LEN = 8;
+  localparam int AVG_W = 16 + $clog2(AVG_LEN);
+  logic signed [15:0] err_now;
+  logic signed [15:0] err_now_r;
+  logic use_e_r;
+  logic signed [15:0] err_hist_r[AVG_LEN];
+  logic signed [AVG_W-1:0] err_acc_r;
+  logic signed [AVG_W-1:0] err_acc_nxt;
+  logic restart_r;
+
+  always_comb begin
+    if (err_scaled > (2 * R_W + 2)'(32767)) begin
+      err_now = 16'sd32767;
+    end else if (err_scaled < -(2 * R_W + 2)'(32768)) begin
+      err_now = -16'sd32768;
+    end else begin
+      err_now = 16'(err_scaled);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    err_now_r <= err_now;
+    use_e_r   <= use_d_r;
+  end
+
+  assign err_acc_nxt = err_acc_r + AVG_W'(err_now_r) - AVG_W'(err_hist_r[AVG_LEN-1]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      restart_r <= 1'b1;
+    end else if (valid_r[LAT-1] && rewind_r[LAT-1]) begin
+      restart_r <= 1'b1;
+    end else if (use_e_r && valid_r[LAT-1]) begin
+      restart_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (use_e_r && valid_r[LAT-1]) begin
+      if (restart_r) begin
+        err_hist_r[0] <= err_now_r;
+        for (int k = 1; k < AVG_LEN; k++) begin
+          err_hist_r[k] <= '0;
+        end
+        err_acc_r <= AVG_W'(err_now_r);
+      end else begin
+        err_hist_r[0] <= err_now_r;
+        for (int k = 1; k < AVG_LEN; k++) begin
+          err_hist_r[k] <= err_hist_r[k-1];
+        end
+        err_acc_r <= err_acc_nxt;
+      end
+    end
+  end
+
+  // OUTPUTS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      o_valid  <= 1'b0;
+      o_strobe <= 1'b0;
+    end else begin
+      o_valid  <= valid_r[LAT-1];
+      o_strobe <= use_e_r && valid_r[LAT-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_settle <= settle_r[LAT-1];
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_err <= 16'((restart_r ? AVG_W'(err_now_r) : err_acc_nxt) >>> $clog2(AVG_LEN));
+  end
+
+`ifndef SYNTHESIS
+  a_strobe_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_strobe |-> o_valid);
+`endif
+
+endmodule

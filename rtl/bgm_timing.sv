@@ -1,0 +1,177 @@
+// Symbol timing recovery: Farrow resampler to four samples per bit and its loop.
+module bgm_timing
+  import bgm_pkg::*;
+(
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic                 i_clear,
+    // Only the timing fields are used, the rest belong to other units.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  bgm_rcfg_t            i_rcfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                 i_cfg_load,
+    input  logic          [ 1:0] i_rd_count,
+    input  bgm_ring_smp_t        i_rd_smp0,
+    input  bgm_ring_smp_t        i_rd_smp1,
+    output logic          [ 1:0] o_rd_take,
+    output logic                 o_valid,
+    output bgm_bb_smp_t          o_smp,
+    input  logic                 i_c0_valid,
+    input  bgm_bb_smp_t          i_c0,
+    input  logic                 i_gear,
+    input  logic                 i_freeze,
+    output logic                 o_lock,
+    output logic          [31:0] o_rate,
+    output logic                 o_epoch
+);
+
+  localparam int FIFO_DEPTH = 2 * LOOP_DELAY;
+
+  typedef struct packed {
+    logic signed [31:0] step;
+    logic signed [31:0] rate;
+  } corr_t;
+
+  // ACTIVE CONFIGURATION
+  logic [31:0] ratio_r;
+  bgm_gain_t kp_pull_r;
+  bgm_gain_t ki_pull_r;
+  bgm_gain_t kp_track_r;
+  bgm_gain_t ki_track_r;
+  bgm_lock_cfg_t lock_cfg_r;
+  logic epoch_take;
+  logic load;
+
+  assign load = i_cfg_load || epoch_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || load) begin
+      ratio_r    <= i_rcfg.farrow_ratio;
+      kp_pull_r  <= i_rcfg.tim_kp_pull;
+      ki_pull_r  <= i_rcfg.tim_ki_pull;
+      kp_track_r <= i_rcfg.tim_kp_track;
+      ki_track_r <= i_rcfg.tim_ki_track;
+      lock_cfg_r <= i_rcfg.tim_lock;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_epoch <= 1'b0;
+    end else begin
+      o_epoch <= epoch_take;
+    end
+  end
+
+  // CORRECTION FIFO
+  logic  issue;
+  logic  push;
+  corr_t push_data;
+  corr_t head;
+  logic  fifo_empty;
+
+  bgm_timing_fifo #(
+      .WIDTH($bits(corr_t)),
+      .DEPTH(FIFO_DEPTH),
+      .PRIME(LOOP_DELAY)
+  ) u_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_clear),
+      .i_push (push),
+      .i_data (push_data),
+      .i_pop  (issue),
+      .o_head (head),
+      .o_empty(fifo_empty)
+  );
+
+  // RESAMPLER
+  bgm_farrow u_farrow (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_clear),
+      .i_ratio     (ratio_r),
+      .i_rd_count  (i_rd_count),
+      .i_rd_smp0   (i_rd_smp0),
+      .i_rd_smp1   (i_rd_smp1),
+      .o_rd_take   (o_rd_take),
+      .o_epoch_take(epoch_take),
+      .o_issue     (issue),
+      .i_corr_step (head.step),
+      .i_corr_rate (head.rate),
+      .o_valid     (o_valid),
+      .o_smp       (o_smp),
+      .o_rate      (o_rate)
+  );
+
+  // ERROR DETECTOR
+  logic ted_valid;
+  logic ted_strobe;
+  logic ted_settle;
+  logic signed [15:0] ted_err;
+  logic sq_valid;
+  logic sq_strobe;
+  logic signed [15:0] sq_re;
+  logic signed [15:0] sq_im;
+
+  bgm_ted u_ted (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (i_clear),
+      .i_valid    (i_c0_valid),
+      .i_smp      (i_c0),
+      .o_valid    (ted_valid),
+      .o_strobe   (ted_strobe),
+      .o_settle   (ted_settle),
+      .o_err      (ted_err),
+      .o_sq_valid (sq_valid),
+      .o_sq_strobe(sq_strobe),
+      .o_sq_re    (sq_re),
+      .o_sq_im    (sq_im)
+  );
+
+  // LOOP FILTER
+  bgm_timing_loop u_loop (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_clear (i_clear),
+      .i_valid (ted_valid),
+      .i_strobe(ted_strobe),
+      .i_freeze(i_freeze || ted_settle),
+      .i_err   (ted_err),
+      .i_ratio (ratio_r[31-:16]),
+      .i_kp    (i_gear ? kp_track_r : kp_pull_r),
+      .i_ki    (i_gear ? ki_track_r : ki_pull_r),
+      .o_push  (push),
+      .o_step  (push_data.step),
+      .o_rate  (push_data.rate)
+  );
+
+  // LOCK DETECTOR
+  bgm_timing_lock u_lock (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_clear (i_clear),
+      .i_valid (sq_valid),
+      .i_strobe(sq_strobe),
+      .i_re    (sq_re),
+      .i_im    (sq_im),
+      .i_cfg   (lock_cfg_r),
+      .o_lock  (o_lock)
+  );
+
+`ifndef SYNTHESIS
+  a_take_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_take <= i_rd_count);
+
+  a_loop_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) issue |-> !fifo_empty)
+  else $error("timing loop has more than LOOP_DELAY samples in flight");
+
+  a_epoch_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_epoch |=> !o_epoch || $past(
+      epoch_take
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,275 @@
+// Timing lock detector on the half-bit-rate line of the squared C0 output, with hysteresis.
+module bgm_timing_lock
+  import bgm_pkg::*;
+(
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic                 i_clear,
+    input  logic                 i_valid,
+    input  logic                 i_strobe,
+    input  logic signed   [15:0] i_re,
+    input  logic signed   [15:0] i_im,
+    input  bgm_lock_cfg_t        i_cfg,
+    output logic                 o_lock
+);
+
+  localparam int ACC_W = 40;
+  localparam int RED_W = 18;  // accumulators are reduced to this width before the products
+  localparam int PROD_W = 2 * RED_W;
+  localparam int CMP_W = PROD_W + 10;
+  localparam logic signed [9:0] INV_SQRT2 = 10'sd181;  // 1/sqrt(2) in Q1.8
+
+  typedef logic signed [ACC_W-1:0] acc_t;
+
+  // LINE PHASE
+  // Sample n of a bit pair is turned by exp(-j*pi*n/4) for the upper line and by its
+  // conjugate for the lower one. The low bits of n are realigned at every strobe.
+  logic [2:0] step_r;
+  logic [2:0] step;
+
+  assign step = i_strobe ? {step_r[2], 2'b00} : step_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      step_r <= 3'd1;
+    end else if (i_valid) begin
+      step_r <= step + 3'd1;
+    end
+  end
+
+  // ROTATION BY MULTIPLES OF 45 DEGREES
+  logic signed [17:0] diag_sum;
+  logic signed [17:0] diag_dif;
+  logic signed [19:0] diag_sum_scaled;
+  logic signed [19:0] diag_dif_scaled;
+  logic signed [19:0] a_re;  // r * exp(-j*pi*n/4)
+  logic signed [19:0] a_im;
+  logic signed [19:0] b_re;  // r * exp(+j*pi*n/4)
+  logic signed [19:0] b_im;
+  logic signed [19:0] re_w;
+  logic signed [19:0] im_w;
+  logic signed [19:0] sum_w;
+  logic signed [19:0] dif_w;
+
+  assign diag_sum = 18'(i_re) + 18'(i_im);
+  assign diag_dif = 18'(i_re) - 18'(i_im);
+  assign diag_sum_scaled = 20'((28'(diag_sum) * 28'(INV_SQRT2)) >>> 8);
+  assign diag_dif_scaled = 20'((28'(diag_dif) * 28'(INV_SQRT2)) >>> 8);
+  assign re_w = 20'(i_re);
+  assign im_w = 20'(i_im);
+  assign sum_w = 20'(diag_sum_scaled);
+  assign dif_w = 20'(diag_dif_scaled);
+
+  always_comb begin
+    unique case (step)
+      3'd0: begin
+        a_re = re_w;
+        a_im = im_w;
+      end
+      3'd1: begin
+        a_re = sum_w;
+        a_im = -dif_w;
+      end
+      3'd2: begin
+        a_re = im_w;
+        a_im = -re_w;
+      end
+      3'd3: begin
+        a_re = -dif_w;
+        a_im = -sum_w;
+      end
+      3'd4: begin
+        a_re = -re_w;
+        a_im = -im_w;
+      end
+      3'd5: begin
+        a_re = -sum_w;
+        a_im = dif_w;
+      end
+      3'd6: begin
+        a_re = -im_w;
+        a_im = re_w;
+      end
+      default: begin
+        a_re = dif_w;
+        a_im = sum_w;
+      end
+    endcase
+
+    unique case (step)
+      3'd0: begin
+        b_re = re_w;
+        b_im = im_w;
+      end
+      3'd1: begin
+        b_re = dif_w;
+        b_im = sum_w;
+      end
+      3'd2: begin
+        b_re = -im_w;
+        b_im = re_w;
+      end
+      3'd3: begin
+        b_re = -sum_w;
+        b_im = dif_w;
+      end
+      3'd4: begin
+        b_re = -re_w;
+        b_im = -im_w;
+      end
+      3'd5: begin
+        b_re = -dif_w;
+        b_im = -sum_w;
+      end
+      3'd6: begin
+        b_re = im_w;
+        b_im = -re_w;
+      end
+      default: begin
+        b_re = sum_w;
+        b_im = -dif_w;
+      end
+    endcase
+  end
+
+  logic rot_valid_r;
+  logic rot_strobe_r;
+  logic signed [19:0] a_re_r;
+  logic signed [19:0] a_im_r;
+  logic signed [19:0] b_re_r;
+  logic signed [19:0] b_im_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      rot_valid_r <= 1'b0;
+    end else begin
+      rot_valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rot_strobe_r <= i_strobe;
+    a_re_r <= a_re;
+    a_im_r <= a_im;
+    b_re_r <= b_re;
+    b_im_r <= b_im;
+  end
+
+  // WINDOW ACCUMULATION
+  acc_t up_re_r;
+  acc_t up_im_r;
+  acc_t low_re_r;
+  acc_t low_im_r;
+  logic [15:0] bits_r;
+  logic done;
+  logic [15:0] last;
+
+  assign last = 16'((32'd1 << i_cfg.window) - 1);
+  assign done = rot_valid_r && rot_strobe_r && (bits_r == last);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      up_re_r  <= '0;
+      up_im_r  <= '0;
+      low_re_r <= '0;
+      low_im_r <= '0;
+      bits_r   <= '0;
+    end else if (rot_valid_r) begin
+      if (done) begin
+        up_re_r  <= acc_t'(a_re_r);
+        up_im_r  <= acc_t'(a_im_r);
+        low_re_r <= acc_t'(b_re_r);
+        low_im_r <= acc_t'(b_im_r);
+        bits_r   <= '0;
+      end else begin
+        up_re_r  <= up_re_r + acc_t'(a_re_r);
+        up_im_r  <= up_im_r + acc_t'(a_im_r);
+        low_re_r <= low_re_r + acc_t'(b_re_r);
+        low_im_r <= low_im_r + acc_t'(b_im_r);
+        if (rot_strobe_r) begin
+          bits_r <= bits_r + 16'd1;
+        end
+      end
+    end
+  end
+
+  // REDUCE AND MULTIPLY
+  // The sums grow with the window, so they are shifted down by the window length before the
+  // products. A window boundary sample starts the next window.
+  logic [3:0] pipe_r;
+  logic signed [RED_W-1:0] up_re_red_r;
+  logic signed [RED_W-1:0] up_im_red_r;
+  logic signed [RED_W-1:0] low_re_red_r;
+  logic signed [RED_W-1:0] low_im_red_r;
+  logic signed [PROD_W-1:0] cross_re_r;
+  logic signed [PROD_W-1:0] cross_im_r;
+  logic signed [PROD_W-1:0] up_pow_re_r;
+  logic signed [PROD_W-1:0] up_pow_im_r;
+  logic signed [PROD_W-1:0] low_pow_re_r;
+  logic signed [PROD_W-1:0] low_pow_im_r;
+  logic signed [CMP_W-1:0] line_cross;
+  logic signed [CMP_W-1:0] power;
+  logic signed [CMP_W-1:0] on_level;
+  logic signed [CMP_W-1:0] off_level;
+  logic [4:0] reduce;
+
+  assign reduce = 5'(i_cfg.window) + 5'd2;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      pipe_r <= '0;
+    end else begin
+      pipe_r <= {pipe_r[2:0], done};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (done) begin
+      up_re_red_r  <= RED_W'(up_re_r >>> reduce);
+      up_im_red_r  <= RED_W'(up_im_r >>> reduce);
+      low_re_red_r <= RED_W'(low_re_r >>> reduce);
+      low_im_red_r <= RED_W'(low_im_r >>> reduce);
+    end
+    cross_re_r   <= up_re_red_r * low_re_red_r;
+    cross_im_r   <= up_im_red_r * low_im_red_r;
+    up_pow_re_r  <= up_re_red_r * up_re_red_r;
+    up_pow_im_r  <= up_im_red_r * up_im_red_r;
+    low_pow_re_r <= low_re_red_r * low_re_red_r;
+    low_pow_im_r <= low_im_red_r * low_im_red_r;
+  end
+
+  // DECISION
+  // Lock is judged on 256 * Re{U conj(L)} / ((|U|^2 + |L|^2) / 2), which is the cosine of
+  // the strobe's phase against the line, scaled to the 8-bit thresholds.
+  assign line_cross = (CMP_W'(cross_re_r) + CMP_W'(cross_im_r)) <<< 9;
+  assign power = CMP_W'(up_pow_re_r) + CMP_W'(up_pow_im_r) + CMP_W'(low_pow_re_r)
+      + CMP_W'(low_pow_im_r);
+  logic signed [CMP_W-1:0] line_cross_r;
+  logic signed [CMP_W-1:0] on_level_r;
+  logic signed [CMP_W-1:0] off_level_r;
+
+  assign on_level  = power * $signed({1'b0, i_cfg.on});
+  assign off_level = power * $signed({1'b0, i_cfg.off});
+
+  always_ff @(posedge i_clk) begin
+    line_cross_r <= line_cross;
+    on_level_r   <= on_level;
+    off_level_r  <= off_level;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      o_lock <= 1'b0;
+    end else if (pipe_r[3]) begin
+      o_lock <= o_lock ? (line_cross_r >= off_level_r) : (line_cross_r >= on_level_r);
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_bits_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) bits_r <= last || $changed(
+      i_cfg
+  ));
+`endif
+
+endmodule
