@@ -1,0 +1,301 @@
+Frame synchronizer
+~~~~~~~~~~~~~~~~~~
+
+The frame synchronizer takes the detector's soft bits, finds the attached sync marker in any of the four
+rotations left by the carrier loop's phase ambiguity, and cuts the stream into frames. It corrects the
+soft bits of each frame for the rotation of its leading marker, packs them eight to a beat and hands
+the beats to the output. A frame's last beat waits until its trailing marker has been checked and the
+late flags that may still arrive for its bits have been seen, and then carries the frame status.
+
+The unit is ``bgm_framesync``. It contains the marker correlator (``bgm_framesync_corr``) and the beat
+queue that holds a frame's last beat back (``bgm_framesync_queue``). Everything runs at one bit per
+clock, so a burst of bits at the full clock rate is taken without loss.
+
+Ports
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - port
+     - dir
+     - meaning
+   * - ``i_fcfg``, ``i_cfg_load``
+     - in
+     - pending frame-level configuration and its immediate-load pulse
+   * - ``i_valid``, ``i_bit``
+     - in
+     - one soft bit with its flags, at most one per clock
+   * - ``i_close_req``
+     - in
+     - level from the register file during soft reset and disable
+   * - ``o_closed``
+     - out
+     - level, high while ``i_close_req`` is high and nothing is open, held or queued
+   * - ``o_beat_valid``, ``o_beat``
+     - out
+     - at most one beat per clock, no backpressure
+   * - ``o_locked``
+     - out
+     - high in LOCK and FLYWHEEL
+   * - ``o_rotation``
+     - out
+     - rotation of the last marker found, 0 to 3
+   * - ``o_boundary``
+     - out
+     - pulse at each expected marker position while locked
+   * - ``o_fcfg_done``
+     - out
+     - pulse when the pending configuration becomes active
+   * - ``o_slip``
+     - out
+     - pulse when a marker is found at its expected position in a new rotation
+   * - ``o_frame_good``, ``o_frame_flagged``
+     - out
+     - pulse with the last beat of each framed packet, good or flagged
+   * - ``o_lock_event``, ``o_loss_event``
+     - out
+     - pulse on entering LOCK, pulse on losing it to a stream fault or to missed markers
+
+Every pulse is registered. A beat leaves 8 cycles after its last bit enters when the queue is empty
+(6 cycles of correlator, one of frame logic, one of queue). The events follow their bit by 7 cycles.
+
+Bit stream
+^^^^^^^^^^
+
+Only bits with ``flags.dlv`` set are delivered or correlated. A bit with ``dlv`` clear ends the stream, as
+described under stream breaks, and otherwise only takes part in the configuration switch. A bit with
+``flags.gap`` follows a ring overrun, so the bits before it and after it are not contiguous. It breaks
+the stream in framed mode and is delivered with its flags in raw mode.
+
+The hard decision of a soft bit is its sign bit. Soft 0 counts as data bit 0.
+
+Marker correlation
+^^^^^^^^^^^^^^^^^^
+
+The marker is ``marker_len`` bits (16 to 64, a multiple of 8), sent first from ``marker[marker_len-1]``
+down to ``marker[0]``. We index the marker bits in the order sent, starting at 0. The correlator compares
+the last ``marker_len`` hard bits against four forms:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 48
+
+   * - form
+     - marker bits inverted
+     - payload bits negated (``j`` = 0 is the first payload bit)
+   * - 0
+     - none
+     - none
+   * - 1
+     - all
+     - all
+   * - 2
+     - odd indices
+     - odd ``j``
+   * - 3
+     - even indices
+     - even ``j``
+
+A form matches when its Hamming distance is at most ``tolerance``. The forms differ from each other in at
+least ``marker_len/2`` bits, so ``tolerance`` below ``marker_len/4`` makes the match unique. With a larger
+tolerance the lowest matching form wins. The correlator counts mismatches against the plain marker
+separately at even and odd positions of the bit history (sums A and B). The four distances are then A + B,
+L - A - B, L/2 - A + B and L/2 + A - B. The sums are taken over whole bytes of history enabled by
+``marker_len``.
+
+A marker is only accepted in SEARCH when all of its bits arrived after the last stream break. The
+frame logic counts bits since the break for this, so a marker split by a dropped ``dlv`` or a gap, or one
+partly correlated with an old marker after a configuration switch, is never found.
+
+Frame timing
+^^^^^^^^^^^^
+
+Frame positions count delivered bits from the last bit of the marker. Position 0 is that bit, the
+payload is positions 1 to P with P = ``frame_len - marker_len``, and the next marker ends at position
+``frame_len``, the expected marker position. A check at that position finds a hit (any form within
+tolerance) or a miss.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 38 48
+
+   * - state
+     - hit at the expected position
+     - miss at the expected position
+   * - SEARCH
+     - a marker anywhere opens a frame and enters CHECK, or LOCK at once when ``check_count`` is 0
+     -
+   * - CHECK
+     - LOCK after ``check_count`` consecutive hits, counting the hit that entered CHECK as none
+     - SEARCH
+   * - LOCK
+     - stay
+     - FLYWHEEL, or SEARCH when ``flywheel`` is 0 or 1
+   * - FLYWHEEL
+     - LOCK
+     - SEARCH after ``flywheel`` consecutive misses, with ``o_loss_event``
+
+In CHECK, LOCK and FLYWHEEL the frame timing runs on, so a frame follows each expected marker position,
+hit or miss, until the state returns to SEARCH. A hit takes the rotation of the form found, and a hit in
+a new rotation pulses ``o_slip``. A miss keeps the rotation. ``o_lock_event`` pulses on each entry to
+LOCK from CHECK or SEARCH, and ``o_boundary`` at each check made while locked.
+
+Delivery begins with the first marker found in SEARCH. The frame is confirmed or flagged by its trailing
+marker like any other.
+
+Frame format
+^^^^^^^^^^^^
+
+A frame is delivered as its P payload bits, eight per beat with the first bit in ``TDATA[3:0]``, so a
+complete frame is P/8 beats. The marker is not delivered. Each payload bit is negated as the rotation of
+the leading marker requires (table above). Marker and frame lengths are multiples of 8, so the parity of
+``j`` equals the parity of the bit index counted from the marker start, and the nibble position in the
+beat gives it directly. Negation saturates, so -8 becomes +7. A soft 0 stays 0.
+
+TUSER is zero on all beats but the last of a packet. The last beat carries:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - bit
+     - name
+     - set by the frame synchronizer when
+   * - 0
+     - ABORT
+     - the frame was cut short, or its status window was cut short by a stream stop
+   * - 1
+     - SLIP
+     - the trailing marker was found in a rotation other than the leading one
+   * - 2
+     - MISSED
+     - the trailing marker was not found, or the search restarted before it was checked
+   * - 3 to 8
+     - OVR, GAP, LOWQ, PARITY, EXCURSION, NOTRACK
+     - the bit flag of the same name was set on a bit of the status window
+   * - 10:9
+     - ROT
+     - rotation used to correct the frame
+   * - 11
+     - RAW
+     - 0 on framed beats
+
+Bits 8:0 decide between ``o_frame_good`` and ``o_frame_flagged``.
+
+Status window and the hold rule
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The status of a frame is the OR of the flags over its payload bits and the ``FLAG_LAG`` = 256 delivered
+bits that follow its last payload bit, because the detector and the carrier may raise a flag up to 256
+bits after the bit it describes. The first bit after the payload counts as 1, so a flag on bit 256 after
+the frame still flags it and a flag on bit 257 does not. The window overlaps the next frame, so one flag
+can mark two frames.
+
+The last beat of a frame is queued with a hold mark. The queue stops at that entry until the window has
+closed and the trailing marker has been checked, and the entry then leaves with its final status. The
+marker check comes first in any legal configuration because ``marker_len`` is at most 64. Beats of the
+next frame queue up behind the held one in the meantime.
+
+We keep this bound on the queue: while a frame is held, at most 256 - ``marker_len`` of the bits in its
+window can be delivered, because the trailing marker or a new search takes the first ``marker_len``. With
+the 16-bit minimum that is 30 beats, and the queue holds 32 entries. Two events would break the bound
+and are handled apart:
+
+- A switch into raw mode while not locked releases the held frame at once with ABORT (and MISSED when
+  the trailing marker was not checked), because raw bits start immediately.
+- A frame ending within 256 bits of the previous one would need a second hold. ``frame_len -
+  marker_len`` must be at least ``MIN_PAYLOAD_BITS`` = 256, which rules it out.
+
+Stream breaks and the close path
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+All aborts go through one path. An open frame is closed by queueing its partial beat, padded with soft
+0, with TLAST and ABORT, the flags so far and its rotation. The beat is queued even when no bit of it is
+filled yet, so a frame that has started always ends with TLAST. A held frame is released with its status
+so far plus ABORT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - event
+     - action
+   * - bit with ``dlv`` clear
+     - close the open frame and release the held one with ABORT, return to SEARCH, loss event if locked
+   * - ``i_close_req``
+     - the same, without a loss event, and no further bit is taken while the request is high
+   * - bit with ``gap`` (framed)
+     - close the open frame with ABORT and GAP, mark an unchecked held frame MISSED, return to SEARCH,
+       loss event if locked. The held frame keeps its window and gets GAP.
+   * - configuration switch while not locked
+     - close the open frame with ABORT, mark an unchecked held frame MISSED, return to SEARCH
+   * - ``i_clear``
+     - drop everything, including held and queued beats, and return to SEARCH. Configuration is kept.
+
+The bits of a frame after a gap are therefore not delivered. Delivery resumes with the next marker the
+search finds. ``o_closed`` is registered. It rises once the request is high, no frame is open or held,
+and the queue and the beat register are empty, and it stays high while the request does. The register
+file must see ``o_closed`` before it raises ``i_clear``, since a clear without a close drops a held last
+beat and the consumer then sees two frames run together.
+
+Raw mode
+^^^^^^^^
+
+With ``raw_mode`` set, all delivered bits go out uncorrected, eight per beat, with no marker
+processing. TUSER on each beat is the OR of its bits' flags with RAW set. TLAST appears only on a close
+beat, which has ABORT and RAW set. A raw stream is closed by a stream stop and by a switch to framed
+mode. The state stays SEARCH, so ``o_locked`` is low.
+
+Configuration switch
+^^^^^^^^^^^^^^^^^^^^
+
+The unit keeps its own active copy of ``bgm_fcfg_t`` and loads ``i_fcfg`` into it:
+
+- at the next expected marker position after a bit with ``flags.epoch``, when that bit arrives in LOCK
+  or FLYWHEEL. The boundary bit is checked with the old marker, and the new fields apply from the next
+  bit. If lock is lost first, the switch happens at the bit that loses it.
+- at the epoch bit itself when not locked (SEARCH, CHECK or raw mode). The new fields apply to that
+  bit.
+- at once on ``i_cfg_load``.
+
+Each switch pulses ``o_fcfg_done``. A boundary switch that changes the marker, ``marker_len``,
+``frame_len`` or ``raw_mode`` returns to SEARCH without a loss event, and a held frame finishes its window
+normally. A boundary switch that changes only ``tolerance``, ``check_count`` or ``flywheel`` keeps the
+lock. A switch while not locked always restarts SEARCH, except from raw mode to raw mode, which just
+carries on. Hardware reset loads ``i_fcfg`` as well.
+
+Limits
+^^^^^^
+
+- ``marker_len`` 16 to 64 in steps of 8, ``frame_len`` a multiple of 8, ``frame_len - marker_len`` at
+  least 256.
+- ``tolerance`` below ``marker_len/4`` for an unambiguous rotation.
+- Two rotation changes inside one frame leave both markers in the same form, so SLIP cannot see them.
+  The frame is flagged only if the detector's PARITY or the carrier's EXCURSION flag fires. A pair of
+  pure 180-degree channel steps inside one frame is not detected.
+
+Verification
+^^^^^^^^^^^^
+
+``make unit-framesync`` runs a bit-serial Python model (``gen.py``) over one stream of about 107,000
+bits, sent with gaps of 2 to 6 clocks and in bursts at one bit per clock, and compares each beat, its
+TLAST and TUSER, and the counts of all event pulses. The stream covers all four forms, markers at exactly
+the tolerance and one bit beyond it for two tolerances, slips and a slip pair flagged by PARITY, check
+and flywheel thresholds with a loss of lock, late flags on bits 200, 256, 257 and 300 after a frame, a
+``dlv`` drop and a gap in mid-frame, a marker split by a ``dlv`` drop, raw mode with a ``dlv`` drop,
+switches while locked (marker change and threshold change), in CHECK, at a gap with an epoch pending and
+from and to raw mode, an immediate load, close requests in mid-frame and with a frame held, ``i_clear``
+and hardware reset in mid-traffic. It ends with 120 frames of random marker errors, rotation changes,
+flags, ``dlv`` drops, gaps and configuration switches. Result: 11,185 beats and all event counts match.
+Eight other seeds, and six more with the random events several times as frequent, also pass. Injected
+faults in the saturation, the tolerance compare, the lag count, the alternate-form parity, the
+thresholds, the slip flag, the switch rules, the stream-break count, the hold gate, the release on a
+switch to raw mode, the abort status, the close handshake, the boundary pulse and the loss event were
+each caught.
+
+A pre-placement timing run of the unit (Yosys mapping to ASAP7 RVT cells at the slow corner, OpenROAD
+fanout repair, ideal clock, no wire load) gives a worst register-to-register path of 0.94 ns against the
+2.78 ns period. Without the fanout repair the 32-entry queue read pointer dominates, so placement must
+buffer it. Not yet run: formal proofs and top-level tests with the demodulator.

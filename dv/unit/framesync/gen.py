@@ -1,0 +1,566 @@
+#!/usr/bin/env python3
+import os
+import sys
+
+import numpy as np
+
+FLAG_LAG = 256
+BITS_PER_BEAT = 8
+
+# Flag bits of bgm_flags_t, LSB first
+OVR, GAP, EPOCH, DLV, NOTRACK, SETTLE, REWIND, STROBE, ARM, LOWQ, PARITY, EXCURSION = (
+    1 << k for k in range(12))
+
+# TUSER bits
+U_ABORT, U_SLIP, U_MISSED, U_OVR, U_GAP, U_LOWQ, U_PARITY, U_EXC, U_NOTRACK = (
+    1 << k for k in range(9))
+U_ROT_LSB = 9
+U_RAW = 1 << 11
+FAULT_MASK = (1 << 9) - 1
+
+
+def flag_user(flags):
+    user = 0
+    for flag, bit in ((OVR, U_OVR), (GAP, U_GAP), (LOWQ, U_LOWQ), (PARITY, U_PARITY),
+                      (EXCURSION, U_EXC), (NOTRACK, U_NOTRACK)):
+        if flags & flag:
+            user |= bit
+    return user
+
+
+def negate(soft):
+    return 7 if soft == -8 else -soft
+
+
+class Cfg:
+    def __init__(self, marker, length, frame, tol=0, check=2, fly=3, raw=0):
+        self.marker, self.length, self.frame = marker, length, frame
+        self.tol, self.check, self.fly, self.raw = tol, check, fly, raw
+
+    def packed(self):
+        return ((self.marker << 38) | (self.length << 31) | (self.frame << 15) | (self.tol << 9)
+                | (self.check << 5) | (self.fly << 1) | self.raw)
+
+    def frame_key(self):
+        return (self.marker, self.length, self.frame, self.raw)
+
+
+class Model:
+    """Bit-serial reference of the frame synchronizer."""
+
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.pend = cfg
+        self.out = []  # beats as [data, last, user]
+        self.events = dict(lock=0, loss=0, slip=0, done=0, boundary=0)
+        self.restart_all()
+
+    def restart_all(self):
+        self.state = 'SEARCH'
+        self.rot = 0
+        self.pos = 0
+        self.hits = 0
+        self.misses = 0
+        self.hist = []
+        self.epoch_pend = False
+        self.open = False
+        self.nibbles = []
+        self.user = 0
+        self.held = None
+
+    # Output helpers
+    def push(self, nibbles, last, user):
+        data = 0
+        for k, soft in enumerate(nibbles):
+            data |= (soft & 0xF) << (4 * k)
+        self.out.append([data, last, user])
+        return len(self.out) - 1
+
+    def close_open(self):
+        if self.open:
+            mode = U_RAW if self.cfg.raw else (self.rot << U_ROT_LSB)
+            self.push(self.nibbles, 1, self.user | U_ABORT | mode)
+            self.open = False
+        self.nibbles = []
+        self.user = 0
+
+    def release(self, extra=0):
+        index = self.held['index']
+        self.out[index][2] = self.held['user'] | extra
+        self.held = None
+
+    def locked(self):
+        return self.state in ('LOCK', 'FLYWHEEL')
+
+    def break_stream(self):
+        self.state = 'SEARCH'
+        self.hist = []
+
+    def uncheck_missed(self):
+        if self.held is not None and not self.held['checked']:
+            self.held['user'] |= U_MISSED
+            self.held['checked'] = True
+
+    # Configuration
+    def switch_now(self):
+        self.events['done'] += 1
+        self.epoch_pend = False
+        keep_raw = self.cfg.raw and self.pend.raw
+        if not keep_raw:
+            self.close_open()
+            self.uncheck_missed()
+            if self.pend.raw and self.held is not None:
+                self.release(U_ABORT)
+            self.break_stream()
+        self.cfg = self.pend
+
+    def cfg_load(self):
+        self.switch_now()
+
+    # Stream stop (close request or a bit that may not be delivered)
+    def stop(self, loss):
+        self.close_open()
+        if self.held is not None:
+            self.release(U_ABORT)
+        if loss and self.locked():
+            self.events['loss'] += 1
+        self.break_stream()
+
+    def close(self):
+        self.stop(loss=False)
+        if self.epoch_pend:
+            self.switch_now()
+
+    def drop_blocked(self):
+        if self.held is not None:
+            del self.out[self.held['index']:]
+
+    def clear(self):
+        self.drop_blocked()
+        self.restart_all()
+
+    def reset(self):
+        self.drop_blocked()
+        self.restart_all()
+        self.cfg = self.pend
+
+    # Correlation by the definition of the four forms
+    def best_form(self):
+        length = self.cfg.length
+        if len(self.hist) < length:
+            return None
+        window = self.hist[-length:]
+        sent = [(self.cfg.marker >> (length - 1 - i)) & 1 for i in range(length)]
+        for form in range(4):
+            dist = 0
+            for i in range(length):
+                flip = form == 1 or (form == 2 and i % 2 == 1) or (form == 3 and i % 2 == 0)
+                dist += window[i] != (sent[i] ^ flip)
+            if dist <= self.cfg.tol:
+                return form
+        return None
+
+    def bit(self, soft, flags):
+        epoch = bool(flags & EPOCH)
+        user = flag_user(flags)
+        if not flags & DLV:
+            self.stop(loss=True)
+            if epoch or self.epoch_pend:
+                self.switch_now()
+            return
+        switched = False
+        if epoch and not self.locked():
+            self.switch_now()
+            switched = True
+        held_before = self.held
+        check = False
+        cfg = self.cfg
+        if cfg.raw:
+            self.nibbles.append(soft)
+            self.user |= user
+            self.open = True
+            if len(self.nibbles) == BITS_PER_BEAT:
+                self.push(self.nibbles, 0, self.user | U_RAW)
+                self.nibbles = []
+                self.user = 0
+        elif flags & GAP:
+            if self.open:
+                self.push(self.nibbles, 1,
+                          self.user | user | U_ABORT | (self.rot << U_ROT_LSB))
+                self.open = False
+            self.nibbles = []
+            self.user = 0
+            self.uncheck_missed()
+            if self.locked():
+                self.events['loss'] += 1
+            self.break_stream()
+        else:
+            self.hist.append(1 if soft < 0 else 0)
+            self.hist = self.hist[-64:]
+            if self.state == 'SEARCH':
+                form = self.best_form()
+                if form is not None:
+                    self.rot = form
+                    self.pos = 0
+                    self.hits = 0
+                    self.misses = 0
+                    if cfg.check == 0:
+                        self.state = 'LOCK'
+                        self.events['lock'] += 1
+                    else:
+                        self.state = 'CHECK'
+            else:
+                self.pos += 1
+                payload_len = cfg.frame - cfg.length
+                if self.pos <= payload_len:
+                    j = self.pos - 1
+                    flip = (self.rot == 1 or (self.rot == 2 and j % 2 == 1)
+                            or (self.rot == 3 and j % 2 == 0))
+                    self.nibbles.append(negate(soft) if flip else soft)
+                    self.user |= user
+                    self.open = True
+                    if self.pos == payload_len:
+                        index = self.push(self.nibbles, 1, 0)
+                        self.held = dict(index=index, user=self.user | (self.rot << U_ROT_LSB),
+                                         lag=0, checked=False)
+                        self.open = False
+                        self.nibbles = []
+                        self.user = 0
+                    elif len(self.nibbles) == BITS_PER_BEAT:
+                        self.push(self.nibbles, 0, 0)
+                        self.nibbles = []
+                if self.pos == cfg.frame:
+                    check = True
+                    self.check_marker(held_before)
+        if epoch and not switched:
+            self.epoch_pend = True
+        if self.epoch_pend and (check or self.state == 'SEARCH'):
+            restart = self.pend.frame_key() != self.cfg.frame_key()
+            self.events['done'] += 1
+            self.epoch_pend = False
+            self.cfg = self.pend
+            if restart:
+                self.break_stream()
+        if held_before is not None and self.held is held_before:
+            held_before['user'] |= user
+            held_before['lag'] += 1
+            if held_before['lag'] == FLAG_LAG and held_before['checked']:
+                self.release()
+
+    def check_marker(self, held):
+        was_locked = self.locked()
+        if was_locked:
+            self.events['boundary'] += 1
+        first_check = held is not None and not held['checked']
+        if first_check:
+            held['checked'] = True
+        form = self.best_form()
+        if form is not None:
+            if form != self.rot:
+                self.events['slip'] += 1
+                if first_check:
+                    held['user'] |= U_SLIP
+            self.rot = form
+            self.misses = 0
+            if self.state == 'CHECK':
+                if self.hits + 1 >= self.cfg.check:
+                    self.state = 'LOCK'
+                    self.events['lock'] += 1
+                else:
+                    self.hits += 1
+            else:
+                self.state = 'LOCK'
+        else:
+            if first_check:
+                held['user'] |= U_MISSED
+            if self.state == 'CHECK':
+                self.state = 'SEARCH'
+            elif self.misses + 1 >= self.cfg.fly:
+                self.state = 'SEARCH'
+                self.events['loss'] += 1
+            else:
+                self.state = 'FLYWHEEL'
+                self.misses += 1
+        self.pos = 0
+
+
+class Stream:
+    """Transmitted bits with channel effects, written out as test operations."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.ops = []
+        self.rotation = 0  # 0 none, 1 all, 2 odd absolute index, 3 even absolute index
+        self.index = 0
+        self.burst = 0
+
+    def spacing(self):
+        if self.burst > 0:
+            self.burst -= 1
+            return 0
+        if self.rng.random() < 0.01:
+            self.burst = int(self.rng.integers(16, 120))
+        return int(self.rng.integers(2, 7))
+
+    def send(self, hard, flags=DLV, marker=False):
+        # Soft 0 stays 0 under rotation, so marker bits never use it.
+        low = 1 if marker else 0
+        mag = int(self.rng.integers(1, 9)) if hard else int(self.rng.integers(low, 8))
+        soft = -mag if hard else mag
+        flip = (self.rotation == 1 or (self.rotation == 2 and self.index % 2 == 1)
+                or (self.rotation == 3 and self.index % 2 == 0))
+        if flip:
+            soft = negate(soft)
+        self.index += 1
+        self.ops.append(('B', ((soft & 0xF) << 12) | flags, self.spacing()))
+
+    def noise(self, count, flags=DLV):
+        for _ in range(count):
+            self.send(int(self.rng.integers(0, 2)), flags)
+
+    def frame(self, cfg, marker_errors=(), flags_at=None, rot_at=None, no_dlv=(), lost=()):
+        """Marker then random payload.
+
+        flags_at and rot_at map a payload bit to extra flags or a new rotation. Payload bits in
+        no_dlv are sent without dlv, and bits in lost are never sent.
+        """
+        for i in range(cfg.length):
+            hard = (cfg.marker >> (cfg.length - 1 - i)) & 1
+            self.send(hard ^ (1 if i in marker_errors else 0), marker=True)
+        for j in range(cfg.frame - cfg.length):
+            if rot_at and j in rot_at:
+                self.rotation = rot_at[j]
+            hard = int(self.rng.integers(0, 2))
+            if j in lost:
+                self.index += 1
+                continue
+            flags = 0 if j in no_dlv else DLV
+            flags |= flags_at.get(j, 0) if flags_at else 0
+            self.send(hard, flags)
+
+    def control(self, op, value=0):
+        self.ops.append((op, value, 0))
+
+
+def build(rng):
+    cfg1 = Cfg(0x1ACFFC1D, 32, 32 + 512, tol=2, check=2, fly=3)
+    cfg2 = Cfg(0x0123456789ABCDEF, 64, 64 + 640, tol=4, check=1, fly=2)
+    cfg3 = Cfg(0x1ACFFC1D, 32, 32 + 512, raw=1)
+    cfg4 = Cfg(0xF0E1, 16, 16 + 256, tol=0, check=0, fly=1)
+    s = Stream(rng)
+
+    s.control('P', cfg1.packed())
+    s.control('R')
+    s.noise(100)
+
+    # Lock, then rotation all-inverted from frame 4 and alternate from the middle of frame 6
+    # Markers of frames 2 and 5 sit exactly at the tolerance.
+    for k in range(12):
+        rot_at = {300: 2} if k == 6 else None
+        errors = (3, 17) if k in (2, 5) else ()
+        if k == 4:
+            s.rotation = 1
+        s.frame(cfg1, rot_at=rot_at, marker_errors=errors)
+
+    # Tolerance and flywheel: two errors hit, three errors miss
+    s.frame(cfg1, marker_errors=(0, 9))
+    s.frame(cfg1, marker_errors=(1, 5, 30))
+    s.frame(cfg1)
+
+    # Flags inside a frame, late flags inside and outside the lag window
+    s.frame(cfg1, flags_at={17: LOWQ})
+    s.frame(cfg1)
+    s.frame(cfg1)
+    s.frame(cfg1, flags_at={199 - cfg1.length: PARITY})
+    s.frame(cfg1, flags_at={299 - cfg1.length: EXCURSION, 400: OVR | NOTRACK})
+    s.frame(cfg1, flags_at={255 - cfg1.length: LOWQ})
+    s.frame(cfg1, flags_at={256 - cfg1.length: OVR})
+
+    # Slip pair inside one frame, flagged by arm parity
+    s.frame(cfg1, rot_at={100: 3, 300: 2}, flags_at={100: PARITY, 300: PARITY})
+    s.frame(cfg1)
+
+    # Three missed markers end the lock
+    s.frame(cfg1, marker_errors=range(0, 32, 3))
+    s.frame(cfg1, marker_errors=range(1, 32, 3))
+    s.frame(cfg1, marker_errors=range(2, 32, 3))
+    for _ in range(4):
+        s.frame(cfg1)
+
+    # Deliverable drops in the middle of a frame
+    s.frame(cfg1, no_dlv=range(150, 170))
+    for _ in range(4):
+        s.frame(cfg1)
+
+    # A marker split by a deliverable drop must not be found
+    s.send((cfg1.marker >> (cfg1.length - 1)) & 1, marker=True)
+    s.noise(5, 0)
+    s.frame(Cfg(cfg1.marker & ((1 << 31) - 1), 31, 31 + 512))
+    for _ in range(3):
+        s.frame(cfg1)
+
+    # Epoch while locked with the same framing, switched at the boundary without a restart
+    cfg1b = Cfg(cfg1.marker, 32, 32 + 512, tol=3, check=2, fly=3)
+    s.control('P', cfg1b.packed())
+    s.frame(cfg1, flags_at={10: EPOCH})
+    s.frame(cfg1)
+
+    # Gap in the middle of a frame, samples lost before it, with an epoch still pending
+    cfg1c = Cfg(0x35E7A2C9, 32, 32 + 512, tol=2, check=2, fly=3)
+    s.control('P', cfg1c.packed())
+    s.frame(cfg1, lost=range(150, 200), flags_at={100: EPOCH, 200: GAP, 201: GAP})
+    for _ in range(4):
+        s.frame(cfg1c)
+
+    # Epoch while locked with a new marker, switched at the next boundary
+    s.control('P', cfg2.packed())
+    s.frame(cfg1c, flags_at={60: EPOCH})
+    s.frame(cfg1c)
+    s.noise(77)
+    for errors in ((), (), (0, 1, 2, 63), (5, 6, 7, 8, 9), ()):
+        s.frame(cfg2, marker_errors=errors)
+
+    # Close request in the middle of a frame
+    s.frame(cfg2)
+    for i in range(cfg2.length):
+        s.send((cfg2.marker >> (cfg2.length - 1 - i)) & 1, marker=True)
+    s.noise(333)
+    s.control('C')
+
+    # Epoch in check, not locked, aborts the open frame
+    cfg2b = Cfg(cfg2.marker, 64, 64 + 640, tol=4, check=3, fly=2)
+    s.control('P', cfg2b.packed())
+    s.frame(cfg2, flags_at={100: EPOCH})
+
+    # Epoch in check right after a frame ends, to raw mode
+    s.control('P', cfg3.packed())
+    s.frame(cfg2)
+    s.noise(1, DLV | EPOCH)
+    s.noise(13)
+    s.noise(40, DLV | LOWQ)
+    s.noise(21)
+    s.noise(5, DLV | OVR | GAP)
+    s.noise(300)
+    s.noise(6, 0)
+    s.noise(91)
+
+    # Epoch in raw mode to a 16-bit marker with the shortest payload
+    s.control('P', cfg4.packed())
+    s.noise(9)
+    s.noise(1, DLV | EPOCH)
+    s.rotation = 3
+    for k in range(8):
+        s.frame(cfg4, flags_at={255: LOWQ} if k == 3 else None)
+    s.control('C')
+
+    # Load at once, reset and clear in mid traffic
+    s.control('P', cfg1.packed())
+    s.control('L')
+    s.rotation = 0
+    s.noise(40)
+    for _ in range(4):
+        s.frame(cfg1)
+    s.frame(cfg1)  # reset falls inside the next frame
+    for i in range(cfg1.length):
+        s.send((cfg1.marker >> (cfg1.length - 1 - i)) & 1, marker=True)
+    s.noise(123)
+    s.control('R')
+    s.noise(50)
+    for _ in range(4):
+        s.frame(cfg1)
+    s.noise(200)
+    s.control('K')
+    for _ in range(3):
+        s.frame(cfg1)
+
+    # Random soak on one framing: marker errors, rotations, flags, drops, gaps and switches
+    cfg1d = Cfg(cfg1.marker, 32, 32 + 512, tol=1, check=0, fly=1)
+    choices = (cfg1, cfg1b, cfg1d, cfg3)
+    fault_flags = (LOWQ, PARITY, OVR, EXCURSION, NOTRACK)
+    payload = cfg1.frame - cfg1.length
+    for _ in range(120):
+        errors = rng.choice(32, size=int(rng.choice([0, 0, 0, 0, 0, 1, 2, 3, 5])), replace=False)
+        rot_at = None
+        if rng.random() < 0.15:
+            rot_at = {int(rng.integers(0, payload)): int(rng.integers(0, 4))}
+        flags_at = {}
+        for _ in range(int(rng.integers(0, 3))):
+            flags_at[int(rng.integers(0, payload))] = int(rng.choice(fault_flags))
+        no_dlv = ()
+        if rng.random() < 0.04:
+            start = int(rng.integers(0, payload - 10))
+            no_dlv = range(start, start + int(rng.integers(1, 10)))
+        lost = ()
+        if rng.random() < 0.04:
+            start = int(rng.integers(0, payload - 40))
+            lost = range(start, start + 30)
+            flags_at[start + 30] = GAP
+        if rng.random() < 0.08:
+            s.control('P', choices[int(rng.integers(0, len(choices)))].packed())
+            flags_at[int(rng.integers(0, payload))] = EPOCH
+        s.frame(cfg1, marker_errors=set(int(e) for e in errors), rot_at=rot_at,
+                flags_at=flags_at, no_dlv=no_dlv, lost=lost)
+    s.noise(100)
+    s.control('C')
+    s.control('E')
+    return s.ops
+
+
+def run_model(ops):
+    model = None
+    pending = None
+    for op, value, _ in ops:
+        if op == 'P':
+            fields = Cfg(value >> 38, (value >> 31) & 0x7F, (value >> 15) & 0xFFFF,
+                         (value >> 9) & 0x3F, (value >> 5) & 0xF, (value >> 1) & 0xF, value & 1)
+            pending = fields
+            if model is not None:
+                model.pend = fields
+        elif op == 'R':
+            if model is None:
+                model = Model(pending)
+            else:
+                model.reset()
+        elif op == 'L':
+            model.cfg_load()
+        elif op == 'C':
+            model.close()
+            model.clear()
+        elif op == 'K':
+            model.clear()
+        elif op == 'B':
+            soft = (value >> 12) & 0xF
+            soft = soft - 16 if soft >= 8 else soft
+            model.bit(soft, value & 0xFFF)
+    return model
+
+
+def main():
+    folder = sys.argv[1] if len(sys.argv) > 1 else '.'
+    os.makedirs(folder, exist_ok=True)
+    seed = int(sys.argv[2]) if len(sys.argv) > 2 else 20261220
+    rng = np.random.default_rng(seed)
+    ops = build(rng)
+    model = run_model(ops)
+
+    with open(os.path.join(folder, 'stim.txt'), 'w') as f:
+        for op, value, spacing in ops:
+            f.write(f'{op} {value:x} {spacing:x}\n')
+    with open(os.path.join(folder, 'expect.txt'), 'w') as f:
+        for data, last, user in model.out:
+            f.write(f'{data:08x} {last:x} {user:04x}\n')
+    good = sum(1 for _, last, user in model.out
+               if last and not user & U_RAW and not user & FAULT_MASK)
+    flagged = sum(1 for _, last, user in model.out
+                  if last and not user & U_RAW and user & FAULT_MASK)
+    ev = model.events
+    with open(os.path.join(folder, 'events.txt'), 'w') as f:
+        f.write(f"{len(model.out):x} {ev['lock']:x} {ev['loss']:x} {ev['slip']:x} {ev['done']:x} "
+                f"{ev['boundary']:x} {good:x} {flagged:x}\n")
+    frames = sum(1 for b in model.out if b[1])
+    print(f'gen: {len(ops)} ops, {len(model.out)} beats, {frames} closing beats, '
+          f'good {good}, flagged {flagged}, events {ev}')
+
+
+if __name__ == '__main__':
+    main()

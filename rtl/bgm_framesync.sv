@@ -1,0 +1,587 @@
+// Frame synchronizer: marker search and tracking, rotation correction and frame packing.
+module bgm_framesync
+  import bgm_pkg::*;
+(
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  logic            i_clear,
+    input  bgm_fcfg_t       i_fcfg,
+    input  logic            i_cfg_load,
+    input  logic            i_valid,
+    input  bgm_bit_t        i_bit,
+    input  logic            i_close_req,
+    output logic            o_closed,
+    output logic            o_beat_valid,
+    output bgm_beat_t       o_beat,
+    output logic            o_locked,
+    output logic            o_boundary,
+    output logic            o_fcfg_done,
+    output logic      [1:0] o_rotation,
+    output logic            o_slip,
+    output logic            o_frame_good,
+    output logic            o_frame_flagged,
+    output logic            o_lock_event,
+    output logic            o_loss_event
+);
+
+  localparam int QUEUE_DEPTH = 32;
+  localparam int POS_W = 16;
+  localparam int FILL_W = 7;  // saturates at 64 bits
+  localparam int LAG_W = $clog2(FLAG_LAG + 1);
+  localparam int NIBBLE_W = $clog2(BITS_PER_BEAT);
+
+  typedef enum logic [1:0] {
+    SYNC_SEARCH   = 2'd0,
+    SYNC_CHECK    = 2'd1,
+    SYNC_LOCK     = 2'd2,
+    SYNC_FLYWHEEL = 2'd3
+  } sync_state_e;
+
+  // ACTIVE CONFIGURATION
+  bgm_fcfg_t             cfg_r;
+  logic      [      7:0] byte_en_r;
+  logic      [POS_W-1:0] last_payload_r;  // frame_len - marker_len - 1
+  logic      [POS_W-1:0] check_pos_r;  // frame_len - 1
+  bgm_fcfg_t             cfg_nxt;
+  logic      [      7:0] byte_en_nxt;
+  logic      [POS_W-1:0] last_payload_nxt;
+  logic      [POS_W-1:0] check_pos_nxt;
+
+  // CORRELATOR
+  logic                  corr_valid;
+  bgm_bit_t              corr_bit;
+  logic                  corr_match;
+  logic      [      1:0] corr_form;
+
+  bgm_framesync_corr u_corr (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_clear),
+      .i_marker    (cfg_r.marker),
+      .i_byte_en   (byte_en_r),
+      .i_marker_len(cfg_r.marker_len),
+      .i_tolerance (cfg_r.tolerance),
+      .i_valid     (i_valid),
+      .i_bit       (i_bit),
+      .o_valid     (corr_valid),
+      .o_bit       (corr_bit),
+      .o_match     (corr_match),
+      .o_form      (corr_form)
+  );
+
+  // FRAME STATE
+  sync_state_e                state_r;
+  logic        [         1:0] rotation_r;
+  logic        [   POS_W-1:0] pos_r;  // bits since the last marker end
+  logic        [         3:0] hits_r;
+  logic        [         3:0] misses_r;
+  logic        [  FILL_W-1:0] fill_r;  // bits since the last stream break
+  logic                       epoch_pend_r;
+  logic                       open_r;
+  logic        [NIBBLE_W-1:0] nibble_r;
+  logic        [ AXIS_DW-1:0] pack_r;
+  logic        [ AXIS_UW-1:0] user_r;  // flags of the open frame, or of the raw beat
+  logic                       hold_r;
+  logic                       checked_r;
+  logic        [   LAG_W-1:0] lag_r;
+  logic        [ AXIS_UW-1:0] hold_user_r;
+  logic                       closed_r;
+
+  sync_state_e                state_nxt;
+  logic        [         1:0] rotation_nxt;
+  logic        [   POS_W-1:0] pos_nxt;
+  logic        [         3:0] hits_nxt;
+  logic        [         3:0] misses_nxt;
+  logic        [  FILL_W-1:0] fill_nxt;
+  logic                       epoch_pend_nxt;
+  logic                       open_nxt;
+  logic        [NIBBLE_W-1:0] nibble_nxt;
+  logic        [ AXIS_DW-1:0] pack_nxt;
+  logic        [ AXIS_UW-1:0] user_nxt;
+  logic                       hold_nxt;
+  logic                       checked_nxt;
+  logic        [   LAG_W-1:0] lag_nxt;
+  logic        [ AXIS_UW-1:0] hold_user_nxt;
+  logic                       closed_nxt;
+
+  // EVENTS
+  logic                       boundary_nxt;
+  logic                       fcfg_done_nxt;
+  logic                       slip_nxt;
+  logic                       lock_event_nxt;
+  logic                       loss_event_nxt;
+
+  // QUEUE REQUESTS
+  logic                       push;
+  bgm_beat_t                  push_beat;
+  logic                       push_hold;
+  logic                       release_hold;
+  logic        [ AXIS_UW-1:0] release_user;
+  logic                       queue_empty;
+
+  // HELPERS
+  // Only the fault flags reach the frame status, so the other flag bits go unused here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [AXIS_UW-1:0] flag_user(input bgm_flags_t flags);
+    logic [AXIS_UW-1:0] user;
+    user                 = '0;
+    user[USER_OVR]       = flags.ovr;
+    user[USER_GAP]       = flags.gap;
+    user[USER_LOWQ]      = flags.lowq;
+    user[USER_PARITY]    = flags.parity;
+    user[USER_EXCURSION] = flags.excursion;
+    user[USER_NOTRACK]   = flags.notrack;
+    return user;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [AXIS_UW-1:0] rot_user(input logic [1:0] rotation);
+    logic [AXIS_UW-1:0] user;
+    user                  = '0;
+    user[USER_ROT_LSB+:2] = rotation;
+    return user;
+  endfunction
+
+  function automatic logic [SOFT_W-1:0] negate_sat(input logic [SOFT_W-1:0] value);
+    logic [SOFT_W-1:0] most_negative;
+    most_negative = {1'b1, {(SOFT_W - 1) {1'b0}}};
+    return (value == most_negative) ? ~most_negative : -value;
+  endfunction
+
+  function automatic logic [AXIS_UW-1:0] one_hot(input int position);
+    return AXIS_UW'(1) << position;
+  endfunction
+
+  // CONFIGURATION DERIVED FIELDS
+  // The subtraction runs on the pending input so the values are ready in the cycle of the switch.
+  logic [      7:0] pend_byte_en;
+  logic [POS_W-1:0] pend_last_payload;
+  logic [POS_W-1:0] pend_check_pos;
+  logic             pend_restart;  // marker or lengths differ from the active ones
+  logic             pend_raw_keep;  // raw to raw needs no close
+
+  always_comb begin
+    for (int b = 0; b < 8; b++) begin
+      pend_byte_en[b] = 32'(b) < 32'(i_fcfg.marker_len[6:3]);
+    end
+    pend_last_payload = i_fcfg.frame_len - POS_W'(i_fcfg.marker_len) - POS_W'(1);
+    pend_check_pos = i_fcfg.frame_len - POS_W'(1);
+    pend_restart      = (i_fcfg.marker != cfg_r.marker) || (i_fcfg.marker_len != cfg_r.marker_len)
+                      || (i_fcfg.frame_len != cfg_r.frame_len) || (i_fcfg.raw_mode != cfg_r.raw_mode);
+    pend_raw_keep = i_fcfg.raw_mode && cfg_r.raw_mode;
+  end
+
+  // BIT PROCESSING
+  logic               locked;
+  logic               take;
+  logic               stop;
+  logic               early_switch;
+  logic               late_switch;
+  logic               payload;
+  logic               check;
+  logic               invert;
+  logic [ SOFT_W-1:0] soft_in;
+  logic [ SOFT_W-1:0] soft_out;
+  logic [AXIS_UW-1:0] bit_user;
+  logic               hold_started;
+
+  always_comb begin
+    cfg_nxt          = cfg_r;
+    byte_en_nxt      = byte_en_r;
+    last_payload_nxt = last_payload_r;
+    check_pos_nxt    = check_pos_r;
+    state_nxt        = state_r;
+    rotation_nxt     = rotation_r;
+    pos_nxt          = pos_r;
+    hits_nxt         = hits_r;
+    misses_nxt       = misses_r;
+    fill_nxt         = fill_r;
+    epoch_pend_nxt   = epoch_pend_r;
+    open_nxt         = open_r;
+    nibble_nxt       = nibble_r;
+    pack_nxt         = pack_r;
+    user_nxt         = user_r;
+    hold_nxt         = hold_r;
+    checked_nxt      = checked_r;
+    lag_nxt          = lag_r;
+    hold_user_nxt    = hold_user_r;
+
+    boundary_nxt     = 1'b0;
+    fcfg_done_nxt    = 1'b0;
+    slip_nxt         = 1'b0;
+    lock_event_nxt   = 1'b0;
+    loss_event_nxt   = 1'b0;
+
+    push             = 1'b0;
+    push_beat        = '0;
+    push_hold        = 1'b0;
+    release_hold     = 1'b0;
+    release_user     = '0;
+    hold_started     = 1'b0;
+
+    locked           = (state_r == SYNC_LOCK) || (state_r == SYNC_FLYWHEEL);
+    take             = corr_valid && !i_close_req;
+    bit_user         = flag_user(corr_bit.flags);
+    payload          = 1'b0;
+    check            = 1'b0;
+    invert           = 1'b0;
+    soft_in          = corr_bit.soft_value;
+    soft_out         = soft_in;
+
+    // STREAM STOP
+    // A close request, or a bit that may not be delivered, ends the stream. Anything open is
+    // closed at once and the held frame goes out with what is known.
+    stop             = i_close_req || (take && !corr_bit.flags.dlv);
+    if (stop) begin
+      if (open_r) begin
+        push = 1'b1;
+        push_beat.data = pack_r;
+        push_beat.last = 1'b1;
+        push_beat.user = user_r | one_hot(USER_ABORT) |
+            (cfg_r.raw_mode ? one_hot(USER_RAW) : rot_user(rotation_r));
+        open_nxt = 1'b0;
+      end
+      if (hold_r) begin
+        release_hold = 1'b1;
+        release_user = hold_user_r | one_hot(USER_ABORT);
+        hold_nxt     = 1'b0;
+      end
+      if (locked && !i_close_req) begin
+        loss_event_nxt = 1'b1;
+      end
+      state_nxt  = SYNC_SEARCH;
+      fill_nxt   = '0;
+      nibble_nxt = '0;
+      pack_nxt   = '0;
+      user_nxt   = '0;
+    end
+
+    // IMMEDIATE CONFIGURATION SWITCH
+    early_switch = i_cfg_load || (take && corr_bit.flags.epoch && (!locked || stop))
+                 || (epoch_pend_r && stop);
+    if (early_switch) begin
+      cfg_nxt          = i_fcfg;
+      byte_en_nxt      = pend_byte_en;
+      last_payload_nxt = pend_last_payload;
+      check_pos_nxt    = pend_check_pos;
+      fcfg_done_nxt    = 1'b1;
+      epoch_pend_nxt   = 1'b0;
+      if (!pend_raw_keep) begin
+        if (open_nxt) begin
+          push = 1'b1;
+          push_beat.data = pack_r;
+          push_beat.last = 1'b1;
+          push_beat.user = user_r | one_hot(USER_ABORT) |
+              (cfg_r.raw_mode ? one_hot(USER_RAW) : rot_user(rotation_r));
+          open_nxt = 1'b0;
+        end
+        if (hold_nxt && !checked_r) begin
+          hold_user_nxt[USER_MISSED] = 1'b1;
+          checked_nxt                = 1'b1;
+        end
+        // Raw beats queue behind a held frame. Release it now so that a full lag window of
+        // raw beats cannot overfill the queue.
+        if (hold_nxt && i_fcfg.raw_mode) begin
+          release_hold = 1'b1;
+          release_user = hold_user_nxt | one_hot(USER_ABORT);
+          hold_nxt     = 1'b0;
+        end
+        state_nxt  = SYNC_SEARCH;
+        fill_nxt   = '0;
+        nibble_nxt = '0;
+        pack_nxt   = '0;
+        user_nxt   = '0;
+      end
+    end
+
+    // DELIVERED BIT
+    late_switch = 1'b0;
+    if (take && corr_bit.flags.dlv) begin
+      if (cfg_nxt.raw_mode) begin
+        // RAW MODE
+        pack_nxt[SOFT_W*nibble_nxt+:SOFT_W] = soft_in;
+        user_nxt = user_nxt | bit_user;
+        open_nxt = 1'b1;
+        if (nibble_nxt == NIBBLE_W'(BITS_PER_BEAT - 1)) begin
+          push           = 1'b1;
+          push_beat.data = pack_nxt;
+          push_beat.last = 1'b0;
+          push_beat.user = user_nxt | one_hot(USER_RAW);
+          pack_nxt       = '0;
+          user_nxt       = '0;
+        end
+        nibble_nxt = nibble_nxt + NIBBLE_W'(1);
+      end else if (corr_bit.flags.gap) begin
+        // GAP ABORT
+        if (open_nxt) begin
+          push           = 1'b1;
+          push_beat.data = pack_nxt;
+          push_beat.last = 1'b1;
+          push_beat.user = user_nxt | bit_user | one_hot(USER_ABORT) | rot_user(rotation_r);
+          open_nxt       = 1'b0;
+        end
+        if (hold_nxt && !checked_r) begin
+          hold_user_nxt[USER_MISSED] = 1'b1;
+          checked_nxt                = 1'b1;
+        end
+        if ((state_nxt == SYNC_LOCK) || (state_nxt == SYNC_FLYWHEEL)) begin
+          loss_event_nxt = 1'b1;
+        end
+        state_nxt  = SYNC_SEARCH;
+        fill_nxt   = '0;
+        nibble_nxt = '0;
+        pack_nxt   = '0;
+        user_nxt   = '0;
+      end else if (state_nxt == SYNC_SEARCH) begin
+        // SEARCH
+        if (corr_match && (fill_nxt >= FILL_W'(cfg_nxt.marker_len) - FILL_W'(1))) begin
+          rotation_nxt = corr_form;
+          pos_nxt      = '0;
+          hits_nxt     = '0;
+          misses_nxt   = '0;
+          if (cfg_nxt.check_count == '0) begin
+            state_nxt      = SYNC_LOCK;
+            lock_event_nxt = 1'b1;
+          end else begin
+            state_nxt = SYNC_CHECK;
+          end
+        end
+      end else begin
+        // FRAME TIMING
+        payload = pos_r <= last_payload_r;
+        check   = pos_r == check_pos_r;
+        pos_nxt = pos_r + POS_W'(1);
+
+        if (payload) begin
+          unique case (rotation_r)
+            2'd0: invert = 1'b0;
+            2'd1: invert = 1'b1;
+            2'd2: invert = nibble_r[0];
+            default: invert = !nibble_r[0];
+          endcase
+          if (invert) begin
+            soft_out = negate_sat(soft_in);
+          end
+          pack_nxt[SOFT_W*nibble_r+:SOFT_W] = soft_out;
+          user_nxt = user_nxt | bit_user;
+          open_nxt = 1'b1;
+          nibble_nxt = nibble_r + NIBBLE_W'(1);
+          if (pos_r == last_payload_r) begin
+            push           = 1'b1;
+            push_hold      = 1'b1;
+            push_beat.data = pack_nxt;
+            push_beat.last = 1'b1;
+            hold_started   = 1'b1;
+            hold_nxt       = 1'b1;
+            checked_nxt    = 1'b0;
+            lag_nxt        = '0;
+            hold_user_nxt  = user_nxt | rot_user(rotation_r);
+            open_nxt       = 1'b0;
+            pack_nxt       = '0;
+            user_nxt       = '0;
+          end else if (nibble_r == NIBBLE_W'(BITS_PER_BEAT - 1)) begin
+            push           = 1'b1;
+            push_beat.data = pack_nxt;
+            pack_nxt       = '0;
+          end
+        end
+
+        if (check) begin
+          pos_nxt      = '0;
+          boundary_nxt = locked;
+          if (hold_r && !checked_r) begin
+            checked_nxt = 1'b1;
+          end
+          if (corr_match) begin
+            rotation_nxt = corr_form;
+            if (corr_form != rotation_r) begin
+              slip_nxt = 1'b1;
+              if (hold_r && !checked_r) begin
+                hold_user_nxt[USER_SLIP] = 1'b1;
+              end
+            end
+            misses_nxt = '0;
+            if (state_r == SYNC_CHECK) begin
+              if (hits_r + 4'd1 >= cfg_r.check_count) begin
+                state_nxt      = SYNC_LOCK;
+                lock_event_nxt = 1'b1;
+              end else begin
+                hits_nxt = hits_r + 4'd1;
+              end
+            end else begin
+              state_nxt = SYNC_LOCK;
+            end
+          end else begin
+            if (hold_r && !checked_r) begin
+              hold_user_nxt[USER_MISSED] = 1'b1;
+            end
+            if (state_r == SYNC_CHECK) begin
+              state_nxt = SYNC_SEARCH;
+            end else if (misses_r + 4'd1 >= cfg_r.flywheel) begin
+              state_nxt      = SYNC_SEARCH;
+              loss_event_nxt = 1'b1;
+            end else begin
+              state_nxt  = SYNC_FLYWHEEL;
+              misses_nxt = misses_r + 4'd1;
+            end
+          end
+        end
+      end
+
+      fill_nxt = (fill_nxt == FILL_W'(64)) ? fill_nxt : fill_nxt + FILL_W'(!corr_bit.flags.gap);
+
+      // EPOCH WHILE LOCKED
+      // A pending switch also happens when lock is lost before the next boundary.
+      if (corr_bit.flags.epoch && !early_switch) begin
+        epoch_pend_nxt = 1'b1;
+      end
+      late_switch = epoch_pend_nxt && (check || (state_nxt == SYNC_SEARCH));
+
+      // FRAME BOUNDARY SWITCH
+      // The boundary bit itself was checked against the old marker. The new fields apply from
+      // the next bit, and a changed marker or length starts a new search.
+      if (late_switch) begin
+        cfg_nxt          = i_fcfg;
+        byte_en_nxt      = pend_byte_en;
+        last_payload_nxt = pend_last_payload;
+        check_pos_nxt    = pend_check_pos;
+        fcfg_done_nxt    = 1'b1;
+        epoch_pend_nxt   = 1'b0;
+        if (pend_restart) begin
+          state_nxt = SYNC_SEARCH;
+          fill_nxt  = '0;
+        end
+      end
+
+      // HELD FRAME WINDOW
+      if (hold_r && hold_nxt && !hold_started) begin
+        hold_user_nxt = hold_user_nxt | bit_user;
+        lag_nxt       = lag_r + LAG_W'(1);
+        if (lag_nxt == LAG_W'(FLAG_LAG) && checked_nxt) begin
+          release_hold = 1'b1;
+          release_user = hold_user_nxt;
+          hold_nxt     = 1'b0;
+        end
+      end
+    end
+
+    // CLOSE STATUS
+    closed_nxt = i_close_req && !open_r && !hold_r && queue_empty && !push;
+  end
+
+  // REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_r          <= i_fcfg;
+      byte_en_r      <= pend_byte_en;
+      last_payload_r <= pend_last_payload;
+      check_pos_r    <= pend_check_pos;
+    end else begin
+      cfg_r          <= cfg_nxt;
+      byte_en_r      <= byte_en_nxt;
+      last_payload_r <= last_payload_nxt;
+      check_pos_r    <= check_pos_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      state_r      <= SYNC_SEARCH;
+      rotation_r   <= '0;
+      pos_r        <= '0;
+      hits_r       <= '0;
+      misses_r     <= '0;
+      fill_r       <= '0;
+      epoch_pend_r <= 1'b0;
+      open_r       <= 1'b0;
+      nibble_r     <= '0;
+      hold_r       <= 1'b0;
+      checked_r    <= 1'b0;
+      lag_r        <= '0;
+      closed_r     <= 1'b0;
+      o_boundary   <= 1'b0;
+      o_fcfg_done  <= 1'b0;
+      o_slip       <= 1'b0;
+      o_lock_event <= 1'b0;
+      o_loss_event <= 1'b0;
+    end else begin
+      state_r      <= state_nxt;
+      rotation_r   <= rotation_nxt;
+      pos_r        <= pos_nxt;
+      hits_r       <= hits_nxt;
+      misses_r     <= misses_nxt;
+      fill_r       <= fill_nxt;
+      epoch_pend_r <= epoch_pend_nxt;
+      open_r       <= open_nxt;
+      nibble_r     <= nibble_nxt;
+      hold_r       <= hold_nxt;
+      checked_r    <= checked_nxt;
+      lag_r        <= lag_nxt;
+      closed_r     <= closed_nxt;
+      o_boundary   <= boundary_nxt;
+      o_fcfg_done  <= fcfg_done_nxt;
+      o_slip       <= slip_nxt;
+      o_lock_event <= lock_event_nxt;
+      o_loss_event <= loss_event_nxt;
+    end
+  end
+
+  // The pack register is cleared with the nibble count, so an aborted beat is padded with zeros.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      pack_r <= '0;
+      user_r <= '0;
+    end else begin
+      pack_r <= pack_nxt;
+      user_r <= user_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    hold_user_r <= hold_user_nxt;
+  end
+
+  // BEAT QUEUE
+  bgm_framesync_queue #(
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (i_clear),
+      .i_push         (push),
+      .i_push_beat    (push_beat),
+      .i_push_hold    (push_hold),
+      .i_release      (release_hold),
+      .i_release_user (release_user),
+      .o_empty        (queue_empty),
+      .o_beat_valid   (o_beat_valid),
+      .o_beat         (o_beat),
+      .o_frame_good   (o_frame_good),
+      .o_frame_flagged(o_frame_flagged)
+  );
+
+  // STATUS OUTPUTS
+  assign o_locked   = (state_r == SYNC_LOCK) || (state_r == SYNC_FLYWHEEL);
+  assign o_rotation = rotation_r;
+  assign o_closed   = closed_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_last_beat_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    push_hold |-> nibble_r == NIBBLE_W'(BITS_PER_BEAT - 1));
+  a_lag_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    hold_r |-> lag_r < LAG_W'(FLAG_LAG));
+  a_locked_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) o_lock_event |-> o_locked);
+  a_closed_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    o_closed |-> !open_r && !hold_r);
+  a_frame_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    (state_r == SYNC_SEARCH && state_nxt != SYNC_SEARCH)
+    |-> (cfg_r.frame_len - POS_W'(cfg_r.marker_len)) >= POS_W'(MIN_PAYLOAD_BITS));
+`endif
+
+endmodule
