@@ -1,0 +1,3 @@
+rtl/bgm_pkg.sv
+rtl/bgm_agc.sv
+dv/unit/agc/tb_agc.sv

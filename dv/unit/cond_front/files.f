@@ -1,0 +1,3 @@
+rtl/bgm_pkg.sv
+rtl/bgm_cond_front.sv
+dv/unit/cond_front/tb_cond_front.sv

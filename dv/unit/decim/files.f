@@ -1,0 +1,6 @@
+rtl/bgm_pkg.sv
+rtl/bgm_cic.sv
+rtl/bgm_halfband.sv
+rtl/bgm_decim_comp.sv
+rtl/bgm_decim.sv
+dv/unit/decim/tb_decim.sv

@@ -1,0 +1,217 @@
+// Bit-true test of the decimator against the Python model at every ratio.
+module tb_decim;
+  import bgm_pkg::*;
+
+  localparam int WATCHDOG = 400000;
+  localparam int NUM_D = 7;
+  localparam bgm_flags_t ALLOWED_FLAGS = '{ovr: 1'b1, epoch: 1'b1, default: 1'b0};
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic clear = 1'b0;
+  logic epoch = 1'b0;
+  logic in_valid = 1'b0;
+  bgm_wcfg_t cfg = '0;
+  bgm_fe_smp_t in_smp = '0;
+  logic out_valid;
+  bgm_fe_smp_t out_smp;
+
+  always #1 clk = ~clk;
+
+  bgm_decim u_dut (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_clear(clear),
+      .i_cfg  (cfg),
+      .i_epoch(epoch),
+      .i_valid(in_valid),
+      .i_smp  (in_smp),
+      .o_valid(out_valid),
+      .o_smp  (out_smp)
+  );
+
+  // STIMULUS AND EXPECTED DATA
+  string dir;
+  int stim[NUM_D][$][3];
+  int expect_data[NUM_D][$][3];
+
+  task automatic load(input string name, input int d, output int rows[$][3]);
+    int fd;
+    int head_d;
+    int count;
+    int a;
+    int b;
+    int c;
+    fd = $fopen($sformatf("%s/%s_%0d.txt", dir, name, d), "r");
+    if (fd == 0) $fatal(1, "cannot open %s_%0d.txt", name, d);
+    void'($fscanf(fd, "%d %d", head_d, count));
+    if (head_d != d) $fatal(1, "%s_%0d.txt holds D=2^%0d", name, d, head_d);
+    rows = {};
+    for (int k = 0; k < count; k++) begin
+      void'($fscanf(fd, "%d %d %d", a, b, c));
+      rows.push_back('{a, b, c});
+    end
+    $fclose(fd);
+  endtask
+
+  // OUTPUT MONITOR
+  int cur_d = 0;
+  int got = 0;
+  bit checking = 1'b0;
+  bit epoch_armed = 1'b0;
+  int epoch_seen = 0;
+  int cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog expired");
+    if (rst_n && out_valid) begin
+      if (!checking) $fatal(1, "unexpected output at cycle %0d", cycle);
+      if (got >= expect_data[cur_d].size()) $fatal(1, "D=%0d: extra output %0d", 1 << cur_d, got);
+      if (out_smp.i != 16'(expect_data[cur_d][got][0]) || out_smp.q != 16'(expect_data[cur_d][got][1]) ||
+          out_smp.flags.ovr != expect_data[cur_d][got][2][0]) begin
+        $fatal(1, "D=%0d output %0d: got %0d %0d %0d, expected %0d %0d %0d", 1 << cur_d, got,
+               out_smp.i, out_smp.q, out_smp.flags.ovr, expect_data[cur_d][got][0],
+               expect_data[cur_d][got][1], expect_data[cur_d][got][2]);
+      end
+      if (out_smp.flags.epoch != epoch_armed) begin
+        $fatal(1, "D=%0d output %0d: epoch flag %0b, expected %0b", 1 << cur_d, got,
+               out_smp.flags.epoch, epoch_armed);
+      end
+      if (out_smp.flags.epoch) epoch_seen++;
+      if ((out_smp.flags & ~ALLOWED_FLAGS) != '0) begin
+        $fatal(1, "unexpected flag set");
+      end
+      got <= got + 1;
+    end
+    // An epoch pulse marks the first output loaded after the pulse.
+    if (!rst_n || clear) begin
+      epoch_armed <= 1'b0;
+    end else begin
+      epoch_armed <= epoch || (epoch_armed && !out_valid);
+    end
+  end
+
+  // DRIVER
+  task automatic drive(input int d, input int first, input int last, input int duty);
+    for (int k = first; k < last; k++) begin
+      while ($urandom_range(
+          99
+      ) >= duty) begin
+        in_valid <= 1'b0;
+        @(posedge clk);
+      end
+      in_valid <= 1'b1;
+      in_smp.i <= 16'(stim[d][k][0]);
+      in_smp.q <= 16'(stim[d][k][1]);
+      in_smp.flags <= '0;
+      in_smp.flags.ovr <= stim[d][k][2][0];
+      @(posedge clk);
+    end
+    in_valid <= 1'b0;
+  endtask
+
+  task automatic idle(input int cycles);
+    in_valid <= 1'b0;
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // The clear restarts the filters when the ratio does not change.
+  task automatic start_case(input int d, input bit with_epoch);
+    clear <= 1'b1;
+    @(posedge clk);
+    clear <= 1'b0;
+    cfg.dlog2 <= 3'(d);
+    epoch <= with_epoch;
+    @(posedge clk);
+    epoch <= 1'b0;
+    idle(3);
+    cur_d    = d;
+    got      = 0;
+    checking = 1'b1;
+  endtask
+
+  task automatic run_case(input int d, input int duty, input bit with_epoch);
+    int marks_before;
+    marks_before = epoch_seen;
+    start_case(d, with_epoch);
+    drive(d, 0, stim[d].size(), duty);
+    idle(80 * (1 << d) + 100);
+    if (got != expect_data[d].size()) begin
+      $fatal(1, "D=%0d: %0d outputs, expected %0d", 1 << d, got, expect_data[d].size());
+    end
+    if (with_epoch && epoch_seen != marks_before + 1)
+      $fatal(1, "D=%0d: epoch not marked once", 1 << d);
+    $display("D=%2d duty %3d%%: %0d outputs match", 1 << d, duty, got);
+  endtask
+
+  // No stale output may leave after a flush, reset or clear.
+  task automatic expect_quiet(input int cycles);
+    checking = 1'b0;
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // SEQUENCE
+  initial begin
+    int half;
+    if (!$value$plusargs("dir=%s", dir)) dir = ".";
+    for (int d = 0; d < NUM_D; d++) begin
+      load("stim", d, stim[d]);
+      load("exp", d, expect_data[d]);
+    end
+    void'($urandom(1234));
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    // every ratio, full rate and with gaps
+    for (int d = 0; d < NUM_D; d++) begin
+      run_case(d, 100, d == 3);
+      run_case(d, 60, d == 5);
+    end
+
+    // change of ratio in mid-traffic flushes the old one
+    start_case(3, 1'b0);
+    half = stim[3].size() / 2;
+    drive(3, 0, half, 80);
+    cfg.dlog2 <= 3'd2;
+    repeat (2) @(posedge clk);
+    expect_quiet(40);
+    run_case(2, 90, 1'b1);
+
+    // reset in mid-traffic
+    start_case(4, 1'b0);
+    drive(4, 0, stim[4].size() / 2, 100);
+    rst_n <= 1'b0;
+    checking = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    expect_quiet(40);
+    run_case(4, 100, 1'b0);
+
+    // clear in mid-traffic, at D = 64 and at D = 1
+    start_case(6, 1'b0);
+    drive(6, 0, stim[6].size() / 2, 100);
+    clear <= 1'b1;
+    @(posedge clk);
+    clear <= 1'b0;
+    checking = 1'b0;
+    expect_quiet(60);
+    run_case(6, 100, 1'b0);
+    start_case(0, 1'b0);
+    drive(0, 0, 200, 100);
+    clear <= 1'b1;
+    in_valid <= 1'b1;
+    @(posedge clk);
+    clear <= 1'b0;
+    in_valid <= 1'b0;
+    @(posedge clk);
+    expect_quiet(10);
+    run_case(0, 70, 1'b1);
+
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
