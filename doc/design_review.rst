@@ -43,8 +43,8 @@ failing case, its severity, the fix now in the design and the test or run that c
        frame never got TLAST and merged with the next one, which was marked good.
      - high
      - The output keeps the pending beat until accepted, the frame synchronizer closes the open frame
-       with TLAST and ABORT, then the datapath is cleared. A busy bit covers the sequence. Overrun and
-       slip aborts use the same close path.
+       with TLAST and ABORT, then the datapath is cleared. A busy bit covers the sequence. Ring overrun
+       and loss of delivery use the same close path.
      - COVER_ROW_4
    * - 5
      - A 4 to 2 Mbps commit with 45,000 old-rate samples in the ring resampled them at the new ratio and

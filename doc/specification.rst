@@ -299,8 +299,9 @@ Resets
 Hardware reset (``i_rst_n``) resets the whole block, which has one clock domain. Soft reset and disable
 clear the controller and the datapath and leave the register file alone. The output first keeps a
 pending beat valid until it is accepted, then closes any open frame with TLAST and ABORT, and only then
-is the datapath cleared. ``STATUS.BUSY`` is set until this completes. Ring overrun, slip aborts and loss
-of delivery use the same close path in the frame synchronizer.
+is the datapath cleared. ``STATUS.BUSY`` is set until this completes. A ring overrun and a loss of
+delivery end the open frame through the same close path in the frame synchronizer. A slip does not cut a
+frame short. It sets SLIP in the status of the frame before the marker whose form changed.
 
 Error handling
 --------------

@@ -103,8 +103,8 @@ package bgm_pkg;
   // LOOP CORRECTION FROM CARRIER TO NCO, ONE PER SAMPLE
   typedef struct packed {
     logic signed [PHASE_W-1:0] phase;  // proportional phase step, 2^-32 turn
-    logic signed [39:0] dfreq;  // frequency increment, 2^-24 frequency LSB
-    logic signed [31:0] dramp;  // ramp increment, 2^-8 ramp LSB
+    logic signed [47:0] dfreq;  // frequency increment, 2^-24 frequency LSB
+    logic signed [39:0] dramp;  // ramp increment, 2^-8 ramp LSB
   } bgm_car_corr_t;
 
   // CONTROLLER STATES

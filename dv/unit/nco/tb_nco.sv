@@ -184,8 +184,8 @@ module tb_nco;
       corr_valid = 1'b1;
       if (random_corr) begin
         corr.phase = 32'($signed($urandom_range(0, 2 ** 25)) - 2 ** 24);
-        corr.dfreq = 40'($signed($urandom_range(0, 2 ** 21)) - 2 ** 20);
-        corr.dramp = 32'($signed($urandom_range(0, 2 ** 11)) - 2 ** 10);
+        corr.dfreq = 48'($signed($urandom_range(0, 2 ** 21)) - 2 ** 20);
+        corr.dramp = 40'($signed($urandom_range(0, 2 ** 11)) - 2 ** 10);
       end
     end
   end
