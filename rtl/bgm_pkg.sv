@@ -17,7 +17,10 @@ package bgm_pkg;
   localparam int LEVEL_W = 17;  // ring fill level, 0 to RING_DEPTH
 
   // LOOP AND TIMING CONSTANTS
-  localparam int LOOP_DELAY = 32;  // K: loop correction from sample n lands on sample n+K
+  localparam int LOOP_DELAY = 32;  // K: carrier correction from sample n lands on sample n+K
+  // The timing loop closes through the NCO, the C0 filter and the detector, which take more than
+  // 32 clocks at one sample per clock, so its fixed delay is longer.
+  localparam int TIM_LOOP_DELAY = 64;
   localparam int FLAG_LAG = 256;  // bits by which a late flag may trail the bit it marks
   localparam int C0_TAPS = 21;  // C0 filter length at 4 samples per bit
   localparam int PHASE_W = 32;  // NCO phase, one turn = 2^32

@@ -25,7 +25,7 @@ module bgm_timing
     output logic                 o_epoch
 );
 
-  localparam int FIFO_DEPTH = 2 * LOOP_DELAY;
+  localparam int FIFO_DEPTH = 2 * TIM_LOOP_DELAY;
 
   typedef struct packed {
     logic signed [31:0] step;
@@ -73,7 +73,7 @@ module bgm_timing
   bgm_timing_fifo #(
       .WIDTH($bits(corr_t)),
       .DEPTH(FIFO_DEPTH),
-      .PRIME(LOOP_DELAY)
+      .PRIME(TIM_LOOP_DELAY)
   ) u_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -166,7 +166,7 @@ module bgm_timing
 
   a_loop_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) issue |-> !fifo_empty)
-  else $error("timing loop has more than LOOP_DELAY samples in flight");
+  else $error("timing loop has more than TIM_LOOP_DELAY samples in flight");
 
   a_epoch_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_epoch |=> !o_epoch || $past(

@@ -98,7 +98,7 @@ is set on the first output made after an epoch sample was taken, exactly once pe
 Loop corrections
 ^^^^^^^^^^^^^^^^
 
-Every C0 sample pushes one correction into a FIFO primed with K = LOOP_DELAY = 32 zero entries, and
+Every C0 sample pushes one correction into a FIFO primed with K = TIM_LOOP_DELAY = 64 zero entries, and
 every output pops one. The correction from C0 sample n is popped when output n + K is made. Its
 proportional part p moves output n + K + 1 and its integral part is added to ν from output n + K + 2
 on. Both are zero except on strobe samples.
@@ -204,11 +204,13 @@ sums.
      - 222, 7
      - 190, 6
 
-The equations leave out the loop delay: K = 32 samples, the 10-sample group delay of C0 and the
-3.5-bit average, about 14 bits in all. At B_L·T = 0.005 this costs about 11° of phase margin and the
-loop behaves as designed. At 0.02 it costs about 43°, and in the unit test the loop then shows an rms
-timing jitter of 0.15 to 0.2 bit from pattern noise alone. We keep the timing bandwidth at or below
-0.01 in both gears.
+The equations leave out the loop delay: K = 64 samples, the 10-sample group delay of C0 and the
+3.5-bit average, about 22 bits in all. K is longer than the carrier loop's 32 samples because at one
+sample per clock the path through the NCO, the C0 filter, the detector and the loop filter takes more
+than 32 clocks. At B_L·T = 0.005 the delay costs about 17° of phase margin, and the unit test
+(``make unit-timing``) shows 0.02 bit rms with it. With a 32-sample delay the loop at 0.02 already lost
+about 43° and showed 0.15 to 0.2 bit rms from pattern noise alone, so we keep the timing bandwidth at or
+below 0.01 in both gears.
 
 Lock detector
 ^^^^^^^^^^^^^
