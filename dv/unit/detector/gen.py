@@ -1,0 +1,159 @@
+#!/usr/bin/env python3
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "carrier"))
+import detector_model as dm  # noqa: E402
+import gmsk_model as gm  # noqa: E402
+
+SEED = 5
+RMS = 4096
+EV_NONE, EV_RESET, EV_CLEAR, EV_LOAD, EV_NEXT_CFG = range(5)
+W_OUTER = int(round(-0.0859984 * 2 ** 14))
+W_CENTRE = int(round(1.0116342 * 2 ** 14))
+
+
+def write_cfg(path, c):
+    with open(path, "w") as f:
+        f.write(" ".join(str(v & 0xFFFF) for v in (*c.w, c.q_thresh, c.shift, c.soft_fixed)) + "\n")
+
+
+def c0_stream(rng, nbits, regions):
+    """C0 output of AGC-normalized GMSK. regions: list of (first bit, Eb/N0 dB or None for dropout)."""
+    d, x = gm.gmsk(nbits, rng)
+    noise = (rng.standard_normal(x.size) + 1j * rng.standard_normal(x.size)) / np.sqrt(2)
+    y = np.zeros(x.size, complex)
+    true_ebn0 = np.zeros(nbits)
+    bounds = [b for b, _ in regions] + [nbits]
+    for (first, ebn0), last in zip(regions, bounds[1:]):
+        span = slice(first * 4, last * 4)
+        if ebn0 is None:
+            y[span] = noise[span] * RMS
+            true_ebn0[first:last] = -np.inf
+            continue
+        n0 = 1 / 10 ** (ebn0 / 10)
+        sigma2 = n0 * gm.SPS  # complex noise power per sample for a unit envelope
+        amp = RMS / np.sqrt(1 + sigma2)
+        y[span] = amp * (x[span] + np.sqrt(sigma2) * noise[span])
+        true_ebn0[first:last] = ebn0
+    taps = gm.c0_q15() / 32768
+    c = np.convolve(y, taps)[: x.size]
+    ci = np.clip(np.round(c.real), -32768, 32767).astype(int)
+    cq = np.clip(np.round(c.imag), -32768, 32767).astype(int)
+    return d, ci, cq, true_ebn0
+
+
+def main():
+    out = sys.argv[1] if len(sys.argv) > 1 else "."
+    os.makedirs(out, exist_ok=True)
+    rng = np.random.default_rng(SEED)
+
+    cfgs = [dm.DetConfig(W_OUTER, W_CENTRE, W_OUTER, 154, 8, 0),
+            dm.DetConfig(0, 1 << 14, 0, 154, 8, 0),
+            dm.DetConfig(W_OUTER, W_CENTRE, W_OUTER, 128, 7, 1)]
+    for k, c in enumerate(cfgs):
+        write_cfg(os.path.join(out, f"cfg{k}.txt"), c)
+
+    nbits = 6000
+    regions = [(0, 8.0), (1200, 10.0), (2400, 5.0), (3000, None), (3400, 5.0), (4200, 7.0)]
+    d, ci, cq, true_ebn0 = c0_stream(rng, nbits, regions)
+    n = ci.size
+    idx = np.arange(n)
+    flags = np.zeros(n, int)
+    strobe = (idx >= 20) & ((idx - 20) % 4 == 0)
+    flags |= strobe << dm.F_STROBE
+    flags |= (strobe & (((idx - 20) // 4) % 2 == 0)) << dm.F_ARM
+    flags |= (rng.random(n) < 0.002) << 0  # ovr
+    flags |= (rng.random(n) < 0.002) << 11  # excursion
+    flags |= (rng.random(n) < 0.2) << 3  # dlv
+    flags[4 * 1800 + 3] |= 1 << 2  # epoch
+
+    events = {4 * 900 + 1: EV_RESET, 4 * 1700: EV_NEXT_CFG, 4 * 2000 + 2: EV_CLEAR, 4 * 5000: EV_LOAD}
+    gaps = np.where(rng.random(n) < 0.5, 0, rng.integers(1, 4, n))
+    for s, ev in events.items():
+        gaps[s] = 0 if ev == EV_RESET else 40
+
+    model = dm.Detector(cfgs[0])
+    rcfg = cfgs[0]
+    seg = 0
+    bits = []
+    ebn0_checks = []
+    stats = []  # (bit index, soft, low flag) for the accuracy checks
+    with open(os.path.join(out, "stim.txt"), "w") as f:
+        for k in range(n):
+            ev = events.get(k, EV_NONE)
+            if ev in (EV_CLEAR, EV_LOAD):
+                ebn0_checks.append(f"{seg} {model.ebn0}")
+            if ev in (EV_RESET, EV_CLEAR):
+                seg += 1
+            if ev == EV_RESET:
+                model.reset(rcfg)
+            elif ev == EV_CLEAR:
+                model.clear()
+            elif ev == EV_NEXT_CFG:
+                rcfg = cfgs[1]
+            elif ev == EV_LOAD:
+                rcfg = cfgs[2]
+                model.cfg = rcfg
+            f.write(f"{gaps[k]} {ev} {ci[k] & 0xFFFF} {cq[k] & 0xFFFF} {flags[k]}\n")
+            for soft, bf in model.step(int(ci[k]), int(cq[k]), int(flags[k]),
+                                       rcfg if flags[k] >> 2 & 1 else None):
+                bits.append(f"{seg} {soft & 0xF} {bf}")
+                stats.append((soft, bf >> dm.F_LOWQ & 1))
+    ebn0_checks.append(f"{seg} {model.ebn0}")
+    with open(os.path.join(out, "exp_bits.txt"), "w") as f:
+        f.write(f"{len(bits)}\n" + "\n".join(bits) + "\n")
+    with open(os.path.join(out, "exp_ebn0.txt"), "w") as f:
+        f.write(f"{len(ebn0_checks)}\n" + "\n".join(ebn0_checks) + "\n")
+    print(f"detector gen: {n} samples, {len(bits)} bits")
+    accuracy(rng)
+
+
+def accuracy(rng):
+    """Model-level checks: sign convention, Eb/N0 estimate and the quality flag on a dropout."""
+    cfg = dm.DetConfig(W_OUTER, W_CENTRE, W_OUTER, 154, 8, 0)
+    print(f"{'Eb/N0 dB':>9} {'estimate dB':>12} {'BER':>9}")
+    for ebn0 in (5.0, 7.0, 10.0):
+        nbits = 4000
+        d, ci, cq, _ = c0_stream(rng, nbits, [(0, ebn0)])
+        model = dm.Detector(cfg)
+        softs = []
+        est = []
+        for k in range(ci.size):
+            fl = 0
+            if k >= 20 and (k - 20) % 4 == 0:
+                fl = 1 << dm.F_STROBE | (((k - 20) // 4) % 2 == 0) << dm.F_ARM
+            for soft, _ in model.step(int(ci[k]), int(cq[k]), fl):
+                softs.append(soft)
+                est.append(model.ebn0)
+        softs = np.array(softs)
+        bits = np.where(softs < 0, -1, 1)
+        ref = d[: bits.size]
+        ber = np.mean(bits[1000:] != ref[1000:])
+        est_db = 10 * np.log10(np.mean(est[1000:]) / 256)
+        print(f"{ebn0:9.1f} {est_db:12.2f} {ber:9.5f}")
+        assert ber < 0.02, "decisions do not follow d[k]"
+        assert abs(est_db - ebn0) < 1.5, "Eb/N0 estimate off by more than 1.5 dB"
+    # dropout of 400 bits at 5 dB
+    nbits = 3000
+    d, ci, cq, truth = c0_stream(rng, nbits, [(0, 5.0), (1500, None), (1900, 5.0)])
+    model = dm.Detector(cfg)
+    low = []
+    for k in range(ci.size):
+        fl = 0
+        if k >= 20 and (k - 20) % 4 == 0:
+            fl = 1 << dm.F_STROBE | (((k - 20) // 4) % 2 == 0) << dm.F_ARM
+        for _, bf in model.step(int(ci[k]), int(cq[k]), fl):
+            low.append(bf >> dm.F_LOWQ & 1)
+    low = np.array(low)
+    # output bit j is input bit j (the first output is bit 0, once 32 bits have entered)
+    inside = low[1500:1900].mean()
+    outside = np.concatenate([low[600:1450], low[1990:]]).mean()
+    print(f"lowq on dropout bits {inside:.3f}, on good bits {outside:.4f}")
+    assert inside == 1.0 and outside < 0.01, "quality flag misses the dropout"
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,231 @@
+// Running Eb/N0 estimate, soft-decision scaling and the fast low-quality detector.
+module bgm_ebn0
+  import bgm_pkg::*;
+#(
+    parameter int Y_W = BB_W + 2,
+    parameter int FAST_SHIFT = 3  // fast mean |y| over 2^FAST_SHIFT bits
+) (
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_clear,
+    input  logic        [       3:0] i_shift,
+    input  logic        [       7:0] i_q_thresh,
+    input  logic                     i_soft_fixed,
+    input  logic                     i_valid,
+    input  logic signed [   Y_W-1:0] i_y,
+    input  bgm_flags_t               i_flags,
+    output logic                     o_valid,
+    output logic signed [SOFT_W-1:0] o_soft,
+    output bgm_flags_t               o_flags,
+    output logic                     o_low,
+    output logic        [      15:0] o_ebn0
+);
+
+  localparam int MAG_W = Y_W;  // |y|, unsigned
+  localparam int SQ_DROP = 12;  // y^2 is kept in units of 4096
+  localparam int SQ_W = 2 * Y_W - SQ_DROP;
+  localparam int MACC_W = MAG_W + 16;
+  localparam int QACC_W = SQ_W + 16;
+  localparam int FACC_W = MAG_W + FAST_SHIFT + 1;
+  localparam int V_W = SQ_W + 1;
+  localparam int P_W = $clog2(V_W);
+  localparam int RECIP_BITS = 6;
+  localparam int SCALE_W = MAG_W;
+  localparam int PROD_W = Y_W + SCALE_W + 1;
+  localparam int FIXED_SHIFT = 10;
+  localparam int SOFT_MAX = 2 ** (SOFT_W - 1) - 1;
+
+  typedef logic [MAG_W-1:0] mag_t;
+
+  // 1/(1 + f/64) at the middle of each interval, UQ1.15
+  function automatic logic [15:0] recip(input logic [RECIP_BITS-1:0] f);
+    int unsigned den;
+    den = 129 + 2 * int'(f);
+    return 16'((2 * (32'd1 << 22) + den) / (2 * den));
+  endfunction
+
+  // STATISTICS
+  logic [4:0] valid_r;  // magnitude, partial, accumulate, threshold, decision
+  logic [4:0] valid_nxt;
+  mag_t abs_r;
+  logic [SQ_W-1:0] sq_r;
+  logic signed [MACC_W:0] part_m_r;
+  logic signed [QACC_W:0] part_q_r;
+  logic signed [FACC_W:0] part_f_r;
+  logic [MACC_W-1:0] macc_r;
+  logic [QACC_W-1:0] qacc_r;
+  logic [FACC_W-1:0] facc_r;
+  logic [MAG_W+8-1:0] fast_level_r;
+  logic [MAG_W+8-1:0] slow_level_r;
+  logic low_r;
+  /* verilator lint_off UNUSEDSIGNAL */  // y^2 is kept in units of 4096
+  logic signed [2*Y_W-1:0] square;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    valid_nxt = {valid_r[3:0], i_valid};
+    if (i_clear) valid_nxt = '0;
+    square = (2 * Y_W)'(i_y) * (2 * Y_W)'(i_y);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) valid_r <= '0;
+    else valid_r <= valid_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      macc_r <= '0;
+      qacc_r <= '0;
+      facc_r <= '0;
+      low_r  <= 1'b0;
+    end else begin
+      // The slow averages hold while the previous bit was judged low quality.
+      if (valid_r[1] && !low_r) begin
+        macc_r <= MACC_W'($signed({1'b0, macc_r}) + part_m_r);
+        qacc_r <= QACC_W'($signed({1'b0, qacc_r}) + part_q_r);
+      end
+      if (valid_r[1]) facc_r <= FACC_W'($signed({1'b0, facc_r}) + part_f_r);
+      if (valid_r[3]) low_r <= fast_level_r < slow_level_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      abs_r <= i_y[Y_W-1] ? mag_t'(-i_y) : mag_t'(i_y);
+      sq_r  <= square[2*Y_W-1:SQ_DROP];
+    end
+    if (valid_r[0]) begin
+      part_m_r <= $signed({1'b0, MACC_W'(abs_r)}) - $signed({1'b0, macc_r >> i_shift});
+      part_q_r <= $signed({1'b0, QACC_W'(sq_r)}) - $signed({1'b0, qacc_r >> i_shift});
+      part_f_r <= $signed({1'b0, FACC_W'(abs_r)}) - $signed({1'b0, facc_r >> FAST_SHIFT});
+    end
+    if (valid_r[2]) begin
+      fast_level_r <= (MAG_W + 8)'(facc_r >> FAST_SHIFT) << 8;
+      slow_level_r <= (MAG_W + 8)'(macc_r >> i_shift) * (MAG_W + 8)'(i_q_thresh);
+    end
+  end
+
+  // SCALE CHAIN
+  // Advances once per bit, so the soft scale always lags the statistics by the same number of
+  // bits whatever the bit spacing.
+  mag_t mean_1_r, mean_2_r, mean_3_r, mean_4_r, mean_5_r, mean_6_r;
+  logic [SQ_W-1:0] msq_1_r, msq_2_r;
+  logic [SQ_W-1:0] m2_2_r;
+  logic [ V_W-1:0] var_3_r;
+  logic [P_W-1:0] lead_4_r, lead_5_r, lead_6_r, lead_7_r;
+  logic [RECIP_BITS-1:0] frac_4_r;
+  logic [15:0] recip_5_r;
+  logic [SCALE_W-1:0] scale_6_r;
+  logic [2*MAG_W-1:0] est_7_r;
+  logic [15:0] ebn0_r;
+  logic [V_W-1:0] var_nxt;
+  logic [P_W-1:0] lead_nxt;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the bits below the leading one are used
+  logic [V_W+RECIP_BITS-1:0] var_norm;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [2*MAG_W-1:0] mean_square;
+  logic [MAG_W+16-1:0] scale_prod;
+  logic [2*MAG_W-1:0] est_shifted;
+
+  always_comb begin
+    mean_square = mean_1_r * mean_1_r;
+    if (msq_2_r > m2_2_r) var_nxt = V_W'(msq_2_r - m2_2_r);
+    else var_nxt = V_W'(1);
+    lead_nxt = '0;
+    for (int k = 0; k < V_W; k++) if (var_3_r[k]) lead_nxt = P_W'(k);
+    var_norm = {var_3_r, {RECIP_BITS{1'b0}}} >> lead_nxt;
+    scale_prod = mean_5_r * recip_5_r;
+    est_shifted = est_7_r >> (lead_7_r + 4);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      mean_1_r <= '0;
+      msq_1_r <= '0;
+      mean_2_r <= '0;
+      msq_2_r <= '0;
+      m2_2_r <= '0;
+      var_3_r <= V_W'(1);
+      mean_3_r <= '0;
+      lead_4_r <= '0;
+      frac_4_r <= '0;
+      mean_4_r <= '0;
+      recip_5_r <= '0;
+      lead_5_r <= '0;
+      mean_5_r <= '0;
+      scale_6_r <= '0;
+      lead_6_r <= '0;
+      mean_6_r <= '0;
+      est_7_r <= '0;
+      lead_7_r <= '0;
+      ebn0_r <= '0;
+    end else if (i_valid) begin
+      mean_1_r <= mag_t'(macc_r >> i_shift);
+      msq_1_r <= SQ_W'(qacc_r >> i_shift);
+      mean_2_r <= mean_1_r;
+      msq_2_r <= msq_1_r;
+      m2_2_r <= SQ_W'(mean_square >> SQ_DROP);
+      var_3_r <= var_nxt;
+      mean_3_r <= mean_2_r;
+      lead_4_r <= lead_nxt;
+      frac_4_r <= var_norm[RECIP_BITS-1:0];
+      mean_4_r <= mean_3_r;
+      recip_5_r <= recip(frac_4_r);
+      lead_5_r <= lead_4_r;
+      mean_5_r <= mean_4_r;
+      scale_6_r <= SCALE_W'(scale_prod >> 16);
+      lead_6_r <= lead_5_r;
+      mean_6_r <= mean_5_r;
+      est_7_r <= scale_6_r * mean_6_r;
+      lead_7_r <= lead_6_r;
+      if (est_shifted > (2 * MAG_W)'(16'hFFFF)) ebn0_r <= 16'hFFFF;
+      else ebn0_r <= est_shifted[15:0];
+    end
+  end
+
+  // SOFT DECISION
+  logic signed [PROD_W-1:0] soft_prod_r;
+  logic [P_W:0] soft_shift_r;
+  logic [P_W:0] soft_shift_1_r;
+  logic signed [PROD_W-1:0] soft_round_r;
+  logic signed [PROD_W-1:0] soft_level_r;
+  logic signed [SOFT_W-1:0] soft_r;
+  logic signed [SOFT_W-1:0] soft_out_r;
+  bgm_flags_t [4:0] flags_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      if (i_soft_fixed) begin
+        soft_prod_r  <= PROD_W'(i_y);
+        soft_shift_r <= (P_W + 1)'(FIXED_SHIFT);
+      end else begin
+        soft_prod_r  <= PROD_W'(i_y) * $signed({1'b0, scale_6_r});
+        soft_shift_r <= (P_W + 1)'(lead_6_r) + (P_W + 1)'(11);
+      end
+    end
+    soft_round_r   <= soft_prod_r + (PROD_W'(1) <<< (soft_shift_r - 1'b1));
+    soft_shift_1_r <= soft_shift_r;
+    soft_level_r   <= soft_round_r >>> soft_shift_1_r;
+    if (soft_level_r > PROD_W'(SOFT_MAX)) soft_r <= SOFT_W'(SOFT_MAX);
+    else if (soft_level_r < -PROD_W'(SOFT_MAX)) soft_r <= -SOFT_W'(SOFT_MAX);
+    else soft_r <= soft_level_r[SOFT_W-1:0];
+    soft_out_r <= soft_r;
+    flags_r <= {flags_r[3:0], i_flags};
+  end
+
+  assign o_valid = valid_r[4];
+  assign o_soft  = soft_out_r;
+  assign o_flags = flags_r[4];
+  assign o_low   = low_r;
+  assign o_ebn0  = ebn0_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_soft_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_soft != -SOFT_W'(SOFT_MAX + 1));
+  a_bit_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_valid |=> !i_valid ##1 !i_valid);
+`endif
+
+endmodule
