@@ -1,0 +1,499 @@
+Carrier recovery
+~~~~~~~~~~~~~~~~
+
+The carrier unit sits behind the derotator at exactly four samples per bit. It filters the derotated
+stream with the C0 matched filter of the Laurent decomposition, decides which arm carries each bit, runs
+the decision-directed Costas detector e = Qc·sgn(Ic) − Ic·sgn(Qc) and turns the error into one phase,
+frequency and ramp correction per sample for the NCO. A lock detector and a phase-excursion detector
+watch the loop. The receiver follows "Design of a Fully Digital GMSK Demodulator for Telemetry Space
+Link" (section 2, Functional architecture of the GMSK demodulator).
+
+The unit is ``bgm_carrier``. It contains the filter (``bgm_c0_filter``), the arm selection and phase
+detector (``bgm_costas``), the gain stage with the excursion detector (``bgm_carrier_loop``) and the
+lock detector (``bgm_phase_lock``).
+
+Ports
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``i_rcfg``, ``i_cfg_load``
+     - in
+     - reader-side configuration and its immediate-load pulse
+   * - ``i_valid``, ``i_smp``
+     - in
+     - derotated samples, four per bit, at most one per clock. ``flags.strobe`` marks the on-time bit
+       instant and must be at least three samples from the previous strobe.
+   * - ``o_c0_valid``, ``o_c0``
+     - out
+     - C0 filter output, one per input sample, with ``flags.arm``, ``flags.parity`` and
+       ``flags.excursion`` added
+   * - ``o_corr_valid``, ``o_corr``
+     - out
+     - one ``bgm_car_corr_t`` per input sample, zero where no error is computed
+   * - ``i_mode``
+     - in
+     - 0: every-sample detector (PULLIN). 1: per-bit detector at the strobe (VERIFY, TRACK, HOLD).
+   * - ``i_gear``
+     - in
+     - 0: pull-in gains. 1: track gains.
+   * - ``i_freeze``
+     - in
+     - all corrections are zero (HOLD)
+   * - ``o_lock``
+     - out
+     - phase lock level
+   * - ``o_err_valid``, ``o_err``
+     - out
+     - per-bit detector output in track mode, a probe for phase jitter
+
+``i_mode``, ``i_gear`` and ``i_freeze`` are levels sampled as each sample passes the stage that uses
+them, so a change applies from a sample boundary that depends on traffic. The controller changes them
+only at state changes, where one or two samples either way do not matter.
+
+``i_clear`` empties every pipeline, zeroes the filter delay line and the detector averages, and drops
+lock. It keeps the configuration. Samples in flight are lost, so the NCO must re-prime its correction
+FIFO with K zeros on the same ``i_clear``.
+
+Configuration
+^^^^^^^^^^^^^
+
+The unit keeps its own copy of the fields below. The copy is loaded during reset, on ``i_cfg_load`` and
+when a sample with ``flags.epoch`` enters. The C0 taps apply from the epoch sample's own filter output.
+The loop gains apply from the correction of that output sample, and the lock settings from its strobe.
+Epochs must be at least 32 samples apart. The loop and lock copies follow ``i_cfg_load`` one clock later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - format
+     - use
+   * - ``c0_taps[0..20]``
+     - Q1.15 signed
+     - C0 filter, tap k multiplies the sample k samples before the newest
+   * - ``car_kp_pull``, ``car_ki_pull``
+     - mant, shift
+     - proportional and integral gains with ``i_gear`` = 0
+   * - ``car_kp_track``, ``car_ki_track``
+     - mant, shift
+     - the same with ``i_gear`` = 1
+   * - ``car_k3``, ``car_ramp_en``
+     - mant, shift, bit
+     - ramp path, used only when ``car_ramp_en`` is set
+   * - ``car_lock``
+     - window, on, off
+     - lock detector averaging and thresholds
+   * - ``exc_thresh``, ``exc_shift``
+     - 2^-16 turn, 2 to 15
+     - excursion threshold and reference time constant of 2^exc_shift samples
+
+We suggest these reset values for the register file: the C0 table below, ``car_kp_pull`` (208, 20)
+and ``car_ki_pull`` (178, 3) for B_L·T = 0.02 with the every-sample detector, ``car_kp_track``
+(250, 22) and ``car_ki_track`` (213, 7) for B_L·T = 0.005 with the per-bit detector, ``car_k3`` (0, 0)
+with ``car_ramp_en`` clear, ``car_lock`` window 6, on 32 and off 16, ``exc_thresh`` 0x2000 and
+``exc_shift`` 12. The gains assume a clean signal at the AGC target (K_D = 9,050 LSB).
+
+C0 filter
+^^^^^^^^^
+
+The filter is a 21-tap FIR on each arm. With x[n] the input and c[k] the taps as integers,
+
+   o_c0[n] = sat16(floor((Σ c[k]·x[n−k] + 2^14) / 2^15))
+
+The delay line is zeroed by reset and by ``i_clear``. The group delay is 10 samples. The output carries
+``ovr``, ``gap``, ``lowq``, ``parity`` and ``excursion`` ORed over the 21 input samples, and the other
+flags of sample n−10.
+
+The default taps are the Laurent C0 pulse for BT = 0.25 (phase pulse truncated to 4T) sampled at T/4
+and scaled to a centre tap of 0.5. ``dv/unit/carrier/gen_c0.py`` prints them. The register file uses
+this table as reset values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - taps
+     - value
+     - hex
+   * - 0, 20
+     - 0
+     - 0000
+   * - 1, 19
+     - 5
+     - 0005
+   * - 2, 18
+     - 49
+     - 0031
+   * - 3, 17
+     - 265
+     - 0109
+   * - 4, 16
+     - 978
+     - 03D2
+   * - 5, 15
+     - 2639
+     - 0A4F
+   * - 6, 14
+     - 5476
+     - 1564
+   * - 7, 13
+     - 9155
+     - 23C3
+   * - 8, 12
+     - 12807
+     - 3207
+   * - 9, 11
+     - 15438
+     - 3C4E
+   * - 10
+     - 16384
+     - 4000
+
+Output scale. For a constant envelope of A LSB at the input, the arm carrying a bit reaches a mean of
+2.21·A at the strobe with the default taps, and the other arm a mean of 1.30·A from its neighbouring
+symbols. With the AGC target of 512 LSB and the Farrow gain of 8, a clean signal has A = 4096, the
+strobe value is about 9,050 LSB and the largest output is about 12,300 LSB. At 5 dB the envelope drops
+to about 2,700 LSB and noise takes the place of the rest, which leaves more than 6σ of headroom. Full-
+scale input saturates the output, which is then flagged ``ovr`` by the stage before.
+
+Area. The filter keeps one 16×16 multiplier per tap and arm, 42 in all, and takes most of the unit's
+area (93,700 cells on its own in generic Yosys synthesis without ABC). The C0 pulse is symmetric, so a folded filter would add x[n−k] and x[n−20+k] first and share
+one multiplier between taps k and 20−k. That needs c[k] = c[20−k]. The register map holds 21
+independent taps and software may load an asymmetric table (the unit test does, with a reversed and a
+random table), so we keep the full filter. In a trial, a folded filter came to 52,900 cells in the
+same synthesis, 44 % fewer. Folding is worth doing only if the register map is changed so that
+taps 11 to 20 mirror taps 9 to 0.
+
+Arm parity
+^^^^^^^^^^
+
+A bit phase b toggles on every strobe, starting at 0 after reset or ``i_clear``. The parity register p
+says which bit phase carries the I arm (p = 0 for b = 0). On every strobe sample of ``o_c0``,
+``flags.arm`` = 1 when b = p, else 0. Other samples have ``flags.arm`` = 0.
+
+At each strobe the unit forms d = |Ic| − |Qc| (negated when b = 1) and s = |Ic| + |Qc| and updates
+two averages over 32 bits: S += d − S/32 and M += s − M/32 (arithmetic shifts). Before the update, and
+only after the first 32 strobes, p changes to 1 when S < −M/4 and back to 0 when S > M/4. The new parity
+applies from the next strobe.
+
+After a change, ``flags.parity`` is set on the next 16 strobe samples and on every sample between them.
+A phase step is seen within about 20 bits, well inside FLAG_LAG.
+
+Phase detector
+^^^^^^^^^^^^^^
+
+With sgn(x) = −1 for x < 0 and +1 otherwise:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``i_mode``
+     - sample
+     - error e
+   * - 0
+     - every sample
+     - Qc·sgn(Ic) − Ic·sgn(Qc)
+   * - 1
+     - strobe with ``arm`` = 1
+     - Qc·sgn(Ic)
+   * - 1
+     - strobe with ``arm`` = 0
+     - −Ic·sgn(Qc)
+   * - 1
+     - other samples
+     - 0
+
+The error is 18 bits signed, in ``o_c0`` LSB. For a small phase error φ in radians, the per-bit detector
+gives e ≈ K_D·φ with K_D = 2.21·A (9,050 LSB for a clean signal at the AGC target, about 6,000 at 5 dB).
+The every-sample detector has a mean slope of 0.30·K_D per sample.
+
+``o_err`` carries e of the per-bit detector, saturated to 16 bits, with ``o_err_valid`` on every strobe
+in mode 1. Verification estimates the phase error of bit k as o_err[k]/K_D, with K_D taken as the mean
+|arm value| at the strobes.
+
+Corrections
+^^^^^^^^^^^
+
+Each gain is K = mant·2^(24 − shift). For every input sample the unit emits
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+     - unit
+   * - ``phase``
+     - sat32(floor(e·Kp))
+     - 2^-32 turn, added once to the NCO phase
+   * - ``dfreq``
+     - sat48(floor(e·Ki))
+     - 2^-56 turn per sample (the F_ext LSB), added to F_ext
+   * - ``dramp``
+     - sat40(floor(e·K3))
+     - R_ext LSB (2^-64 turn per sample per sample), added to R_ext
+
+Kp and Ki are the pull-in or track pair chosen by ``i_gear``. ``dramp`` is zero unless ``car_ramp_en``
+is set. On a sample with ``flags.settle`` ``dfreq`` and ``dramp`` are zero and ``phase`` is kept. While
+``i_freeze`` is high all three are zero. The NCO holds the integrators F_ext and R_ext, so freezing the
+corrections freezes the loop.
+
+Loop design
+^^^^^^^^^^^
+
+The loop is a second-order loop designed through the bilinear transform, with an optional ramp path.
+Software chooses B_L·T (T the bit period) and the damping ζ (0.707 in the defaults) and computes, with
+T_u the update interval (T for the per-bit detector, T/4 for the every-sample detector):
+
+   θ = (B_L·T · T_u/T) / (ζ + 1/(4ζ)),   D = 1 + 2ζθ + θ²
+
+   Kp·K_D = 4ζθ/D,   Ki,u·K_D = 4θ²/D
+
+Kp·K_D is in radians of phase per radian of error, and Ki,u·K_D in radians per update per radian. The
+NCO integrates every sample, so the integral gain per sample is Ki = Ki,u/4 for the per-bit detector and
+Ki = Ki,u for the every-sample detector. In register units:
+
+   Kp = (Kp·K_D)·2^32 / (2π·K_D),   Ki = (Ki·K_D)·2^56 / (2π·K_D)
+
+Then mant and shift are chosen with mant in 128 to 255 where possible. ``dv/unit/carrier/loop_gains.py``
+does the sums.
+
+.. list-table:: Worked examples, ζ = 0.707
+   :header-rows: 1
+
+   * - detector
+     - K_D (LSB/rad)
+     - B_L·T
+     - Kp
+     - mant, shift
+     - Ki
+     - mant, shift
+   * - per bit
+     - 9,050
+     - 0.005
+     - 1,000
+     - 250, 22
+     - 2.797e7
+     - 213, 7
+   * - per bit
+     - 9,050
+     - 0.02
+     - 3,922
+     - 245, 20
+     - 4.387e8
+     - 209, 3
+   * - every sample
+     - 2,715
+     - 0.005
+     - 838
+     - 209, 22
+     - 2.343e7
+     - 179, 7
+   * - every sample
+     - 2,715
+     - 0.02
+     - 3,335
+     - 208, 20
+     - 3.730e8
+     - 178, 3
+
+The loop delay is K = 32 samples from the correction of sample n to sample n+K, plus the 10-sample group
+delay of the filter, 42 samples or 10.5 bits in all. The equations leave it out. It costs about 8° of
+phase margin at B_L·T = 0.005 and about 32° at 0.02, where it also widens the true noise bandwidth
+(see the jitter figures below). We keep the track bandwidth at or below 0.01.
+
+For the ramp path we use the common third-order filter Kp + Ki/s + K3/s² with ω0 = B_L/0.7845 and, per
+bit, Kp·K_D = 2.4·ω0·T, Ki,u·K_D = 1.1·(ω0·T)², K3·K_D = (ω0·T)³. The ramp word acts on the frequency
+every sample, so in register units K3 = (K3·K_D)·2^64 / (2π·16·K_D). At B_L·T = 0.002 and K_D = 9,050
+this gives Kp (231, 23), Ki (138, 10) and K3 (164, 13).
+
+Saturation. ``phase`` is 32 bits, ``dfreq`` 48 bits and ``dramp`` 40 bits wide. The error is at most
+2^16 LSB in mode 0 and 2^15 LSB in mode 1, so each field can only saturate for large gains:
+
+* ``phase`` for Kp above 2^15, far beyond any loop design.
+* ``dfreq`` for Ki above 2^31, which needs shift 0 in mode 0. The worked examples stay below 2^29.
+* ``dramp`` for K3 above 2^23. With the third-order gains of the ramp path at B_L·T = 0.005 (K3 of
+  160, 9) the field never saturates, at 0.01 (160, 6) only for errors near 90°, and at 0.02 (160, 3)
+  for errors above about 10°.
+
+Saturation slows the response to large steps but keeps the sign.
+
+Lock detector
+^^^^^^^^^^^^^
+
+At every strobe of ``o_c0`` the unit forms c = |Ic| − |Qc| on an I-arm bit (|Qc| − |Ic| on a Q-arm bit)
+and s = |Ic| + |Qc|, and averages both over 2^window bits: C += c − C/2^window, L += s − L/2^window.
+Lock is then set when 256·C > on·L and cleared when 256·C < off·L. A clean locked signal gives
+C/L = 0.28 (71/256) and noise alone gives 0. Defaults are window 6, on 32 and off 16. ``o_lock`` changes
+six clocks after the strobe sample leaves ``o_c0``.
+
+Phase excursion
+^^^^^^^^^^^^^^^
+
+A loop slip moves the NCO phase through 90° or more within about 1/B_L. We watch the phase that the
+loop itself adds to the NCO, which is the NCO phase less what the loaded frequency and the ramp word
+would have given, and compare it with a slow reference that follows a steady frequency. Bits are
+flagged when the two part by more than ``exc_thresh``.
+
+The loop phase P gains each correction's ``phase`` at once and the integral G of its ``dfreq`` from the
+next sample on, as in the NCO. The ramp word counts as prediction, so ``dramp`` is left out. The
+reference has a phase and a slope. The slope is a first-order average of G, and the phase advances by
+the slope on every sample and closes 1/τ of its distance to P, with τ = 2^exc_shift samples. We keep only the
+differences, the frequency residual E (G less its average) and the deviation D (P less its reference).
+For correction m with fields p[m] and f[m] and s = ``exc_shift``:
+
+   a[m] = (f[m] >>> 16) − (E[m−1] >>> s),   E[m] = E[m−1] + a[m−1]
+
+   w[m] = p[m] + (E[m] >>> 8),   b[m] = w[m] − (D[m−1] >>> s),   D[m] = D[m−1] + b[m−1]
+
+E is 40 bits in units of 2^-40 turn per sample, D and w are 32 bits in 2^-32 turn, and all wrap. Each
+leak is taken from the value one sample older, so that every pipeline stage holds one wide add. This
+is why ``exc_shift`` must be 2 or more (at 0 the recursion does not decay). Correction m is excessive
+when |D[m]| > ``exc_thresh``·2^16. 45° is 0x2000.
+
+* While ``i_mode`` is 0 the unit clears E, D, a and b on every sample, so the reference restarts from
+  the loop's own frequency at the first sample of mode 1. The controller must leave PULLIN only once
+  the loop frequency has settled. A frequency error Δf (turn per sample) left at the switch shows as a
+  deviation of about Δf·τ.
+* ``exc_shift`` and ``exc_thresh`` follow the epoch of the corrected sample, like the gains.
+* The verdict of correction m is applied to C0 output sample m + 16 (4 bits later), through a
+  16-entry FIFO primed with zeros that every correction pushes and every C0 output sample pops. The
+  flag is then the same at any spacing of the samples. ``flags.excursion`` is set on C0 output sample
+  n when any correction from n − 271 to n − 16 was excessive, which holds the flag for 256 samples
+  (64 bits) after the last one. Reset and ``i_clear`` prime the FIFO again and drop the hold.
+
+The reference follows a steady frequency with no lag. A Doppler ramp of ρ turn per sample² leaves a
+deviation of about ρ·τ². At 1 Mbit/s a ramp of 3 kHz/s is ρ = 1.9e-10, which gives 1.1° with
+``exc_shift`` 12, 18° with 14 and 72° with 15, so we keep ``exc_shift`` at 14 or less. A first-order
+average of P, without the slope, would lag a residual of 500 Hz at 1 Mbit/s by half a turn.
+
+The reference must also be slow against the loop. A phase step of the channel moves P by the step
+plus the loop's overshoot. We suggest τ of at least five times 1/B_L, that is ``exc_shift`` 12 for
+B_L·T = 0.005 in track. The table gives the peak |D| in the step runs of the unit test, with
+``exc_shift`` 12.
+
+.. list-table:: Peak deviation on channel phase steps, 20 dB
+   :header-rows: 1
+
+   * - B_L·T
+     - 30° step
+     - 60° step
+     - 90° step
+   * - 0.005
+     - 35°
+     - 56°
+     - 16°, seen as an arm parity change
+   * - 0.02
+     - 47°
+     - 80°
+     - 123°
+
+At B_L·T = 0.02 the 10.5-bit loop delay raises the overshoot of the linear loop to 56 %, so a 30° step
+is flagged too. This is one more reason to keep the track bandwidth at or below 0.01.
+
+Latency
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - clocks
+   * - ``i_valid`` to ``o_c0_valid``
+     - 9
+   * - ``i_valid`` to ``o_err_valid``
+     - 10
+   * - ``i_valid`` to ``o_corr_valid``
+     - 13
+   * - strobe on ``o_c0`` to ``o_lock``
+     - 6
+   * - correction to the C0 sample its excursion verdict flags
+     - 16 samples
+
+At one sample per clock the NCO pops a correction 13 clocks, plus its own pipeline, before the matching
+one is pushed, so the correction FIFO of depth K never runs dry when the NCO pipeline is shorter than
+19 clocks.
+
+Verification
+^^^^^^^^^^^^
+
+``make unit-carrier`` runs ``dv/unit/carrier``. ``gen.py`` writes stimulus and expected values from the
+bit-true NumPy model in ``carrier_model.py``, written from this section.
+
+* Open loop (12,000 samples at 7 dB with a 90° step, a noise-only stretch and a full-scale burst):
+  ``o_c0`` with all its flags, every correction, every ``o_err`` and the lock level after every strobe
+  match the model exactly. Modes, gears, freeze, settle, the ramp path, saturation, an epoch with new
+  taps, gains and excursion settings, ``i_cfg_load``, a reset in mid-traffic and ``i_clear`` are
+  covered. Random idle gaps between samples. The three configurations use random gains, so about 2,800
+  samples carry the excursion flag.
+* Closed loop: a second instance runs behind a behavioural NCO with its K-deep correction FIFO. On every
+  sample of every run the NCO phase and the C0 flags match the closed-loop model exactly. The runs are
+  at 20 dB and start from reset in track mode unless stated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - samples
+     - loop
+     - checked beyond the exact match
+   * - phase steps of 30°, 60° and 90° at bits 600, 1,400 and 2,800
+     - 14,400
+     - B_L·T = 0.02
+     - the 30° response follows the linear loop from the design equations to 1.9° RMS after smoothing.
+       No flag before the first step, flags after the 60° step, and the 90° step flagged or
+       parity-flagged.
+   * - the same steps
+     - 14,400
+     - B_L·T = 0.005
+     - no flag through the 30° step, flags after the 60° step
+   * - ramp of 2.5e-6 rad/bit² from bit 500
+     - 24,000
+     - third order, B_L·T = 0.002
+     - phase error settles to 1.3°, R_ext within 10 % of the ramp, and the second-order loop lags by
+       9.95° against 10.1° predicted. The ramp is about 130 times the 3 kHz/s requirement at 1 Mbit/s
+       and is flagged (about 5,000 samples).
+   * - 500 Hz residual at 1 Mbit/s, then 3 kHz/s from bit 2,500
+     - 20,000
+     - B_L·T = 0.005, ramp path off
+     - eight samples of mode 0 at bit 1,500 restart the detector, and no flag after. Peak deviation 6°.
+   * - the same
+     - 20,000
+     - third order, B_L·T = 0.005, ramp path on
+     - the same, peak deviation 12°
+
+A copy of the unit that leaves the frequency term out of w[m] fails the closed-loop flag check.
+
+``jitter_check.py`` closes the float loop with the per-bit detector on a GMSK signal through the C0
+filter, with K = 32, and compares the phase variance with B_L·T/(Eb/N0) (40,000 bits per point):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Eb/N0
+     - B_L·T = 0.005
+     - 0.01
+     - 0.02
+   * - 5 dB
+     - 1.56
+     - 1.76
+     - 3.09
+   * - 7 dB
+     - 1.37
+     - 1.59
+     - 2.58
+   * - 10 dB
+     - 1.40
+     - 1.66
+     - 2.71
+
+The per-bit detector stays within twice the bound up to B_L·T = 0.01. At 0.02 the 10.5-bit loop delay
+widens the true noise bandwidth beyond the design value and the ratio reaches about 3.
+
+Not run yet: the every-sample detector in closed loop against the bound, the pull-in range, a loop
+slip at low signal-to-noise ratio, and a gate-level check. In a trial the every-sample pull-in gains
+for B_L·T = 0.02 did not settle reliably on offsets of 500 Hz and 1 kHz at 1 Mbit/s within 1,000 bits,
+which is why the drift runs pull in with the per-bit detector.

@@ -1,0 +1,208 @@
+import numpy as np
+
+C0_TAPS = 21
+CENTRE = 10
+PAR_SHIFT = 5
+PAR_FLAG_BITS = 16
+EXC_HOLD = 256
+EXC_LAG = 16
+FREQ_FRAC_W = 24
+RESID_DROP = 16  # F_ext fraction bits the excursion residual leaves out
+RESID_W = 56 - RESID_DROP
+
+# bgm_flags_t bit positions
+F_OVR, F_GAP, F_EPOCH, F_DLV, F_NOTRACK, F_SETTLE, F_REWIND, F_STROBE, F_ARM, F_LOWQ, F_PARITY, F_EXC = range(12)
+STICKY = (1 << F_OVR) | (1 << F_GAP) | (1 << F_LOWQ) | (1 << F_PARITY) | (1 << F_EXC)
+
+
+def bit(x, pos):
+    return (x >> pos) & 1
+
+
+def sat(x, width):
+    hi = (1 << (width - 1)) - 1
+    return max(-hi - 1, min(hi, x))
+
+
+def wrap(x, width):
+    x &= (1 << width) - 1
+    return x - (1 << width) if x >> (width - 1) else x
+
+
+class Excursion:
+    """Loop-driven phase against its slow reference, with the lag FIFO and the hold count. The
+    ramp word counts as part of the NCO's prediction."""
+
+    def __init__(self):
+        self.clear()
+
+    def clear(self):
+        self.resid = 0  # loop frequency less its slow average, 2^16 F_ext LSB
+        self.resid_inc = 0
+        self.dev = 0  # loop phase less its slow reference, 2^-32 turn
+        self.dev_inc = 0
+        self.lag = [False] * EXC_LAG
+        self.hold = 0
+        self.devs = []  # deviation after every sample, for the generator's own checks
+
+    def flag(self):
+        """Excursion flag of the next C0 output sample."""
+        head = self.lag.pop(0)
+        out = head or self.hold != 0
+        if head:
+            self.hold = EXC_HOLD - 1
+        elif self.hold:
+            self.hold -= 1
+        return out
+
+    def update(self, corr, track, shift, thresh):
+        phase, dfreq, _ = corr
+        if not track:
+            self.resid = self.resid_inc = self.dev = self.dev_inc = 0
+        else:
+            self.resid, self.resid_inc = (wrap(self.resid + self.resid_inc, RESID_W),
+                                          wrap((dfreq >> RESID_DROP) - (self.resid >> shift), RESID_W))
+            loop_step = wrap(phase + (self.resid >> (FREQ_FRAC_W - RESID_DROP)), 32)
+            self.dev, self.dev_inc = (wrap(self.dev + self.dev_inc, 32),
+                                      wrap(loop_step - (self.dev >> shift), 32))
+        self.devs.append(self.dev)
+        self.lag.append(abs(self.dev) > thresh << 16)
+
+
+class Config:
+    def __init__(self, taps, kp_pull, ki_pull, kp_track, ki_track, k3, ramp_en,
+                 lock_window, lock_on, lock_off, exc_thresh=0x2000, exc_shift=10):
+        self.taps = [int(t) for t in taps]
+        self.kp_pull, self.ki_pull = kp_pull, ki_pull  # (mant, shift)
+        self.kp_track, self.ki_track = kp_track, ki_track
+        self.k3, self.ramp_en = k3, ramp_en
+        self.lock_window, self.lock_on, self.lock_off = lock_window, lock_on, lock_off
+        self.exc_thresh, self.exc_shift = exc_thresh, exc_shift
+
+
+def scale(err, gain, width):
+    mant, shift = gain
+    return sat((err * mant * (1 << 24)) >> shift, width)
+
+
+class Carrier:
+    def __init__(self, cfg):
+        self.reset(cfg)
+
+    def reset(self, cfg):
+        self.cfg = cfg  # filter copy
+        self.loop_cfg = cfg
+        self.lock_cfg = cfg
+        self.hist_i = [0] * C0_TAPS
+        self.hist_q = [0] * C0_TAPS
+        self.hist_f = [0] * C0_TAPS
+        self.bit_phase = 0
+        self.parity = 0
+        self.flag_count = 0
+        self.flag_pending = 0
+        self.stat_acc = 0
+        self.mag_acc = 0
+        self.warm = 0
+        self.lock_c = 0
+        self.lock_l = 0
+        self.lock = 0
+        self.exc = Excursion()
+
+    def load(self, cfg):
+        self.cfg = self.loop_cfg = self.lock_cfg = cfg
+
+    def clear(self):
+        self.reset_state_keep(self.cfg, self.loop_cfg, self.lock_cfg)
+
+    def reset_state_keep(self, cfg, loop_cfg, lock_cfg):
+        self.reset(cfg)
+        self.loop_cfg, self.lock_cfg = loop_cfg, lock_cfg
+
+    def step(self, xi, xq, flags, mode, gear, freeze, new_cfg=None):
+        """One input sample. Returns (c0, err_probe or None, corr, lock or None)."""
+        if bit(flags, F_EPOCH) and new_cfg is not None:
+            self.cfg = new_cfg
+        self.hist_i = [xi] + self.hist_i[:-1]
+        self.hist_q = [xq] + self.hist_q[:-1]
+        self.hist_f = [flags] + self.hist_f[:-1]
+        acc_i = sum(t * v for t, v in zip(self.cfg.taps, self.hist_i))
+        acc_q = sum(t * v for t, v in zip(self.cfg.taps, self.hist_q))
+        ci = sat((acc_i + (1 << 14)) >> 15, 16)
+        cq = sat((acc_q + (1 << 14)) >> 15, 16)
+        fl = self.hist_f[CENTRE] & ~STICKY
+        for f in self.hist_f:
+            fl |= f & STICKY
+
+        # arm and parity flag
+        strobe = bit(fl, F_STROBE)
+        arm = 1 - (self.bit_phase ^ self.parity)
+        parity_flag = 1 if self.flag_count else 0
+        if strobe and self.flag_pending:
+            self.flag_count = PAR_FLAG_BITS - 1
+            self.flag_pending = 0
+            parity_flag = 1
+        elif strobe and self.flag_count:
+            self.flag_count -= 1
+        out_f = fl & ~(1 << F_ARM)
+        if strobe and arm:
+            out_f |= 1 << F_ARM
+        if parity_flag:
+            out_f |= 1 << F_PARITY
+        if self.exc.flag():
+            out_f |= 1 << F_EXC
+        if strobe:
+            ai, aq = abs(ci), abs(cq)
+            diff = (aq - ai) if self.bit_phase else (ai - aq)
+            warm = self.warm >= 1 << PAR_SHIFT
+            if warm and not self.parity and self.stat_acc < -(self.mag_acc >> 2):
+                self.parity = 1
+                self.flag_pending = 1
+            elif warm and self.parity and self.stat_acc > (self.mag_acc >> 2):
+                self.parity = 0
+                self.flag_pending = 1
+            if not warm:
+                self.warm += 1
+            self.stat_acc += diff - (self.stat_acc >> PAR_SHIFT)
+            self.mag_acc += ai + aq - (self.mag_acc >> PAR_SHIFT)
+            self.bit_phase ^= 1
+
+        # lock detector on the output sample
+        if bit(out_f, F_EPOCH) and self.cfg is not self.lock_cfg:
+            self.lock_cfg = self.cfg
+        lock = None
+        if strobe:
+            ai, aq = abs(ci), abs(cq)
+            contrast = ai - aq if bit(out_f, F_ARM) else aq - ai
+            w = self.lock_cfg.lock_window
+            self.lock_c += contrast - (self.lock_c >> w)
+            self.lock_l += ai + aq - (self.lock_l >> w)
+            if not self.lock and (self.lock_c << 8) > self.lock_l * self.lock_cfg.lock_on:
+                self.lock = 1
+            elif self.lock and (self.lock_c << 8) < self.lock_l * self.lock_cfg.lock_off:
+                self.lock = 0
+            lock = self.lock
+
+        # detector
+        q_term = -cq if ci < 0 else cq
+        i_term = ci if cq < 0 else -ci
+        probe = None
+        if not mode:
+            err = q_term + i_term
+        elif strobe:
+            err = q_term if arm else i_term
+            probe = min(err, 32767)
+        else:
+            err = 0
+
+        # loop
+        if bit(out_f, F_EPOCH):
+            self.loop_cfg = self.cfg
+        lc = self.loop_cfg
+        kp = lc.kp_track if gear else lc.kp_pull
+        ki = lc.ki_track if gear else lc.ki_pull
+        phase = 0 if freeze else scale(err, kp, 32)
+        hold = freeze or bit(out_f, F_SETTLE)
+        dfreq = 0 if hold else scale(err, ki, 48)
+        dramp = 0 if (hold or not lc.ramp_en) else scale(err, lc.k3, 40)
+        self.exc.update((phase, dfreq, dramp), mode, lc.exc_shift, lc.exc_thresh)
+        return (ci, cq, out_f), probe, (phase, dfreq, dramp), lock

@@ -1,0 +1,7 @@
+rtl/bgm_pkg.sv
+rtl/bgm_c0_filter.sv
+rtl/bgm_costas.sv
+rtl/bgm_carrier_loop.sv
+rtl/bgm_phase_lock.sv
+rtl/bgm_carrier.sv
+dv/unit/carrier/tb_carrier.sv

@@ -1,0 +1,333 @@
+#!/usr/bin/env python3
+import os
+import sys
+
+import numpy as np
+
+import carrier_model as cm
+import gmsk_model as gm
+import loop_gains as lg
+import loop_model as lm
+
+SEED = 7
+AMP = 3053  # constant envelope for an RMS of 4096 at 7 dB
+EV_NONE, EV_RESET, EV_CLEAR, EV_LOAD, EV_NEXT_CFG = range(5)
+
+
+def lock_levels(taps):
+    c = np.array(taps, float)
+    p0 = np.dot(c, c)
+    p4 = np.dot(c[:-4], c[4:])
+    ratio = (p0 - p4) / (p0 + p4)
+    return int(ratio * 0.5 * 256), int(ratio * 0.25 * 256)
+
+
+def config(taps, seed, exc_thresh, exc_shift):
+    rng = np.random.default_rng(seed)
+    on, off = lock_levels(taps)
+    gain = lambda: (int(rng.integers(1, 256)), int(rng.integers(0, 32)))
+    return cm.Config(taps, gain(), gain(), gain(), gain(), gain(), int(rng.integers(0, 2)),
+                     5, on, off, exc_thresh, exc_shift)
+
+
+def write_cfg(path, c):
+    vals = list(c.taps) + [*c.kp_pull, *c.ki_pull, *c.kp_track, *c.ki_track, *c.k3,
+                           c.ramp_en, c.lock_window, c.lock_on, c.lock_off,
+                           c.exc_thresh, c.exc_shift]
+    with open(path, "w") as f:
+        f.write(" ".join(str(v & 0xFFFF) for v in vals) + "\n")
+
+
+def main():
+    out = sys.argv[1] if len(sys.argv) > 1 else "."
+    os.makedirs(out, exist_ok=True)
+    rng = np.random.default_rng(SEED)
+
+    taps0 = gm.c0_q15()
+    taps1 = np.array(taps0)[::-1].copy()
+    taps1[10] = -20000
+    taps1[3] = 32767
+    taps2 = rng.integers(-32768, 32768, 21)
+    cfgs = [config(taps0, 1, 0x2000, 10), config(taps1, 2, 0x0800, 4), config(taps2, 3, 0x5000, 7)]
+    cfgs[0].kp_track = (139, 21)
+    cfgs[0].ki_track = (200, 8)
+    for k, c in enumerate(cfgs):
+        write_cfg(os.path.join(out, f"cfg{k}.txt"), c)
+
+    # samples: GMSK at 7 dB, a 90 degree step, noise only, an overrange burst
+    nbits = 3000
+    _, x = gm.gmsk(nbits, rng, 7.0, phase=0.3)
+    n = x.size
+    x[4000:] *= 1j
+    x[7600:8800] = 0.7 * (rng.standard_normal(1200) + 1j * rng.standard_normal(1200))
+    x = x * AMP
+    xi = np.clip(np.round(x.real), -32768, 32767).astype(int)
+    xq = np.clip(np.round(x.imag), -32768, 32767).astype(int)
+    xi[9000:9006] = 32767
+    xq[9000:9006] = -32768
+
+    flags = np.zeros(n, int)
+    idx = np.arange(n)
+    flags |= ((idx % 4) == 2) << cm.F_STROBE
+    flags |= (rng.random(n) < 0.01) << cm.F_OVR
+    flags |= (rng.random(n) < 0.01) << cm.F_GAP
+    flags |= (rng.random(n) < 0.005) << cm.F_LOWQ
+    flags |= (rng.random(n) < 0.005) << cm.F_PARITY
+    flags |= (rng.random(n) < 0.005) << cm.F_EXC
+    flags |= (rng.random(n) < 0.3) << cm.F_DLV
+    flags |= (rng.random(n) < 0.1) << cm.F_NOTRACK
+    flags |= (rng.random(n) < 0.01) << cm.F_REWIND
+    flags |= (rng.random(n) < 0.05) << cm.F_ARM  # must be replaced
+    flags[5000:5400] |= 1 << cm.F_SETTLE
+    flags[6001] |= 1 << cm.F_EPOCH
+
+    # controller levels per segment, changed only behind an idle gap
+    mode = np.zeros(n, int)
+    gear = np.zeros(n, int)
+    freeze = np.zeros(n, int)
+    mode[2000:] = 1
+    gear[1000:1500] = 1
+    gear[3000:] = 1
+    freeze[6800:7200] = 1
+    events = {1000: EV_NONE, 1200: EV_RESET, 1500: EV_NONE, 2000: EV_NONE, 3000: EV_NONE, 5800: EV_NEXT_CFG,
+              6800: EV_NONE, 7200: EV_NONE, 8000: EV_CLEAR, 10000: EV_LOAD}
+    gaps = np.where(rng.random(n) < 0.5, 0, rng.integers(1, 4, n))
+    for s, ev in events.items():
+        gaps[s] = 0 if ev == EV_RESET else 40
+
+    model = cm.Carrier(cfgs[0])
+    rcfg = cfgs[0]
+    seg = 0
+    c0_exp, probe_exp, corr_exp, lock_exp = [], [], [], []
+    with open(os.path.join(out, "stim.txt"), "w") as f:
+        for k in range(n):
+            ev = events.get(k, EV_NONE)
+            if ev in (EV_RESET, EV_CLEAR):
+                seg += 1
+            if ev == EV_RESET:
+                model.reset(rcfg)
+            elif ev == EV_CLEAR:
+                model.clear()
+            elif ev == EV_NEXT_CFG:
+                rcfg = cfgs[1]
+            elif ev == EV_LOAD:
+                rcfg = cfgs[2]
+                model.load(rcfg)
+            f.write(f"{gaps[k]} {ev} {xi[k] & 0xFFFF} {xq[k] & 0xFFFF} {flags[k]} "
+                    f"{mode[k]} {gear[k]} {freeze[k]}\n")
+            (ci, cq, fl), probe, corr, lock = model.step(
+                int(xi[k]), int(xq[k]), int(flags[k]), mode[k], gear[k], freeze[k],
+                rcfg if flags[k] >> cm.F_EPOCH & 1 else None)
+            c0_exp.append(f"{seg} {ci & 0xFFFF} {cq & 0xFFFF} {fl}")
+            corr_exp.append(f"{seg} {corr[0] & 0xFFFFFFFF:x} {corr[1] & (2**48 - 1):x} "
+                            f"{corr[2] & (2**40 - 1):x}")
+            if probe is not None:
+                probe_exp.append(f"{seg} {probe & 0xFFFF}")
+            if lock is not None:
+                lock_exp.append(f"{seg} {lock}")
+    for name, rows in (("c0", c0_exp), ("corr", corr_exp), ("probe", probe_exp), ("lock", lock_exp)):
+        with open(os.path.join(out, f"exp_{name}.txt"), "w") as f:
+            f.write(f"{len(rows)}\n" + "\n".join(rows) + "\n")
+    locks = [int(r.split()[1]) for r in lock_exp]
+    rises = sum(1 for a, b in zip(locks, locks[1:]) if b > a)
+    falls = sum(1 for a, b in zip(locks, locks[1:]) if b < a)
+    par = sum(1 for r in c0_exp if int(r.split()[3]) >> cm.F_PARITY & 1)
+    exc = np.array([int(r.split()[3]) >> cm.F_EXC & 1 for r in c0_exp])
+    exc_own = exc & ~(flags >> cm.F_EXC & 1)
+    print(f"carrier gen: {n} samples, {len(probe_exp)} probes, lock rises {rises} falls {falls}, "
+          f"parity-flagged samples {par}, excursion-flagged samples {exc.sum()} "
+          f"({exc_own.sum()} beyond the input flags)")
+    assert rises >= 2 and falls >= 1, "stimulus does not exercise the lock hysteresis"
+    assert 500 < exc_own.sum() < n - 4000, "stimulus does not exercise the excursion flag both ways"
+    closed_loop(out, rng)
+
+
+STEP_BITS = (600, 1400, 2800)  # +30, +60 and +90 degree channel phase steps
+LOOP_BITS = 3600
+KD_CLEAN = 9050  # per-bit detector slope at an envelope of 4096 LSB
+AMP_CLEAN = 4096 / np.sqrt(1.04)
+
+
+def strobes(n):
+    idx = np.arange(n)
+    return (((idx % 4) == 2) << cm.F_STROBE).astype(int)
+
+
+def write_loop(path, xi, xq, flags, phases, out_flags, mode=None, gear=None):
+    n = len(xi)
+    mode = np.ones(n, int) if mode is None else mode
+    gear = np.ones(n, int) if gear is None else gear
+    with open(path, "w") as f:
+        for k in range(n):
+            f.write(f"{xi[k] & 0xFFFF} {xq[k] & 0xFFFF} {flags[k]} {phases[k]:x} {mode[k]} {gear[k]} "
+                    f"{out_flags[k]}\n")
+
+
+def flagged_bits(out_flags, first_bit, last_bit):
+    """Strobe samples with the excursion flag among bits [first_bit, last_bit)."""
+    sel = out_flags[first_bit * gm.SPS:last_bit * gm.SPS]
+    return int(np.sum((sel >> cm.F_STROBE & 1) & (sel >> cm.F_EXC & 1)))
+
+
+def peak_degrees(devs, first_bit, last_bit):
+    return float(np.max(np.abs(devs[first_bit * gm.SPS:last_bit * gm.SPS]))) * 360 / 2 ** 32
+
+
+def step_run(out, rng, bl_t, name):
+    """Track-mode loop with a behavioural NCO on +30, +60 and +90 degree channel steps."""
+    taps = gm.c0_q15()
+    kp, ki = lg.design(bl_t, KD_CLEAN)
+    on, off = lock_levels(taps)
+    cfg = cm.Config(taps, (0, 0), (0, 0), lg.to_gain(kp), lg.to_gain(ki), (0, 0), 0, 6, on, off,
+                    0x2000, 12)
+    write_cfg(os.path.join(out, f"cfg_{name}.txt"), cfg)
+    _, x = gm.gmsk(LOOP_BITS, rng, 20.0)
+    n = x.size
+    channel = np.full(n, 0.3)
+    for b, step in zip(STEP_BITS, (30, 60, 90)):
+        channel[b * 4:] += np.radians(step)
+    x = x * np.exp(1j * channel) * AMP_CLEAN
+    xi = np.round(x.real).astype(int)
+    xq = np.round(x.imag).astype(int)
+    flags = strobes(n)
+    phases, out_flags, _, devs = lm.run_closed(cfg, xi, xq, flags)
+    write_loop(os.path.join(out, f"loop_{name}.txt"), xi, xq, flags, phases, out_flags)
+
+    # excursion verdicts of the model, in the windows the bench checks
+    s1, s2, s3 = STEP_BITS
+    windows = ((0, s1), (s1, s2), (s2, s2 + 400), (s2 + 400, s3), (s3, LOOP_BITS))
+    counts = [flagged_bits(out_flags, a, b) for a, b in windows]
+    peaks = [peak_degrees(devs, a, b) for a, b in windows]
+    print(f"steps at B_L*T = {bl_t}: excursion bits " + "/".join(str(c) for c in counts) +
+          ", peak deviation " + "/".join(f"{p:.1f}" for p in peaks) +
+          " deg before and after the 30, 60 and 90 degree steps")
+    assert counts[0] == 0 and counts[2] > 0, "model misses the 60 degree step or flags the start"
+    return cfg, kp, ki, channel, flags, phases, counts
+
+
+def closed_loop(out, rng):
+    """Phase steps at B_L*T = 0.02 against the linear loop, and at the default 0.005."""
+    cfg, kp, ki, channel, flags, phases, _ = step_run(out, rng, 0.02, "in")
+    # Later runs draw from their own generators, so that the earlier stimulus stays as it was.
+    _, _, _, _, _, _, counts = step_run(out, np.random.default_rng(SEED + 1), 0.005, "steps")
+    assert counts[1] == 0, "model flags the 30 degree step at the default bandwidth"
+
+    # against the linear loop from the design equations, both on the 30 degree step
+    lin = lm.run_linear(lg.to_gain(kp), lg.to_gain(ki), KD_CLEAN, channel, flags >> cm.F_STROBE & 1)
+    est = np.unwrap(2 * np.pi * phases / 2 ** 32)
+    lin = np.unwrap(2 * np.pi * lin / 2 ** 32)
+    # the loop may settle on any multiple of 90 degrees
+    before = slice(STEP_BITS[0] * 4 - 800, STEP_BITS[0] * 4)
+    ambiguity = np.round(np.mean(est[before] - channel[before]) / (np.pi / 2)) * np.pi / 2
+    est = est - ambiguity
+    # Smooth over 32 bits. Self-noise inside the loop bandwidth (about 2 degrees RMS at
+    # B_L*T = 0.02) remains and sets the tolerance.
+    span = slice(STEP_BITS[0] * 4 - 400, STEP_BITS[1] * 4)
+    smooth = lambda v: np.convolve(v, np.ones(128) / 128, mode="same")
+    gap = smooth(est - lin)[span]
+    bias = np.degrees(np.mean(gap))
+    diff = np.degrees(np.sqrt(np.mean((gap - np.mean(gap)) ** 2)))
+    settled = np.degrees(np.mean(np.abs(est[STEP_BITS[1] * 4 - 800:STEP_BITS[1] * 4] -
+                                        channel[STEP_BITS[1] * 4 - 800:STEP_BITS[1] * 4])))
+    rel = (smooth(est)[span] - channel[span][0]) / np.radians(30)
+    rel_lin = (lin[span] - channel[span][0]) / np.radians(30)
+    print(f"closed loop: 30 degree step, RMS difference to the linear loop {diff:.2f} deg "
+          f"about a mean of {bias:.2f} deg, "
+          f"overshoot {100 * (rel.max() - 1):.1f} % (linear {100 * (rel_lin.max() - 1):.1f} %), "
+          f"settled error {settled:.2f} deg")
+    assert diff < 3.0 and abs(bias) < 2.0 and settled < 3.0, "loop response does not follow the design equations"
+    ramp_loop(out, rng, cfg)
+    drift_loops(out, np.random.default_rng(SEED + 2), cfg)
+
+
+RAMP_START = 500  # bits
+RAMP_BITS = 6000
+RAMP_RATE = 2.5e-6  # rad per bit^2
+RAMP_BL_T = 0.002  # the third-order gains are designed here
+
+
+def ramp_loop(out, rng, cfg2):
+    """Third-order loop on a frequency ramp, and the second-order loop's lag on the same ramp."""
+    kp, ki, k3 = lg.design3(RAMP_BL_T, KD_CLEAN)
+    cfg3 = cm.Config(cfg2.taps, (0, 0), (0, 0), lg.to_gain(kp), lg.to_gain(ki), lg.to_gain(k3), 1,
+                     6, cfg2.lock_on, cfg2.lock_off, 0x2000, 12)
+    write_cfg(os.path.join(out, "cfg_ramp.txt"), cfg3)
+    _, x = gm.gmsk(RAMP_BITS, rng, 20.0)
+    n = x.size
+    t = np.maximum(np.arange(n) / gm.SPS - RAMP_START, 0)
+    channel = 0.3 + 0.5 * RAMP_RATE * t ** 2
+    x = x * np.exp(1j * channel) * AMP_CLEAN
+    xi = np.round(x.real).astype(int)
+    xq = np.round(x.imag).astype(int)
+    flags = strobes(n)
+    phases, out_flags, nco, devs = lm.run_closed(cfg3, xi, xq, flags)
+    write_loop(os.path.join(out, "loop_ramp.txt"), xi, xq, flags, phases, out_flags)
+
+    tail = slice(n - 2000, n)
+    err3 = np.angle(np.exp(1j * (channel - 2 * np.pi * phases / 2 ** 32)))
+    err3 = err3 - np.round(np.mean(err3[tail]) / (np.pi / 2)) * np.pi / 2
+    ramp_expected = RAMP_RATE / (2 * np.pi * gm.SPS ** 2) * 2 ** 64
+    kp2, ki2 = lg.design(RAMP_BL_T, KD_CLEAN)
+    cfg2 = cm.Config(cfg2.taps, (0, 0), (0, 0), lg.to_gain(kp2), lg.to_gain(ki2), (0, 0), 0, 6,
+                     cfg2.lock_on, cfg2.lock_off, 0x2000, 12)
+    phases2, _, _, _ = lm.run_closed(cfg2, xi, xq, flags)
+    err2 = np.angle(np.exp(1j * (channel - 2 * np.pi * phases2 / 2 ** 32)))
+    err2 = err2 - np.round(np.mean(err2[tail]) / (np.pi / 2)) * np.pi / 2
+    lag_expected = RAMP_RATE / (ki2 * gm.SPS * 2 * np.pi / 2 ** 56 * KD_CLEAN)
+    print(f"ramp {RAMP_RATE} rad/bit^2: third order error {np.degrees(np.mean(err3[tail])):.2f} deg, "
+          f"R_ext {nco.ramp:.4g} against {ramp_expected:.4g}; second order lag "
+          f"{np.degrees(np.mean(err2[tail])):.2f} deg against {np.degrees(lag_expected):.2f}; "
+          f"peak excursion deviation {peak_degrees(devs, 0, RAMP_BITS):.1f} deg")
+    assert abs(np.degrees(np.mean(err3[tail]))) < 1.5, "third-order loop does not track the ramp"
+    assert abs(nco.ramp / ramp_expected - 1) < 0.1, "ramp word does not converge to the ramp"
+    assert abs(np.mean(err2[tail]) / lag_expected - 1) < 0.25, "second-order loop lag off the design"
+
+
+DRIFT_BITS = 5000
+EXC_SPAN = cm.EXC_LAG + cm.EXC_HOLD  # samples a verdict can reach
+DRIFT_ARM_BITS = 1500  # a short stretch of mode 0 here restarts the excursion detector
+DRIFT_RAMP_START = 2500  # bits
+DRIFT_OFFSET = 500 / 4e6  # 500 Hz at 1 Mbit/s, cycles per sample
+DRIFT_RATE = 3e3 / 4e6 ** 2  # 3 kHz/s at 1 Mbit/s, cycles per sample^2
+
+
+def drift_loops(out, rng, cfg_loop):
+    """Track on a steady residual frequency and then a 3 kHz/s ramp at the lowest bit rate, with
+    the ramp path off and on. The loop pulls in from reset. Eight samples of mode 0 then restart
+    the excursion detector, as the end of PULLIN does, and no excursion may be flagged after."""
+    taps = cfg_loop.taps
+    kp2, ki2 = lg.design(0.005, KD_CLEAN)
+    kp3, ki3, k33 = lg.design3(0.005, KD_CLEAN)
+    cases = (("loop_drift2", (kp2, ki2, 0.0), 0), ("loop_drift3", (kp3, ki3, k33), 1))
+    for name, (kp, ki, k3), ramp_en in cases:
+        cfg = cm.Config(taps, (0, 0), (0, 0), lg.to_gain(kp),
+                        lg.to_gain(ki), lg.to_gain(k3) if k3 else (0, 0), ramp_en, 6,
+                        cfg_loop.lock_on, cfg_loop.lock_off, 0x2000, 12)
+        write_cfg(os.path.join(out, f"cfg_{name[5:]}.txt"), cfg)
+        _, x = gm.gmsk(DRIFT_BITS, rng, 20.0)
+        n = x.size
+        smp = np.arange(n)
+        t = np.maximum(smp - DRIFT_RAMP_START * gm.SPS, 0)
+        channel = 0.3 + 2 * np.pi * (DRIFT_OFFSET * smp + 0.5 * DRIFT_RATE * t ** 2)
+        x = x * np.exp(1j * channel) * AMP_CLEAN
+        xi = np.round(x.real).astype(int)
+        xq = np.round(x.imag).astype(int)
+        flags = strobes(n)
+        mode = np.ones(n, int)
+        mode[DRIFT_ARM_BITS * gm.SPS:DRIFT_ARM_BITS * gm.SPS + 8] = 0
+        gear = np.ones(n, int)
+        phases, out_flags, _, devs = lm.run_closed(cfg, xi, xq, flags, mode, gear)
+        write_loop(os.path.join(out, f"{name}.txt"), xi, xq, flags, phases, out_flags, mode, gear)
+        err = np.angle(np.exp(1j * (channel - 2 * np.pi * phases / 2 ** 32)))
+        err = np.angle(np.exp(4j * err)) / 4
+        steady = peak_degrees(devs, DRIFT_ARM_BITS, DRIFT_RAMP_START)
+        ramp = peak_degrees(devs, DRIFT_RAMP_START, DRIFT_BITS)
+        flagged = int(np.sum(out_flags[DRIFT_ARM_BITS * gm.SPS + EXC_SPAN:] >> cm.F_EXC & 1))
+        print(f"{name}: phase error {np.degrees(np.sqrt(np.mean(err[-4000:] ** 2))):.2f} deg RMS at the "
+              f"end, peak deviation {steady:.1f} deg on the offset and {ramp:.1f} deg on the ramp, "
+              f"{flagged} flagged samples")
+        assert flagged == 0 and max(steady, ramp) < 30, "excursion detector follows no drift"
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,60 @@
+#!/usr/bin/env python3
+import math
+import sys
+
+ZETA = 1 / math.sqrt(2)
+SPS = 4
+BASE_SHIFT = 24
+
+
+def to_gain(k):
+    """(mant, shift) with k = mant * 2^(24 - shift), mant in 128..255 where the range allows."""
+    e = math.floor(math.log2(k))
+    shift = BASE_SHIFT + 7 - e
+    shift = min(31, max(0, shift))
+    mant = round(k / 2 ** (BASE_SHIFT - shift))
+    if mant > 255:
+        mant, shift = round(mant / 2), shift - 1
+    return mant, shift
+
+
+def design(bl_t, kd, per_bit=True, zeta=ZETA):
+    """Register gains for a detector slope kd (LSB of error per radian)."""
+    updates = 1 if per_bit else SPS
+    theta = bl_t / updates / (zeta + 1 / (4 * zeta))
+    den = 1 + 2 * zeta * theta + theta ** 2
+    kp_rad = 4 * zeta * theta / den / kd  # radian per error LSB
+    ki_rad = 4 * theta ** 2 / den / kd  # radian per update per error LSB
+    ki_rad_sample = ki_rad * updates / SPS  # the NCO integrates once per sample
+    kp_reg = kp_rad / (2 * math.pi) * 2 ** 32
+    ki_reg = ki_rad_sample / (2 * math.pi) * 2 ** 56
+    return kp_reg, ki_reg
+
+
+def design3(bl_t, kd):
+    """Per-bit third-order loop: filter b3*w0 + a3*w0^2/s + w0^3/s^2 with w0 = B_L/0.7845."""
+    w0 = bl_t / 0.7845
+    kp_rad = 2.4 * w0 / kd
+    ki_rad = 1.1 * w0 ** 2 / kd
+    k3_rad = w0 ** 3 / kd
+    return (kp_rad / (2 * math.pi) * 2 ** 32,
+            ki_rad / SPS / (2 * math.pi) * 2 ** 56,
+            k3_rad / (SPS * SPS * 2 * math.pi) * 2 ** 64)
+
+
+def main():
+    kd = float(sys.argv[1]) if len(sys.argv) > 1 else 9050.0
+    print(f"detector slope K_D = {kd:.0f} LSB/rad (per bit), {0.30 * kd:.0f} (every sample)")
+    for per_bit in (True, False):
+        for bl_t in (0.005, 0.02):
+            kp, ki = design(bl_t, kd if per_bit else 0.30 * kd, per_bit)
+            print(f"{'per bit' if per_bit else 'every sample':>12} B_L*T {bl_t:5.3f}: "
+                  f"Kp {kp:10.2f} -> {to_gain(kp)}, Ki {ki:12.1f} -> {to_gain(ki)}")
+    for bl_t in (0.005, 0.02):
+        kp, ki, k3 = design3(bl_t, kd)
+        print(f"{'third order':>12} B_L*T {bl_t:5.3f}: Kp {kp:10.2f} -> {to_gain(kp)}, "
+              f"Ki {ki:12.1f} -> {to_gain(ki)}, K3 {k3:12.1f} -> {to_gain(k3)}")
+
+
+if __name__ == "__main__":
+    main()

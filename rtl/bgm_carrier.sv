@@ -1,0 +1,125 @@
+// Carrier recovery with the C0 filter, Costas detector, loop gains and lock detectors.
+module bgm_carrier
+  import bgm_pkg::*;
+(
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic                 i_clear,
+    input  bgm_rcfg_t            i_rcfg,
+    input  logic                 i_cfg_load,
+    input  logic                 i_valid,
+    input  bgm_bb_smp_t          i_smp,
+    output logic                 o_c0_valid,
+    output bgm_bb_smp_t          o_c0,
+    output logic                 o_corr_valid,
+    output bgm_car_corr_t        o_corr,
+    input  logic                 i_mode,
+    input  logic                 i_gear,
+    input  logic                 i_freeze,
+    output logic                 o_lock,
+    output logic                 o_err_valid,
+    output logic signed   [15:0] o_err
+);
+
+  localparam int ERR_W = BB_W + 2;
+
+  // ACTIVE CONFIGURATION
+  // Loaded as the epoch sample enters and during reset. The loop and lock stages take their
+  // own copies from it when the same sample reaches them, or one cycle after i_cfg_load.
+  bgm_rcfg_t cfg_r;
+  logic cfg_load_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_cfg_load || (i_valid && i_smp.flags.epoch)) cfg_r <= i_rcfg;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cfg_load_r <= 1'b0;
+    else cfg_load_r <= i_cfg_load;
+  end
+
+  // C0 FILTER
+  logic filt_valid;
+  bgm_bb_smp_t filt_smp;
+
+  bgm_c0_filter u_c0_filter (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_clear),
+      .i_taps (cfg_r.c0_taps),
+      .i_valid(i_valid),
+      .i_smp  (i_smp),
+      .o_valid(filt_valid),
+      .o_smp  (filt_smp)
+  );
+
+  // ARM PARITY AND DETECTOR
+  logic excursion;
+  logic err_valid;
+  logic signed [ERR_W-1:0] err;
+  bgm_flags_t err_flags;
+
+  bgm_costas #(
+      .ERR_W(ERR_W)
+  ) u_costas (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (i_clear),
+      .i_valid      (filt_valid),
+      .i_smp        (filt_smp),
+      .i_mode       (i_mode),
+      .i_excursion  (excursion),
+      .o_c0_valid   (o_c0_valid),
+      .o_c0         (o_c0),
+      .o_err_valid  (err_valid),
+      .o_err        (err),
+      .o_err_flags  (err_flags),
+      .o_probe_valid(o_err_valid),
+      .o_probe      (o_err)
+  );
+
+  // LOOP FILTER
+  bgm_carrier_loop #(
+      .ERR_W(ERR_W)
+  ) u_loop (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_clear),
+      .i_cfg_load  (cfg_load_r),
+      .i_cfg       (cfg_r),
+      .i_valid     (err_valid),
+      .i_err       (err),
+      .i_flags     (err_flags),
+      .i_mode      (i_mode),
+      .i_gear      (i_gear),
+      .i_freeze    (i_freeze),
+      .o_corr_valid(o_corr_valid),
+      .o_corr      (o_corr),
+      .i_c0_valid  (filt_valid),
+      .o_excursion (excursion)
+  );
+
+  // LOCK DETECTOR
+  bgm_phase_lock u_lock (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_clear   (i_clear),
+      .i_cfg_load(cfg_load_r),
+      .i_cfg     (cfg_r.car_lock),
+      .i_valid   (o_c0_valid),
+      .i_smp     (o_c0),
+      .o_lock    (o_lock)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_epoch_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      i_valid && i_smp.flags.epoch |-> !(o_c0_valid && o_c0.flags.epoch));
+  a_lock_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_lock, o_c0_valid, o_corr_valid, o_err_valid}
+  ));
+`endif
+
+endmodule

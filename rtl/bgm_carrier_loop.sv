@@ -1,0 +1,344 @@
+// Carrier loop gains, NCO corrections and the phase-excursion flag.
+module bgm_carrier_loop
+  import bgm_pkg::*;
+#(
+    parameter int ERR_W = BB_W + 2,
+    parameter int EXC_HOLD = 256,  // samples flagged after an excursion ends
+    parameter int EXC_LAG = 16  // samples from a verdict to the C0 sample it flags, a power of two
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_clear,
+    input  logic                      i_cfg_load,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the carrier loop fields are used
+    input  bgm_rcfg_t                 i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                      i_valid,
+    input  logic signed   [ERR_W-1:0] i_err,
+    /* verilator lint_off UNUSEDSIGNAL */  // only epoch and settle are used
+    input  bgm_flags_t                i_flags,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                      i_mode,
+    input  logic                      i_gear,
+    input  logic                      i_freeze,
+    output logic                      o_corr_valid,
+    output bgm_car_corr_t             o_corr,
+    input  logic                      i_c0_valid,
+    output logic                      o_excursion
+);
+
+  localparam int MANT_W = GAIN_MANT_W + 1;
+  localparam int PROD_W = ERR_W + MANT_W;
+  localparam int BASE_SHIFT = 24;  // a gain of mant * 2^(24 - shift)
+  localparam int SCALED_W = PROD_W + BASE_SHIFT;
+  localparam int FREQ_W = $bits(o_corr.dfreq);
+  localparam int RAMP_W = $bits(o_corr.dramp);
+
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [SCALED_W-1:0] scaled_t;
+
+  function automatic prod_t gain_product(input logic signed [ERR_W-1:0] err,
+                                         input logic [GAIN_MANT_W-1:0] mant);
+    return prod_t'(err) * prod_t'({1'b0, mant});
+  endfunction
+
+  function automatic scaled_t apply_shift(input prod_t prod, input logic [GAIN_SHIFT_W-1:0] shift);
+    return (scaled_t'(prod) <<< BASE_SHIFT) >>> shift;
+  endfunction
+
+  function automatic logic signed [FREQ_W-1:0] sat_freq(input scaled_t x);
+    if (x > (scaled_t'(1) <<< (FREQ_W - 1)) - 1) return {1'b0, {(FREQ_W - 1) {1'b1}}};
+    if (x < -(scaled_t'(1) <<< (FREQ_W - 1))) return {1'b1, {(FREQ_W - 1) {1'b0}}};
+    return x[FREQ_W-1:0];
+  endfunction
+
+  function automatic logic signed [RAMP_W-1:0] sat_ramp(input scaled_t x);
+    if (x > (scaled_t'(1) <<< (RAMP_W - 1)) - 1) return {1'b0, {(RAMP_W - 1) {1'b1}}};
+    if (x < -(scaled_t'(1) <<< (RAMP_W - 1))) return {1'b1, {(RAMP_W - 1) {1'b0}}};
+    return x[RAMP_W-1:0];
+  endfunction
+
+  function automatic logic signed [PHASE_W-1:0] sat_word(input scaled_t x);
+    if (x > (scaled_t'(1) <<< (PHASE_W - 1)) - 1) return {1'b0, {(PHASE_W - 1) {1'b1}}};
+    if (x < -(scaled_t'(1) <<< (PHASE_W - 1))) return {1'b1, {(PHASE_W - 1) {1'b0}}};
+    return x[PHASE_W-1:0];
+  endfunction
+
+  // ACTIVE CONFIGURATION
+  bgm_gain_t kp_pull_r, ki_pull_r, kp_track_r, ki_track_r, k3_r;
+  logic ramp_en_r;
+  logic epoch;
+  logic cfg_take;
+
+  assign epoch = i_valid && i_flags.epoch;
+  assign cfg_take = !i_rst_n || i_cfg_load || epoch;
+
+  always_ff @(posedge i_clk) begin
+    if (cfg_take) begin
+      kp_pull_r <= i_cfg.car_kp_pull;
+      ki_pull_r <= i_cfg.car_ki_pull;
+      kp_track_r <= i_cfg.car_kp_track;
+      ki_track_r <= i_cfg.car_ki_track;
+      k3_r <= i_cfg.car_k3;
+      ramp_en_r <= i_cfg.car_ramp_en;
+    end
+  end
+
+  // GAIN PRODUCTS
+  // Stages: product, shift, correction, residual, step, deviation, threshold
+  logic [6:0] valid_r;
+  logic [6:0] valid_nxt;
+  logic [5:0] epoch_r;
+  bgm_gain_t kp;
+  bgm_gain_t ki;
+  prod_t prod_p_r, prod_i_r, prod_3_r;
+  logic [GAIN_SHIFT_W-1:0] shift_p_r, shift_i_r, shift_3_r;
+  logic hold_phase_r;  // freeze
+  logic hold_integ_r;  // freeze or settle
+  logic hold_ramp_r;  // also without the ramp path
+  logic mode_r;
+
+  // The epoch sample itself already runs on the new gains.
+  bgm_gain_t k3;
+  logic ramp_en;
+
+  always_comb begin
+    if (epoch) begin
+      kp = i_gear ? i_cfg.car_kp_track : i_cfg.car_kp_pull;
+      ki = i_gear ? i_cfg.car_ki_track : i_cfg.car_ki_pull;
+      k3 = i_cfg.car_k3;
+      ramp_en = i_cfg.car_ramp_en;
+    end else begin
+      kp = i_gear ? kp_track_r : kp_pull_r;
+      ki = i_gear ? ki_track_r : ki_pull_r;
+      k3 = k3_r;
+      ramp_en = ramp_en_r;
+    end
+    valid_nxt = {valid_r[5:0], i_valid};
+    if (i_clear) valid_nxt = '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) valid_r <= '0;
+    else valid_r <= valid_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    epoch_r <= {epoch_r[4:0], epoch};
+  end
+
+  always_ff @(posedge i_clk) begin
+    prod_p_r <= gain_product(i_err, kp.mant);
+    prod_i_r <= gain_product(i_err, ki.mant);
+    prod_3_r <= gain_product(i_err, k3.mant);
+    shift_p_r <= kp.shift;
+    shift_i_r <= ki.shift;
+    shift_3_r <= k3.shift;
+    hold_phase_r <= i_freeze;
+    hold_integ_r <= i_freeze || i_flags.settle;
+    hold_ramp_r <= i_freeze || i_flags.settle || !ramp_en;
+    mode_r <= i_mode;
+  end
+
+  // SHIFT
+  scaled_t scaled_p_r, scaled_i_r, scaled_3_r;
+  logic zero_phase_r, zero_integ_r, zero_ramp_r, track_r;
+
+  always_ff @(posedge i_clk) begin
+    scaled_p_r <= apply_shift(prod_p_r, shift_p_r);
+    scaled_i_r <= apply_shift(prod_i_r, shift_i_r);
+    scaled_3_r <= apply_shift(prod_3_r, shift_3_r);
+    zero_phase_r <= hold_phase_r;
+    zero_integ_r <= hold_integ_r;
+    zero_ramp_r <= hold_ramp_r;
+    track_r <= mode_r;
+  end
+
+  // CORRECTION
+  bgm_car_corr_t corr_r;
+  bgm_car_corr_t corr_nxt;
+  logic corr_track_r;
+
+  always_comb begin
+    corr_nxt.phase = zero_phase_r ? '0 : sat_word(scaled_p_r);
+    corr_nxt.dfreq = zero_integ_r ? '0 : sat_freq(scaled_i_r);
+    corr_nxt.dramp = zero_ramp_r ? '0 : sat_ramp(scaled_3_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    corr_r <= corr_nxt;
+    corr_track_r <= track_r;
+  end
+
+  assign o_corr_valid = valid_r[2];
+  assign o_corr = corr_r;
+
+  // PHASE EXCURSION
+  // The detector keeps the loop-driven phase and frequency as their differences from slow
+  // references (deviation and residual below). The ramp word counts as prediction. Each leaky
+  // sum takes its leak from the value one sample older, so that every stage holds one wide add.
+  localparam int SHIFT_W = $bits(i_cfg.exc_shift);
+  localparam int THRESH_W = $bits(i_cfg.exc_thresh);
+
+  localparam int RESID_DROP = 16;  // F_ext fraction bits the residual leaves out
+  localparam int RESID_W = FREQ_EXT_W - RESID_DROP;
+
+  typedef logic signed [RESID_W-1:0] resid_t;
+  typedef logic signed [PHASE_W-1:0] loop_phase_t;
+  typedef logic signed [PHASE_W:0] cmp_t;
+
+  // Stage configuration. Each stage loads its copy as the epoch sample reaches it.
+  logic [SHIFT_W-1:0] freq_shift_r;
+  logic [SHIFT_W-1:0] dev_shift_r;
+  logic [THRESH_W-1:0] thresh_r;
+  logic [SHIFT_W-1:0] freq_shift;
+  logic [SHIFT_W-1:0] dev_shift;
+  logic [THRESH_W-1:0] thresh;
+  logic freq_epoch;
+  logic dev_epoch;
+  logic cmp_epoch;
+
+  assign freq_epoch = valid_r[2] && epoch_r[2];
+  assign dev_epoch = valid_r[4] && epoch_r[4];
+  assign cmp_epoch = valid_r[5] && epoch_r[5];
+  assign freq_shift = freq_epoch ? i_cfg.exc_shift : freq_shift_r;
+  assign dev_shift = dev_epoch ? i_cfg.exc_shift : dev_shift_r;
+  assign thresh = cmp_epoch ? i_cfg.exc_thresh : thresh_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_cfg_load || freq_epoch) freq_shift_r <= i_cfg.exc_shift;
+    if (!i_rst_n || i_cfg_load || dev_epoch) dev_shift_r <= i_cfg.exc_shift;
+    if (!i_rst_n || i_cfg_load || cmp_epoch) thresh_r <= i_cfg.exc_thresh;
+  end
+
+  // Frequency residual against its slow average
+  resid_t resid_r;
+  resid_t resid_inc_r;
+  loop_phase_t resid_phase_r;
+  logic resid_track_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      resid_r <= '0;
+      resid_inc_r <= '0;
+    end else if (valid_r[2]) begin
+      if (corr_track_r) begin
+        resid_r <= resid_r + resid_inc_r;
+        resid_inc_r <= resid_t'(corr_r.dfreq >>> RESID_DROP) - (resid_r >>> freq_shift);
+      end else begin
+        resid_r <= '0;
+        resid_inc_r <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    resid_phase_r <= corr_r.phase;
+    resid_track_r <= corr_track_r;
+  end
+
+  // Phase step of the sample
+  loop_phase_t loop_step_r;
+  logic loop_track_r;
+
+  always_ff @(posedge i_clk) begin
+    loop_step_r  <= resid_phase_r + loop_phase_t'(resid_r >>> (FREQ_FRAC_W - RESID_DROP));
+    loop_track_r <= resid_track_r;
+  end
+
+  // Phase deviation against its slow reference
+  loop_phase_t dev_r;
+  loop_phase_t dev_inc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      dev_r <= '0;
+      dev_inc_r <= '0;
+    end else if (valid_r[4]) begin
+      if (loop_track_r) begin
+        dev_r <= dev_r + dev_inc_r;
+        dev_inc_r <= loop_step_r - (dev_r >>> dev_shift);
+      end else begin
+        dev_r <= '0;
+        dev_inc_r <= '0;
+      end
+    end
+  end
+
+  // Threshold
+  cmp_t limit;
+  logic exceed_r;
+
+  assign limit = cmp_t'({1'b0, thresh, 16'h0});
+
+  always_ff @(posedge i_clk) begin
+    exceed_r <= cmp_t'(dev_r) > limit || cmp_t'(dev_r) < -limit;
+  end
+
+  // Lag FIFO and hold
+  // The verdict of sample n is popped by the C0 sample n + EXC_LAG. A fixed lag in samples
+  // keeps the flag independent of the traffic pattern.
+  localparam int LAG_AW = $clog2(EXC_LAG);
+  localparam int HOLD_W = $clog2(EXC_HOLD);
+
+  logic [EXC_LAG-1:0] lag_r;
+  logic [LAG_AW:0] lag_wr_r;
+  logic [LAG_AW:0] lag_rd_r;
+  logic [LAG_AW:0] lag_fill;
+  logic lag_head;
+  logic [HOLD_W-1:0] hold_r;
+  logic [HOLD_W-1:0] hold_nxt;
+
+  if ((EXC_LAG & (EXC_LAG - 1)) != 0) begin : g_lag_check
+    $error("EXC_LAG must be a power of two");
+  end
+
+  assign lag_head = lag_r[lag_rd_r[LAG_AW-1:0]];
+  assign lag_fill = lag_wr_r - lag_rd_r;
+
+  always_comb begin
+    hold_nxt = hold_r;
+    if (i_c0_valid) begin
+      if (lag_head) hold_nxt = HOLD_W'(EXC_HOLD - 1);
+      else if (hold_r != '0) hold_nxt = hold_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      lag_r <= '0;
+      lag_wr_r <= (LAG_AW + 1)'(EXC_LAG);
+      lag_rd_r <= '0;
+      hold_r <= '0;
+    end else begin
+      if (valid_r[6]) begin
+        lag_r[lag_wr_r[LAG_AW-1:0]] <= exceed_r;
+        lag_wr_r <= lag_wr_r + 1'b1;
+      end
+      if (i_c0_valid) lag_rd_r <= lag_rd_r + 1'b1;
+      hold_r <= hold_nxt;
+    end
+  end
+
+  assign o_excursion = lag_head || hold_r != '0;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_corr_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_corr_valid |-> !$isunknown(o_corr));
+  a_one_corr_per_sample :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) ##3 o_corr_valid == $past(
+      i_valid, 3
+  ));
+  a_lag_not_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_c0_valid |-> lag_fill != '0);
+  a_lag_not_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      valid_r[6] |-> lag_fill < (LAG_AW + 1)'(EXC_LAG));
+  a_freeze_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_corr_valid && $past(
+      i_freeze, 3
+  ) |-> o_corr == '0);
+`endif
+
+endmodule
