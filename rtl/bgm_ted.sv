@@ -155,34 +155,28 @@ module bgm_ted
   end
 
   // ERROR AND METRIC OUTPUT
+  // g is not clipped before the average. At the AGC target a 16-bit clip hits most bits, and the
+  // clipped pattern noise turns the S-curve over, so only e is saturated.
+  localparam int G_W = 2 * R_W + 2 - ERR_SHIFT;
   logic signed [2*R_W+1:0] err_sum;
-  logic signed [2*R_W+1:0] err_scaled;
 
   assign err_sum = (2 * R_W + 2)'(err_re_r) + (2 * R_W + 2)'(err_im_r);
-  assign err_scaled = err_sum >>> ERR_SHIFT;
 
   // SELF-NOISE SMOOTHING
   // The square-law error carries strong pattern noise with a zero at DC, so it is averaged
   // over the last eight bits before the loop filter, which removes most of it.
   localparam int AVG_LEN = 8;
-  localparam int AVG_W = 16 + $clog2(AVG_LEN);
-  logic signed [15:0] err_now;
-  logic signed [15:0] err_now_r;
+  localparam int AVG_W = G_W + $clog2(AVG_LEN);
+  logic signed [G_W-1:0] err_now;
+  logic signed [G_W-1:0] err_now_r;
   logic use_e_r;
-  logic signed [15:0] err_hist_r[AVG_LEN];
+  logic signed [G_W-1:0] err_hist_r[AVG_LEN];
   logic signed [AVG_W-1:0] err_acc_r;
   logic signed [AVG_W-1:0] err_acc_nxt;
+  logic signed [AVG_W-1:0] err_avg;
   logic restart_r;
 
-  always_comb begin
-    if (err_scaled > (2 * R_W + 2)'(32767)) begin
-      err_now = 16'sd32767;
-    end else if (err_scaled < -(2 * R_W + 2)'(32768)) begin
-      err_now = -16'sd32768;
-    end else begin
-      err_now = 16'(err_scaled);
-    end
-  end
+  assign err_now = G_W'(err_sum >>> ERR_SHIFT);
 
   always_ff @(posedge i_clk) begin
     err_now_r <= err_now;
@@ -234,8 +228,16 @@ module bgm_ted
     o_settle <= settle_r[LAT-1];
   end
 
+  assign err_avg = (restart_r ? AVG_W'(err_now_r) : err_acc_nxt) >>> $clog2(AVG_LEN);
+
   always_ff @(posedge i_clk) begin
-    o_err <= 16'((restart_r ? AVG_W'(err_now_r) : err_acc_nxt) >>> $clog2(AVG_LEN));
+    if (err_avg > AVG_W'(32767)) begin
+      o_err <= 16'sd32767;
+    end else if (err_avg < -AVG_W'(32768)) begin
+      o_err <= -16'sd32768;
+    end else begin
+      o_err <= 16'(err_avg);
+    end
   end
 
 `ifndef SYNTHESIS

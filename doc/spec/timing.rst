@@ -153,13 +153,39 @@ error per bit, but the noise is differenced (its spectrum is zero at DC), so an 
 removes most of it at a cost of 3.5 bits of delay. The history and the average restart at every rewind
 sample.
 
+g is kept at its full width of 26 bits through the sum, and only e is saturated to 16 bits. A clean
+signal at the AGC target drives g to about ±50,000. Clipping g to 16 bits there cuts a third of
+the bits or more, and the clipped average then has the opposite sign, so the loop settles half a bit
+off.
+
 The detector gain grows with the square of the C0 output power P = E|y|² (LSB²):
 
    K_D ≈ 0.0166·P²/2^38 LSB of e per output sample of timing error
 
-For the unit test signal (P = 9.01e7, C0 output rms 9,490 LSB) K_D = 490 LSB per output sample, found
-from the S-curve of the NumPy replica of this section. The S-curve is sinusoidal with period one bit
-and peak 312 LSB.
+The S-curve is sinusoidal with period one bit. Software must take K_D at the C0 output power of the
+receiver, which is set by the AGC target, the Farrow gain of 8 and the C0 taps:
+
+.. list-table:: Detector gain, found from the S-curve of the NumPy replica of this section
+   :header-rows: 1
+
+   * - signal
+     - P (LSB²)
+     - C0 output rms
+     - K_D (LSB per output sample)
+     - S-curve peak
+   * - clean, ``AGC_TARGET`` 512, default C0 taps (the receiver)
+     - 1.36e8
+     - 11,650 LSB
+     - 1,110
+     - 700 LSB
+   * - unit test signal (ring amplitude 1,400, unit-gain C0 taps)
+     - 9.01e7
+     - 9,490 LSB
+     - 490
+     - 312 LSB
+
+With noise, P is the signal part plus the noise power at the Farrow output times 1.226, the white-noise
+power gain of the default C0 taps.
 
 Loop filter and design
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -182,7 +208,7 @@ T the bit period and the update once per bit:
 mant and shift follow from the formats above with mant in 128 to 255. ``dv/unit/timing/gen.py`` does the
 sums.
 
-.. list-table:: Worked examples, ζ = 0.707, K_D = 490 LSB per output sample
+.. list-table:: Worked examples for the receiver, ζ = 0.707, K_D = 1,110 LSB per output sample
    :header-rows: 1
 
    * - B_L·T
@@ -195,14 +221,14 @@ sums.
      - 0.004714
      - 0.01324
      - 8.83e-5
-     - 227, 9
-     - 193, 10
+     - 200, 10
+     - 171, 11
    * - 0.02
      - 0.018857
      - 0.0519
      - 1.39e-3
-     - 222, 7
-     - 190, 6
+     - 196, 8
+     - 167, 7
 
 The equations leave out the loop delay: K = 64 samples, the 10-sample group delay of C0 and the
 3.5-bit average, about 22 bits in all. K is longer than the carrier loop's 32 samples because at one
@@ -288,7 +314,9 @@ Verification
 with NumPy and SciPy: a band-limited complex test signal with cubic Lagrange outputs at the exact
 positions, and a precoded GMSK signal (BT = 0.25, Laurent C0 filter, carrier phase 0.9 rad) at
 4.6 samples per bit with a 200 ppm rate error. The bench models the ring (all presented, one per clock,
-or a pattern with gaps) and the C0 filter, and closes the loop through the unit.
+or a pattern with gaps) and the C0 filter, and closes the loop through the unit. The loop also runs
+with the ring at the AGC target and the default C0 taps, the level of the full receiver. A detector
+that clips g to 16 bits settles half a bit off in that run.
 
 .. list-table:: Results of the last run
    :header-rows: 1
@@ -314,6 +342,9 @@ or a pattern with gaps) and the C0 filter, and closes the loop through the unit.
    * - closed loop from a 0.25-bit start error, B_L·T = 0.005: mean and rms strobe error
      - 0.04 and 0.06 bit
      - −0.009 and 0.023 bit worst of four runs
+   * - the same at the AGC target through the default C0 taps (K_D = 1,110)
+     - 0.04 and 0.06 bit
+     - −0.006 and 0.019 bit
    * - rate error after 3,500 bits
      - 3e-4
      - −1.4e-5

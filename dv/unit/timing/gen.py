@@ -107,27 +107,31 @@ AMP = 1400.0
 CARRIER = 0.9
 
 
-def detector_mean(offset_bits):
+def detector_mean(offset_bits, amp=AMP, coef=None, shift=14):
     t = 40 + offset_bits + np.arange(4 * (N_BITS - 120)) / 4.0
-    x = 8 * AMP * sample(t, CARRIER)
-    y = np.convolve(x, taps_q[::-1] / 2**14)[20:]  # y[n] centred on x[n+10]
+    x = 8 * amp * sample(t, CARRIER)
+    coef = taps_q if coef is None else coef
+    y = np.convolve(x, coef[::-1] / 2**shift)[20:]  # y[n] centred on x[n+10]
     r = y * y / 2**15
     n = np.arange(40, len(r) - 40, 4)
     e = np.real(np.conj(r[n - 2]) * (r[n] - r[n - 4])) / 2**8
     return e.mean(), np.mean(np.abs(y) ** 2)
 
 
-grid = np.linspace(-0.5, 0.5, 81)
-curve = np.array([detector_mean(g)[0] for g in grid])
-# stable zero: negative to positive crossing
-idx = np.where((curve[:-1] < 0) & (curve[1:] >= 0))[0][0]
-tau0 = grid[idx] - curve[idx] * (grid[idx + 1] - grid[idx]) / (curve[idx + 1] - curve[idx])
-kd_bit = (detector_mean(tau0 + 0.02)[0] - detector_mean(tau0 - 0.02)[0]) / 0.04
-kd = kd_bit / 4  # error LSB per output sample
-power = detector_mean(tau0)[1]
+def stable_zero(**kw):
+    """Detector zero with positive slope, its slope per output sample and the C0 output power."""
+    grid = np.linspace(-0.5, 0.5, 81)
+    curve = np.array([detector_mean(g, **kw)[0] for g in grid])
+    i = np.where((curve[:-1] < 0) & (curve[1:] >= 0))[0][0]
+    zero = grid[i] - curve[i] * (grid[i + 1] - grid[i]) / (curve[i + 1] - curve[i])
+    slope = (detector_mean(zero + 0.02, **kw)[0] - detector_mean(zero - 0.02, **kw)[0]) / 0.04
+    return zero, slope / 4, detector_mean(zero, **kw)[1]
 
 
-def gains(blt, zeta=0.707):
+tau0, kd, power = stable_zero()
+
+
+def gains(blt, kd, zeta=0.707):
     theta = blt / (zeta + 1 / (4 * zeta))
     den = 1 + 2 * zeta * theta + theta**2
     kp_tot = 4 * zeta * theta / den
@@ -144,26 +148,39 @@ def encode(value, offset):
 
 
 BLT = 0.005
-kp, ki = gains(BLT)
-kp_m, kp_s = encode(kp, 14)
-ki_m, ki_s = encode(ki, 22)
-
-# Input stream: 4.6 samples per bit with a 200 ppm rate error and a fractional start
 SPS = 4.6 * (1 + 2e-4)
-N_LOOP = int((N_BITS - 200) * SPS)
 START_BITS = 60.37
+N_LOOP = int((N_BITS - 200) * SPS)
 t_in = START_BITS + np.arange(N_LOOP) / SPS
-x_in = AMP * sample(t_in, CARRIER)
-np.savetxt(OUT / "loop_in.txt", np.c_[np.round(x_in.real), np.round(x_in.imag)].astype(int), fmt="%d")
 
-# The replica's C0 output n is centred on sample n + 10, two and a half bits later, so the
-# loop settles with bit instants at tau0 + 2.5 modulo one bit.
-bit_phase = (tau0 + 2.5) % 1.0
-first = np.ceil(START_BITS - bit_phase)
-t0_samples = (first + bit_phase - START_BITS) * SPS
-ratio_nominal = int(round(4.6 / 4 * FRAC))
-with open(OUT / "loop_cfg.txt", "w") as fh:
-    fh.write(f"{ratio_nominal} {kp_m} {kp_s} {ki_m} {ki_s} {N_LOOP}\n")
-    fh.write(f"{t0_samples:.6f} {SPS:.9f}\n")
-print(f"tau0 {tau0:.4f} bit, Kd {kd:.1f} LSB per output sample, power {power:.0f}")
-print(f"Kp {kp_m}*2^-(14+{kp_s}), Ki {ki_m}*2^-(22+{ki_s}), ratio {ratio_nominal}")
+
+def write_loop(stem, amp, zero, slope, c0_power):
+    """Ring samples and loop settings of one closed-loop run at 4.6 samples per bit, 200 ppm fast."""
+    kp, ki = gains(BLT, slope)
+    kp_m, kp_s = encode(kp, 14)
+    ki_m, ki_s = encode(ki, 22)
+    x_in = amp * sample(t_in, CARRIER)
+    np.savetxt(OUT / f"{stem}_in.txt", np.c_[np.round(x_in.real), np.round(x_in.imag)].astype(int), fmt="%d")
+    # The replica's C0 output n is centred on sample n + 10, two and a half bits later, so the
+    # loop settles with bit instants at the detector zero plus 2.5 modulo one bit.
+    bit_phase = (zero + 2.5) % 1.0
+    first = np.ceil(START_BITS - bit_phase)
+    t0_samples = (first + bit_phase - START_BITS) * SPS
+    ratio_nominal = int(round(4.6 / 4 * FRAC))
+    with open(OUT / f"{stem}_cfg.txt", "w") as fh:
+        fh.write(f"{ratio_nominal} {kp_m} {kp_s} {ki_m} {ki_s} {N_LOOP}\n")
+        fh.write(f"{t0_samples:.6f} {SPS:.9f}\n")
+    print(f"{stem}: zero {zero:.4f} bit, Kd {slope:.1f} LSB per output sample, power {c0_power:.0f}")
+    print(f"{stem}: Kp {kp_m}*2^-(14+{kp_s}), Ki {ki_m}*2^-(22+{ki_s}), ratio {ratio_nominal}")
+
+
+write_loop("loop", AMP, tau0, kd, power)
+
+# AGC TARGET LEVEL
+# Ring samples at the AGC target of 512 through the carrier's default C0 taps (centre tap 0.5 in
+# Q1.15), as in the full receiver. The C0 output then reaches about 11,600 LSB rms.
+C0_DEFAULT = np.array([0, 5, 49, 265, 978, 2639, 5476, 9155, 12807, 15438, 16384])
+C0_DEFAULT = np.concatenate([C0_DEFAULT, C0_DEFAULT[-2::-1]])
+np.savetxt(OUT / "c0_taps_default.txt", C0_DEFAULT, fmt="%d")
+AMP_TARGET = 512.0
+write_loop("loop_target", AMP_TARGET, *stable_zero(amp=AMP_TARGET, coef=C0_DEFAULT, shift=15))

@@ -145,6 +145,8 @@ module tb_timing;
 
   // C0 FILTER MODEL
   int taps[C0_TAPS];
+  int c0_shift = 14;  // Q1.14 unit-gain taps, or 15 for the carrier's table
+  longint c0_round = 0;
   bgm_bb_smp_t line[C0_TAPS];
   logic [2:0] c0_pipe_valid;
   bgm_bb_smp_t c0_pipe[3];
@@ -166,8 +168,8 @@ module tb_timing;
           acc_i += longint'(taps[k]) * longint'(line[k].i);
           acc_q += longint'(taps[k]) * longint'(line[k].q);
         end
-        y.i = BB_W'(acc_i >>> 14);
-        y.q = BB_W'(acc_q >>> 14);
+        y.i = BB_W'((acc_i + c0_round) >>> c0_shift);
+        y.q = BB_W'((acc_q + c0_round) >>> c0_shift);
         y.flags = line[C0_TAPS/2].flags;
       end
       c0_pipe_valid <= {c0_pipe_valid[1:0], far_valid};
@@ -252,6 +254,22 @@ module tb_timing;
     rcfg.tim_ki_track = rcfg.tim_ki_pull;
   endtask
 
+  task automatic load_taps(string name, int shift);
+    int tf, v, k;
+    tf = $fopen(name, "r");
+    if (tf == 0) $fatal(1, "cannot open %s", name);
+    k = 0;
+    while ($fscanf(
+        tf, "%d", v
+    ) == 1) begin
+      taps[k] = v;
+      k++;
+    end
+    $fclose(tf);
+    c0_shift = shift;
+    c0_round = (shift == 15) ? 64'sd16384 : 64'sd0;
+  endtask
+
   // FARROW ACCURACY AND INTAKE
   task automatic farrow_case(int fd, int use_mode, bit use_clear, bit with_epoch);
     longint fixed;
@@ -307,7 +325,7 @@ module tb_timing;
   endtask
 
   // CLOSED LOOP AND REWIND
-  task automatic loop_case(int mark, int settle);
+  task automatic loop_case(string stem, int mark, int settle);
     int fd, fixed, kp_m, kp_s, ki_m, ki_s, n, part_a, p2_start;
     real sum, sum2, rate_true, rate_err, rate_p1_start, rate_p1_end;
     int count, p2_checked;
@@ -316,8 +334,8 @@ module tb_timing;
     real p2_sum = 0.0;
     logic lock_a;
     logic [31:0] rate_hold;
-    read_samples("loop_in.txt", in_count);
-    fd = $fopen("loop_cfg.txt", "r");
+    read_samples({stem, "_in.txt"}, in_count);
+    fd = $fopen({stem, "_cfg.txt"}, "r");
     void'($fscanf(fd, "%d %d %d %d %d %d", fixed, kp_m, kp_s, ki_m, ki_s, n));
     void'($fscanf(fd, "%f %f", bit_t0, bit_sps));
     $fclose(fd);
@@ -396,7 +414,7 @@ module tb_timing;
         p2_checked++;
       end
     end
-    $display("loop: mean %.4f bit, rms %.4f bit over %0d strobes, rate error %.2e, lock %0b",
+    $display("%s: mean %.4f bit, rms %.4f bit over %0d strobes, rate error %.2e, lock %0b", stem,
              sum / count, $sqrt(sum2 / count), count, rate_err / rate_true, lock_a);
     $display("rewind from %0d, counter lead %0d", mark, seen_lead);
     $display(
@@ -419,19 +437,7 @@ module tb_timing;
     mode = 0;
     order_len = 0;
     for (int k = 0; k < C0_TAPS; k++) taps[k] = 0;
-    begin
-      int tf, v, k;
-      tf = $fopen("c0_taps.txt", "r");
-      if (tf == 0) $fatal(1, "cannot open c0_taps.txt");
-      k = 0;
-      while ($fscanf(
-          tf, "%d", v
-      ) == 1) begin
-        taps[k] = v;
-        k++;
-      end
-      $fclose(tf);
-    end
+    load_taps("c0_taps.txt", 14);
     read_samples("farrow_in.txt", in_count);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -443,10 +449,14 @@ module tb_timing;
     farrow_case(fd, 0, 1'b0, 1'b0);  // ratio 0.93, read stalls
     $fclose(fd);
 
-    loop_case(9001, 2800);
-    loop_case(9002, 2801);
-    loop_case(9003, 2802);
-    loop_case(9004, 2804);
+    loop_case("loop", 9001, 2800);
+    loop_case("loop", 9002, 2801);
+    loop_case("loop", 9003, 2802);
+    loop_case("loop", 9004, 2804);
+
+    // Ring at the AGC target through the default C0 taps, the level of the full receiver
+    load_taps("c0_taps_default.txt", 15);
+    loop_case("loop_target", 9001, 2800);
     $display("TEST PASSED");
     $finish;
   end
