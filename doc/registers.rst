@@ -706,21 +706,21 @@ together, so ``FREQ`` and ``FREQ_FRAC`` read in two transfers may come from diff
      - 7:0
      - ON
      - RWS
-     - 0x20
+     - 0xC0
      - Lock-on threshold
    * -
      -
      - 15:8
      - OFF
      - RWS
-     - 0x10
+     - 0x80
      - Lock-off threshold
    * -
      -
      - 19:16
      - WINDOW
      - RWS
-     - 6
+     - 8
      - Average over 2^WINDOW bits
    * - 0x168
      - ``EXCURSION_CFG``
