@@ -1,0 +1,159 @@
+import argparse
+import collections
+import pathlib
+import re
+import sys
+
+
+def read_points(path):
+    # A point is a string of key/value pairs: \x01 before each key, \x02 between key and value
+    points = []
+    for line in open(path, encoding="latin-1"):
+        match = re.match(r"C '(.*)' (\d+)$", line.rstrip("\n"))
+        if not match:
+            continue
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+        fields["count"] = int(match.group(2))
+        points.append(fields)
+    return points
+
+
+def line_set(text):
+    lines = set()
+    for part in text.split(","):
+        if "-" in part:
+            first, last = part.split("-")
+            lines.update(range(int(first), int(last) + 1))
+        elif part:
+            lines.add(int(part))
+    return lines
+
+
+def read_exclusions(path):
+    exclusions = collections.defaultdict(set)
+    problems = []
+    if not path.exists():
+        return exclusions, problems
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        match = re.match(r"(\S+):(\d+)(?:-(\d+))?\s+(\S.*)$", line)
+        if not match:
+            problems.append(f"{path}:{number}: needs <file>:<line>[-<line>] and a reason")
+            continue
+        first = int(match.group(2))
+        last = int(match.group(3) or first)
+        exclusions[match.group(1)].update(range(first, last + 1))
+    return exclusions, problems
+
+
+def ranges(lines):
+    spans = []
+    for line in sorted(lines):
+        if spans and line == spans[-1][1] + 1:
+            spans[-1][1] = line
+        else:
+            spans.append([line, line])
+    return ",".join(str(a) if a == b else f"{a}-{b}" for a, b in spans)
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("data")
+    parser.add_argument("--exclusions", type=pathlib.Path, required=True)
+    parser.add_argument("--filelist", type=pathlib.Path)
+    parser.add_argument("--minimum", type=float, default=90.0)
+    parser.add_argument("--label", help="print only the total, under this name")
+    args = parser.parse_args()
+
+    points = read_points(args.data)
+    exclusions, problems = read_exclusions(args.exclusions)
+    for problem in problems:
+        print(problem)
+
+    # Merge instances and runs
+    # A line is covered when every line point spanning it was hit in some instance. Branches are
+    # the v_branch points (both arms of each if and ?:, the implicit else included) and case items.
+    line_hits = collections.defaultdict(lambda: collections.defaultdict(int))
+    branch_hits = collections.defaultdict(lambda: collections.defaultdict(int))
+    branch_lines = collections.defaultdict(dict)
+    user_hits = collections.defaultdict(int)
+    for point in points:
+        source = point.get("f", "")
+        kind = point.get("page", "").split("/")[0]
+        if kind == "v_user":
+            user_hits[(source, point.get("l"), point.get("page"), point.get("o", ""))] += point["count"]
+            continue
+        if not source.startswith("rtl/"):
+            continue
+        lines = line_set(point.get("S", point.get("l", "")))
+        if lines & exclusions.get(source, set()):
+            continue
+        key = (int(point["l"]), point.get("n", ""), point.get("o", ""))
+        if kind == "v_line":
+            for line in lines:
+                line_hits[source][(line, key)] += point["count"]
+            if point.get("o") == "case":
+                branch_hits[source][key] += point["count"]
+                branch_lines[source][key] = lines
+        elif kind == "v_branch":
+            branch_hits[source][key] += point["count"]
+            branch_lines[source][key] = lines
+
+    # Per file
+    show = print if args.label is None else (lambda *_: None)
+    show(f"{'file':30} {'lines':>18} {'branches':>18}  uncovered lines")
+    total = [0, 0, 0, 0]
+    for source in sorted(set(line_hits) | set(branch_hits)):
+        covered = collections.defaultdict(lambda: True)
+        for (line, _), count in line_hits[source].items():
+            covered[line] = covered[line] and count > 0
+        missed_lines = {line for line, hit in covered.items() if not hit}
+        for key, count in branch_hits[source].items():
+            if count == 0:
+                missed_lines |= branch_lines[source][key]
+        lines_hit = len(covered) - sum(1 for hit in covered.values() if not hit)
+        branches_hit = sum(1 for count in branch_hits[source].values() if count > 0)
+        counts = [lines_hit, len(covered), branches_hit, len(branch_hits[source])]
+        total = [a + b for a, b in zip(total, counts)]
+        show(
+            f"{source:30} {counts[0]:5}/{counts[1]:<5}{percent(*counts[:2]):6.1f}%"
+            f" {counts[2]:5}/{counts[3]:<5}{percent(*counts[2:]):6.1f}%  {ranges(missed_lines)}"
+        )
+
+    line_total = percent(total[0], total[1])
+    branch_total = percent(total[2], total[3])
+    print(
+        f"{args.label or 'total':30} {total[0]:5}/{total[1]:<5}{line_total:6.1f}%"
+        f" {total[2]:5}/{total[3]:<5}{branch_total:6.1f}%"
+    )
+
+    if args.label is not None:
+        return 0
+
+    # Files of the design that no run compiled
+    if args.filelist:
+        design = [name for name in args.filelist.read_text().split() if name.startswith("rtl/")]
+        absent = [name for name in design if name not in line_hits and name not in branch_hits]
+        if absent:
+            print("not measured (no run compiles them or they hold no code): " + " ".join(absent))
+
+    # Cover points of the benches
+    print(f"cover points: {len(user_hits)}")
+    for (source, line, page, comment), count in sorted(user_hits.items()):
+        name = comment or page.split("/", 1)[-1]
+        print(f"  {count:10}  {source}:{line}  {name}")
+
+    ok = not problems and line_total >= args.minimum and branch_total >= args.minimum
+    print(f"coverage {'PASS' if ok else 'FAIL'}: lines {line_total:.1f}%, branches {branch_total:.1f}%, "
+          f"required {args.minimum:.0f}% each")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
