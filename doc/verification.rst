@@ -1,0 +1,309 @@
+Verification
+============
+
+The demodulator is verified at the top level against one floating-point reference model. The model and
+the testbench were written from the specification, the interface and the register map, without reading
+the RTL. Where the design and the specification disagree, the specification decides, and the failure is
+reported as a case with its stimulus, the expected result and the result seen.
+
+Reference model
+---------------
+
+The model lives in ``dv/model`` (Python 3.11, NumPy and SciPy).
+
+- ``gmsk.py`` is the transmitter. Frames are a marker of 16 to 64 bits followed by the payload, with the
+  frame length a multiple of 8. Data bits d[k] (bit 1 sent as -1) are precoded as
+  a[k] = (-1)^k·d[k]·d[k-1] and modulated with h = 0.5 and a Gaussian frequency pulse of BT = 0.25.
+  The phase is built from the closed-form Gaussian phase pulse, evaluated at every 360 MHz sample, so
+  any bit rate from 1 to 90 Mbps works with a fractional number of samples per bit.
+- ``channel.py`` adds the signal onset, carrier offset and ramp, frequency steps, phase jumps, fades,
+  dropouts (signal removed, noise kept), saturating bursts (the whole input raised by a level in dB),
+  AWGN from the first sample at a given Eb/N0, and the 12-bit ADC with its overrange flag.
+- ``receiver.py`` is a float receiver of the same architecture: decimation to 4 to 8 samples per bit,
+  the square-and-DFT coarse estimate, a cubic Farrow resampler to 4 samples per bit, derotation, the
+  Laurent C0 matched filter, the Costas loop with the every-sample detector in pull-in and the per-bit
+  active-arm detector in track, a timing loop, the three-tap Wiener equalizer and sign decisions. Both
+  loops have the specified feedback delay of 32 samples.
+- ``loops.py`` holds the bilinear-transform loop design and measures the slopes of the detectors on a
+  clean signal. ``scenario.py`` builds the transmitted segments and the channel of a case.
+- ``program.py`` turns a case into register writes: D, ``FARROW_RATIO``, ``NCO_SCALE``,
+  ``EST_SHIFT``, the estimator window and threshold, the carrier and timing gains from the
+  bilinear-transform equations of the carrier and timing sections, marker, frame length and controller
+  timeouts. Every field position and unit conversion sits in this one file.
+- ``case.py`` writes a case folder, ``yardstick.py`` runs the float receiver for the BER and jitter
+  yardsticks, and ``targets.py`` writes the seeded case sets of the measured targets and judges their
+  logs.
+
+The input is scaled so that signal plus noise after the onset has an RMS of 256 LSB per component
+(-18 dBFS). The clipping probability is then negligible at every Eb/N0 we use, and the signal alone
+peaks at 362 LSB.
+
+The float receiver uses an ideal AGC (the C0 output is scaled to unit symbol amplitude), an arm-parity
+decision from leaky arm energies, and the timing detector of the timing section: a Gardner detector on
+the squared C0 output averaged over eight bits. It can instead use a Gardner detector on the active arm
+in track (``--track-ted arm``), which we used to compare. The model is a yardstick for BER and carrier
+jitter, not a bit-true model of any unit.
+
+Case folders
+------------
+
+``case.py CASE.json FOLDER`` writes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - File
+     - Contents
+   * - ``stim.bin``
+     - One 32-bit big-endian word per clock: overrange at bit 24, I at 23:12, Q at 11:0
+   * - ``frames.txt``, ``payload.bin``
+     - Index, first and last sample, payload length and completeness of every transmitted frame, and
+       the payload bits packed first bit in the MSB
+   * - ``writes.txt``
+     - Register writes from reset to enable, as offset and value
+   * - ``actions.txt``
+     - Timed bench actions: APB writes, soft and hardware resets, backpressure changes and stalls
+   * - ``events.txt``
+     - True onset, dropouts, fades, bursts, phase jumps, frequency steps and rate changes
+   * - ``expect.txt``
+     - The checks the scoreboard applies to this case
+   * - ``bench.txt``
+     - Sample count, backpressure percentage, seed, drain time and status poll interval
+
+All times in the files are in samples, that is clocks from the first streamed sample. Nothing of the
+folder is committed. The cases themselves are small JSON files in ``dv/tests/cases``.
+
+The presence detector learns its noise floor over the first eight windows after enable (about 182 µs
+at 10 Mbps and 1.46 ms at 1 Mbps), and a signal that is already there is never detected. Every case
+therefore places the onset after that warm-up, and the reset cases set a short blind-retry timeout
+(``TO_PRESENCE``) so that the block reacquires a signal that is already present.
+
+Testbench
+---------
+
+The bench is ``dv/tb/tb_bgm_top.sv`` with the classes of ``dv/tb/bgm_tb_pkg.sv``. It uses plain
+classes and one interface with a clocking block, and it reads the case folder given by ``+case=``.
+
+- The sample driver streams ``stim.bin`` into ``i_smp_*``, one sample per clock.
+- The APB driver performs setup and access phases and checks ``PSLVERR``. After every hardware reset
+  it presents a read of ``ID`` in the first cycle after reset, and after a soft reset it polls
+  ``STATUS.BUSY`` and reads ``ID`` right after it clears.
+- The AXI4-Stream sink drives ``i_tready`` from ``$urandom`` with the case seed and a percentage,
+  plus timed stalls, and collects beats into frames.
+- A status monitor polls ``STATUS`` and ``IRQ_STATUS`` every 5 µs and records the controller state,
+  and the estimate and NCO frequency at the first PULLIN and the first TRACK. The bench enables every
+  interrupt and never clears one, so ``o_irq`` must be high once any status bit is.
+- The scoreboard takes the hard bit of each soft value (sign bit, negative is 1), matches every received
+  frame against the transmitted payloads and checks order, loss, duplication, status and counters.
+
+Frame matching starts at the first transmitted frame whose start lies after the true onset at rates up
+to 4 Mbps, where the ring keeps every bit from the onset to the lock. At higher rates it starts at the
+first frame received, since the ring holds less than the acquisition time (1.46 ms at 10 Mbps) or is not
+used (D = 1). A frame is flagged when any of ``TUSER[8:0]`` on its last beat is set. A good
+frame must equal a transmitted payload exactly (or within the case's BER limit in the measurement
+cases). A transmitted frame may be missing only when a flagged frame, a hardware reset or the start of
+delivery lies between its neighbours. A frame that matches an earlier one is a duplicate.
+
+Assertions in the bench module check that a beat is held with ``TDATA``, ``TLAST`` and ``TUSER``
+stable until ``TREADY`` and that ``TVALID``,
+``PREADY`` and ``o_irq`` are low while reset is seen and in the first cycle after it. A watchdog stops
+the run a fixed number of cycles after the stimulus and drain time. The sink also checks that
+``TUSER`` is zero on every beat that is not last. The bench ends with ``TEST
+PASSED`` or ``$fatal``.
+
+With ``+phase_dump=FILE`` the bench writes the ring read index and NCO phase of every sample that
+carries ``probe_nco_phase_valid``. The jitter target compares this phase with the true carrier phase of
+the channel at the same ring index.
+
+Test plan
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 24 50
+
+   * - Cover point
+     - Case
+     - What is checked
+   * - Clean signal end to end at 1, 4, 10 and 90 Mbps
+     - ``clean_1m``, ``clean_4m``, ``clean_10m``, ``clean_90m``
+     - TRACK within 2 ms of onset (1,024-point estimate), bits and frames exact, first frame after the
+       onset delivered at 1 and 4 Mbps, frame counters equal to the frames seen, estimate within
+       500 Hz of the channel offset, NCO frequency in TRACK within 1 kHz plus 0.2 % of the bit rate
+   * - Doppler ±200 kHz with a 3 kHz/s ramp
+     - ``doppler_1m``, ``doppler_4m``, ``doppler_10m``, ``doppler_90m``
+     - As the clean cases
+   * - Random output backpressure with stalls
+     - ``backpressure_10m``
+     - 20 % ready, a 300 µs stall and 5 % ready. No loss or duplicate, AXI stability assertions
+   * - Hardware reset in mid-traffic, access in the first cycle after it
+     - ``hw_reset_10m``
+     - Partial frame dropped, ``ID`` read in the first cycle after reset, reacquisition and good frames
+       after the reset, counters from zero
+   * - Soft reset in mid-frame under backpressure, access right after it
+     - ``soft_reset_10m``
+     - Open frame closed with TLAST and ABORT, ``BUSY`` clears, ``ID`` read at once, good frames after
+   * - FFT bin midpoint at the +200 kHz edge under full ramp
+     - ``corner_bin_edge_4m``
+     - 199,951.2 Hz, 3 kHz/s, 5 dB, 2,048 points: lock within 2.5 ms, no bit lost, BER below 2 %
+   * - Residual offset near a quarter of the bit rate
+     - ``corner_quarter_rate_1m``
+     - 300 µs dropout during which the carrier steps by 250 kHz (R/4). Reacquisition from the held
+       frequency meets an R/4 residual. No good frame with wrong bits, good frames afterwards
+   * - 90° phase jump in track
+     - ``corner_phase_jump_10m``
+     - Frames spanning the jump flagged, ``CNT_SLIP`` 1 to 4, good frames afterwards
+   * - AGC saturation burst
+     - ``corner_agc_burst_10m``
+     - +30 dB for 20 µs: frames spanning it flagged, ``CNT_OVR_BURST`` 1 to 2, good frames afterwards
+   * - Rate change through shadow registers under backpressure
+     - ``corner_rate_change_4m``
+     - 4 to 2 Mbps, commit during a 150 µs stall and 60 % ready: no loss or duplicate outside flagged
+       frames, good frames at the new rate, ``CNT_EST_FAIL`` zero
+   * - Dropout of 100 µs
+     - ``dropout_4m``
+     - Every frame spanning the dropout flagged, TRACK with frame lock within 0.5 ms of its end, good
+       frames afterwards
+   * - Noise alone
+     - ``noise_2ms``
+     - No TRACK and no ``IRQ_STATUS.LOCK`` in 2 ms, with blind retries every 300 µs
+
+Measured targets
+----------------
+
+These targets run outside the default suite. Each writes its seeded cases under ``build/top``, runs
+them in parallel and judges the logs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Target
+     - Measures
+   * - ``make top-ber``
+     - 10 and 90 Mbps with 200 kHz and 3 kHz/s at Eb/N0 of 5, 6, 7 and 8 dB, at least 200,000 bits per
+       point. The Eb/N0 at BER 1e-3 is interpolated and must be within 0.5 dB of the float model's.
+   * - ``make top-acq``
+     - 16 seeds at 4 Mbps and 5 dB, offsets uniform in ±200 kHz and ramps in ±3 kHz/s, 2,048-point
+       estimate. A seed passes with TRACK within 2.5 ms of the true onset and the first frame after the
+       onset delivered. 15 of 16 must pass.
+   * - ``make top-jitter``
+     - 10 Mbps at 5, 7 and 10 dB. The phase-error variance in track must be within 2 times
+       B_L·T/(Eb/N0), with B_L·T = 0.005 as programmed.
+   * - ``make top-falselock``
+     - 16 seeds of 2 ms of noise with blind retries every 300 µs. All 16 must stay out of TRACK.
+   * - ``make model-yardstick``
+     - The float model's BER curves and jitter ratios, into ``build/model/yardstick.json``
+
+Dropout recovery is measured by the default case ``dropout_4m``.
+
+Float model results
+-------------------
+
+We ran ``yardstick.py`` with 200,000 bits per BER point, a 200 kHz offset and a 3 kHz/s ramp. Loop
+bandwidths are B_L·T = 0.005 for the carrier in pull-in and track, and 0.002 and 0.001 for timing in
+pull-in and track.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Eb/N0
+     - BER at 10 Mbps
+     - BER at 90 Mbps
+   * - 5 dB
+     - 3.11e-2 (12 timing slips)
+     - 3.15e-2 (13 timing slips)
+   * - 6 dB
+     - 4.12e-3
+     - 3.84e-3
+   * - 7 dB
+     - 1.44e-3
+     - 1.34e-3
+   * - 8 dB
+     - 4.2e-4
+     - 3.5e-4
+
+The BER reaches 1e-3 at 7.30 dB (10 Mbps) and 7.22 dB (90 Mbps). These are the reference values of
+``make top-ber``.
+
+The carrier phase-error variance in track, four seeds of 60,000 bits at 10 Mbps, was 4.65, 1.55 and
+1.42 times B_L·T/(Eb/N0) at 5, 7 and 10 dB. At 7 and 10 dB this confirms the per-bit active-arm
+detector against the factor of two. At 5 dB three of the four seeds exceed it, because the bit timing
+slips by one or two bits every 10,000 to 20,000 bits and the carrier detector then works on the wrong
+samples for a while.
+
+The slips come from the squared-signal timing detector, whose pattern noise is large at 5 dB. We ran
+the same yardstick with a Gardner detector on the active arm in track, keeping the squared one for
+pull-in where there is no carrier lock (``--track-ted arm``). The jitter ratios then were 1.56, 1.40
+and 1.35 at 5, 7 and 10 dB, inside the target at every point. The 5 dB BER fell to 1.38e-2 at 10 Mbps
+(3 slips) and 7.8e-3 at 90 Mbps (none), and the Eb/N0 at 1e-3 stayed at 7.29 and 7.14 dB.
+
+The squared detector also needs B_L·T of 0.002 or less in pull-in at 5 dB. At 0.004 the timing did
+not settle in any of the four runs tried (two seeds at 10 and 90 Mbps). ``program.py`` therefore
+programs 0.002 and 0.001, which slows timing pull-in to about 0.4 ms at 4 Mbps.
+
+In the float model a carrier pull-in bandwidth of B_L·T = 0.01 or 0.02 with the every-sample detector
+and the 42-sample loop delay did not hold lock at 5 dB on several seeds (the frequency integrator walked
+off), while 0.005 held on all eight seeds tried. ``program.py`` programs 0.005 for pull-in, against the
+register reset value of 0.02.
+
+Status
+------
+
+What has been run:
+
+- The model yardsticks above, with both timing detectors.
+- The bench on a behavioural stand-in of ``bgm_top`` kept under ``build/``: clean, backpressure,
+  hardware reset, rate change and noise cases pass, and injected faults (a flipped bit, a duplicated
+  frame, a dropped frame) are each caught.
+- Every default case once on the RTL in the tree at the time of writing, built from all of ``rtl/``
+  (``make top-all``, six at a time, 3 minutes 11 seconds of wall time). The top ran at about 84,000
+  clocks per second with ``-O2``, so 1 ms of signal takes about 4.3 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Case
+     - Result
+     - Failure seen
+   * - ``clean_4m``, ``clean_10m``, ``clean_90m``, ``doppler_10m``, ``doppler_90m``,
+       ``backpressure_10m``, ``corner_phase_jump_10m``, ``noise_2ms``
+     - pass
+     -
+   * - ``doppler_4m``, ``dropout_4m``, ``corner_rate_change_4m``
+     - fail
+     - Frames sent between the onset and the lock are not delivered and no frame is flagged for them
+       (``CNT_HEAD_LOST`` 0). ``clean_4m``, at 0 Hz, is delivered from the onset.
+   * - ``clean_1m``
+     - fail
+     - Lock is lost in VERIFY at 30 dB, TRACK comes 1.68 ms after the onset, 1 good frame of 3 needed
+   * - ``doppler_1m``
+     - fail
+     - Every frame has the right bits but is flagged EXCURSION
+   * - ``corner_agc_burst_10m``
+     - fail
+     - After the burst the block goes to HOLD and no good frame follows in the remaining 0.9 ms
+   * - ``corner_bin_edge_4m``
+     - fail
+     - Estimate within 5 Hz, then VERIFY falls back to ESTIMATE, no TRACK within 2.5 ms
+   * - ``corner_quarter_rate_1m``
+     - fail
+     - No TRACK before the dropout (VERIFY falls back to ESTIMATE)
+   * - ``hw_reset_10m``
+     - fail
+     - RTL assertion ``a_mu_window`` in ``bgm_farrow`` just after TRACK, before the reset
+   * - ``soft_reset_10m``
+     - fail
+     - RTL assertion ``a_lock_changes_after_compare`` in ``bgm_phase_lock`` at the soft reset
+
+Two measured targets ran on the same RTL:
+
+- ``make top-falselock``: 16 of 16 seeds stayed out of TRACK. Target met.
+- ``make top-acq``: 0 of 16 seeds passed. Seven reached TRACK, six of them within 2.5 ms of the onset
+  (1.93 to 2.36 ms) and one at 2.66 ms, and none delivered the frames sent before the lock. Target not
+  met.
+
+Not run yet: the default cases on the integrated file list ``rtl/bgm_top.f``, ``make top-ber`` and
+``make top-jitter`` on the RTL, and coverage collection.

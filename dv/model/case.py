@@ -1,0 +1,187 @@
+#!/usr/bin/env python3
+"""Write the stimulus, register programming, frames, events and checks of one top-level case.
+
+Usage: case.py CASE.json OUTDIR
+"""
+import json
+import os
+import sys
+
+import numpy as np
+
+import gmsk
+import program
+import scenario
+
+US = gmsk.F_CLK * 1e-6  # clocks per microsecond
+
+
+def to_sample(seconds):
+    return int(round(seconds * gmsk.F_CLK))
+
+
+def write_stimulus(path, case, segments, chan):
+    """One 32-bit big-endian word per clock: ovr at bit 24, I at 23:12, Q at 11:0."""
+    count = 0
+    ovr_count = 0
+    with open(path, "wb") as out:
+        for _, i, q, ovr in scenario.samples(case, segments, chan):
+            word = (ovr.astype(np.uint32) << 24) | ((i.astype(np.int32) & 0xFFF).astype(np.uint32) << 12) \
+                | (q.astype(np.int32) & 0xFFF).astype(np.uint32)
+            out.write(word.astype(">u4").tobytes())
+            count += i.size
+            ovr_count += int(np.count_nonzero(ovr))
+    return count, ovr_count
+
+
+def write_frames(folder, segments, total):
+    """Frame table and payload bytes of every frame that starts inside the stream."""
+    rows = []
+    with open(os.path.join(folder, "payload.bin"), "wb") as out:
+        index = 0
+        for seg in segments:
+            for f, payload in enumerate(seg.payload):
+                start = to_sample(seg.frame_start[f])
+                end = to_sample(seg.frame_start[f] + seg.frame_len * seg.bit_period)
+                if start >= total:
+                    break
+                complete = int(end <= to_sample(seg.end) and end <= total)
+                rows.append((index, start, end, payload.size, complete))
+                out.write(np.packbits(payload).tobytes())
+                index += 1
+    with open(os.path.join(folder, "frames.txt"), "w") as out:
+        for row in rows:
+            out.write("%d %d %d %d %d\n" % row)
+    return rows
+
+
+def frames_spanning(rows, start, end):
+    return [r[0] for r in rows if r[1] < end and r[2] > start]
+
+
+def main(case_path, folder):
+    with open(case_path) as f:
+        case = json.load(f)
+    os.makedirs(folder, exist_ok=True)
+    onset = case.get("onset_us")
+    warm_up = 8 * 1024 * program.rate_plan(case["rate_bps"])["d"] / 360.0
+    if onset is not None and onset < warm_up:
+        print("warning: onset at %.0f us falls in the presence warm-up of %.0f us" % (onset, warm_up))
+    segments, chan = scenario.build(case)
+    total, ovr_count = write_stimulus(os.path.join(folder, "stim.bin"), case, segments, chan)
+    rows = write_frames(folder, segments, total)
+
+    # REGISTER PROGRAMMING
+    with open(os.path.join(folder, "writes.txt"), "w") as out:
+        for offset, value in program.startup(case):
+            out.write("%03x %08x\n" % (offset, value))
+
+    # BENCH ACTIONS
+    actions = []
+    for act in case.get("actions", []):
+        at = int(round(act["at_us"] * US))
+        kind = act["kind"]
+        if kind == "ready":
+            actions.append((at, "ready %d" % act["percent"]))
+        elif kind == "stall":
+            actions.append((at, "stall %d" % int(round(act["length_us"] * US))))
+        elif kind == "soft_reset":
+            actions.append((at, kind))
+        elif kind == "hw_reset":
+            actions.append((at, "hw_reset %d" % act.get("cycles", 4)))
+        elif kind == "disable":
+            actions.append((at, "apb %03x %08x" % (program.REG["CTRL"], 0)))
+        elif kind == "est_request":
+            actions.append((at, "apb %03x %08x" % (program.REG["CTRL"], program.CTRL_ENABLE | program.CTRL_EST_REQUEST)))
+    old_rate = case["rate_bps"]
+    for change in case.get("rate_changes", []):
+        at = int(round(change["commit_us"] * US))
+        cfg = dict(case, rate_bps=change["rate_bps"])
+        for offset, value in program.rate_change(cfg, old_rate):
+            actions.append((at, "apb %03x %08x" % (offset, value)))
+        old_rate = change["rate_bps"]
+    with open(os.path.join(folder, "actions.txt"), "w") as out:
+        for at, text in sorted(actions, key=lambda a: a[0]):
+            out.write("%d %s\n" % (at, text))
+
+    # EVENTS
+    events = []
+    if onset is not None:
+        events.append((int(round(onset * US)), "onset"))
+    for d in case.get("dropouts", []):
+        events.append((int(round(d["at_us"] * US)), "dropout %d" % int(round((d["at_us"] + d["length_us"]) * US))))
+    for fade in case.get("fades", []):
+        events.append((int(round(fade["at_us"] * US)), "fade %d" % int(round((fade["at_us"] + fade["length_us"]) * US))))
+    for j in case.get("phase_jumps", []):
+        events.append((int(round(j["at_us"] * US)), "phase_jump %d" % j["deg"]))
+    for b in case.get("bursts", []):
+        events.append((int(round(b["at_us"] * US)), "burst %d" % int(round((b["at_us"] + b["length_us"]) * US))))
+    for f in case.get("freq_steps", []):
+        events.append((int(round(f["at_us"] * US)), "freq_step %d" % f["hz"]))
+    for r in case.get("rate_changes", []):
+        events.append((int(round(r["at_us"] * US)), "rate_change %d" % r["rate_bps"]))
+    with open(os.path.join(folder, "events.txt"), "w") as out:
+        for at, text in sorted(events):
+            out.write("%d %s\n" % (at, text))
+
+    # CHECKS
+    exp = case.get("expect", {})
+    checks = []
+    checks.append(("exact_bits", int(exp.get("exact_bits", 1))))
+    # The ring keeps every bit from the onset only up to 4 Mbps
+    replay = program.rate_plan(case["rate_bps"])["d"] > 1 and case.get("replay", 1) and case["rate_bps"] <= 4e6
+    checks.append(("align_onset", int(exp.get("align_onset", replay))))
+    if onset is not None and exp.get("first_frame_after_onset", False):
+        first = next(r[0] for r in rows if r[1] >= int(round(onset * US)))
+        checks.append(("first_frame", first))
+    if "lock_within_us" in exp:
+        checks.append(("lock_by", int(round((onset + exp["lock_within_us"]) * US))))
+    if exp.get("no_lock", False):
+        checks.append(("no_lock", 1))
+    checks.append(("min_good_frames", exp.get("min_good_frames", 0)))
+    if exp.get("abort", False):
+        checks.append(("abort", 1))
+    flag_windows = []
+    for d in case.get("dropouts", []) if exp.get("flag_dropouts", False) else []:
+        flag_windows.append((d["at_us"], d["at_us"] + d["length_us"]))
+    for j in case.get("phase_jumps", []) if exp.get("flag_jumps", False) else []:
+        flag_windows.append((j["at_us"], j["at_us"]))
+    for b in case.get("bursts", []) if exp.get("flag_bursts", False) else []:
+        flag_windows.append((b["at_us"], b["at_us"] + b["length_us"]))
+    for start, end in flag_windows:
+        for idx in frames_spanning(rows, int(round(start * US)), int(round(end * US)) + 1):
+            checks.append(("flagged", idx))
+    if "relock_within_us" in exp:
+        for d in case.get("dropouts", []):
+            end = d["at_us"] + d["length_us"]
+            checks.append(("relock", "%d %d" % (int(round(end * US)), int(round((end + exp["relock_within_us"]) * US)))))
+    for at_us, count in exp.get("good_after", []):
+        checks.append(("good_after", "%d %d" % (int(round(at_us * US)), count)))
+    for name, (low, high) in exp.get("counters", {}).items():
+        checks.append(("counter", "%03x %d %d" % (program.REG[name], low, high)))
+    if onset is not None and not case.get("freq_steps") and not case.get("rate_changes"):
+        checks.append(("carrier", "%d %d %d" % (int(round(case.get("freq_hz", 0.0) * 1000)),
+                                               int(round(case.get("ramp_hz_s", 0.0) * 1000)), int(case["rate_bps"]))))
+    if "max_ber" in exp:
+        checks.append(("max_ber_ppm", int(round(exp["max_ber"] * 1e6))))
+    with open(os.path.join(folder, "expect.txt"), "w") as out:
+        for key, value in checks:
+            out.write("%s %s\n" % (key, value))
+
+    # BENCH SETTINGS
+    bench = case.get("bench", {})
+    with open(os.path.join(folder, "bench.txt"), "w") as out:
+        out.write("samples %d\n" % total)
+        out.write("ready %d\n" % bench.get("ready_percent", 100))
+        out.write("seed %d\n" % bench.get("seed", case["seed"]))
+        out.write("drain %d\n" % int(round(bench.get("drain_us", 50) * US)))
+        out.write("poll %d\n" % int(round(bench.get("poll_us", 5) * US)))
+
+    with open(os.path.join(folder, "summary.json"), "w") as out:
+        json.dump({"samples": total, "frames": len(rows), "overrange_samples": ovr_count,
+                   "amplitude_lsb": chan.amplitude, "noise_rms_lsb": chan.sigma}, out, indent=1)
+
+
+if __name__ == "__main__":
+    sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+    main(sys.argv[1], sys.argv[2])

@@ -1,0 +1,173 @@
+#!/usr/bin/env python3
+"""Seeded case sets for the measured targets, and their verdicts from the bench logs.
+
+Usage: targets.py write|judge acq|falselock|ber|jitter FOLDER
+"""
+import glob
+import json
+import os
+import re
+import subprocess
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+
+import program  # noqa: E402
+import scenario  # noqa: E402
+import yardstick  # noqa: E402
+
+SEEDS = range(16)
+BER_POINTS = (5.0, 6.0, 7.0, 8.0)
+BER_BITS = 200000
+JITTER_POINTS = (5.0, 7.0, 10.0)
+JITTER_BITS = 60000
+
+
+# CASE SETS
+
+def acq_cases():
+    rng = np.random.default_rng(2024)
+    for seed in SEEDS:
+        yield "seed%02d" % seed, {
+            "seed": 1000 + seed, "rate_bps": 4e6, "duration_us": 3600, "onset_us": 430 + 10 * seed,
+            "ebn0_db": 5.0, "freq_hz": float(rng.uniform(-200e3, 200e3)), "ramp_hz_s": float(rng.uniform(-3e3, 3e3)),
+            "phase_deg": float(rng.uniform(0, 360)), "timing_offset": float(rng.uniform(0, 1)),
+            "frame_len": 1024, "est_points": 2048,
+            "expect": {"exact_bits": 0, "first_frame_after_onset": True, "lock_within_us": 2500,
+                       "min_good_frames": 1, "max_ber": 0.05}}
+
+
+def falselock_cases():
+    for seed in SEEDS:
+        yield "seed%02d" % seed, {
+            "seed": 2000 + seed, "rate_bps": 4e6, "duration_us": 2000, "onset_us": None, "ebn0_db": 5.0,
+            "est_points": 2048, "to_presence_us": 300, "expect": {"no_lock": True}}
+
+
+def ber_cases():
+    for rate in (10e6, 90e6):
+        for ebn0 in BER_POINTS:
+            yield "r%02d_e%02d" % (rate / 1e6, ebn0), {
+                "seed": 3000 + int(ebn0 * 10) + int(rate / 1e6), "rate_bps": rate,
+                "duration_us": 2900 + BER_BITS / rate * 1e6 * 1.1, "onset_us": 250 if rate < 45e6 else 90,
+                "ebn0_db": ebn0,
+                "freq_hz": 200e3, "ramp_hz_s": 3000, "phase_deg": 20, "timing_offset": 0.4,
+                "frame_len": 8192 if rate > 45e6 else 2048, "est_points": 2048,
+                "expect": {"exact_bits": 0, "align_onset": False, "min_good_frames": 1}}
+
+
+def jitter_cases():
+    for ebn0 in JITTER_POINTS:
+        yield "e%02d" % ebn0, {
+            "seed": 4000 + int(ebn0), "rate_bps": 10e6, "duration_us": 2900 + JITTER_BITS / 10.0, "onset_us": 250,
+            "ebn0_db": ebn0, "freq_hz": 10e3, "phase_deg": 50, "timing_offset": 0.2,
+            "frame_len": 2048, "est_points": 2048, "expect": {"exact_bits": 0, "min_good_frames": 1}}
+
+
+SETS = {"acq": acq_cases, "falselock": falselock_cases, "ber": ber_cases, "jitter": jitter_cases}
+
+
+def write(kind, folder):
+    os.makedirs(folder, exist_ok=True)
+    for name, case in SETS[kind]():
+        sub = os.path.join(folder, name)
+        os.makedirs(sub, exist_ok=True)
+        with open(os.path.join(sub, "case.json"), "w") as out:
+            json.dump(case, out, indent=1)
+        subprocess.run([sys.executable, os.path.join(HERE, "case.py"), os.path.join(sub, "case.json"), sub], check=True)
+
+
+# VERDICTS
+
+def run_result(sub):
+    path = os.path.join(sub, "run.log")
+    if not os.path.exists(path):
+        return {"passed": False, "ber": None, "bits": 0}
+    text = open(path).read()
+    ber = re.search(r"scoreboard: BER (\S+) over (\d+) bits", text)
+    return {"passed": "TEST PASSED" in text, "ber": float(ber.group(1)) if ber else None,
+            "bits": int(ber.group(2)) if ber else 0}
+
+
+def judge_count(folder, need):
+    subs = sorted(glob.glob(os.path.join(folder, "seed*")))
+    passed = [os.path.basename(s) for s in subs if run_result(s)["passed"]]
+    for s in subs:
+        print("%s %s" % (os.path.basename(s), "pass" if os.path.basename(s) in passed else "FAIL"))
+    print("%d of %d seeds passed, %d needed" % (len(passed), len(subs), need))
+    return len(passed) >= need and len(subs) == len(SEEDS)
+
+
+def judge_ber(folder):
+    model_path = os.path.join(os.path.dirname(os.path.normpath(folder)), "..", "model", "yardstick.json")
+    with open(model_path) as f:
+        model = json.load(f)
+    ok = True
+    for rate in (10e6, 90e6):
+        points = []
+        for ebn0 in BER_POINTS:
+            res = run_result(os.path.join(folder, "r%02d_e%02d" % (rate / 1e6, ebn0)))
+            print("%g Mbps %4.1f dB: BER %s over %d bits" % (rate / 1e6, ebn0, res["ber"], res["bits"]))
+            if res["ber"] is None or res["bits"] < BER_BITS:
+                ok = False
+                continue
+            points.append({"ebn0_db": ebn0, "ber": res["ber"]})
+        rtl = yardstick.ebn0_at(points)
+        ref = model["ber"]["%d" % rate]["ebn0_at_1e-3"]
+        good = rtl is not None and ref is not None and rtl - ref <= 0.5
+        print("%g Mbps: Eb/N0 at 1e-3 RTL %s dB, model %s dB: %s" % (rate / 1e6, rtl, ref, "pass" if good else "FAIL"))
+        ok = ok and good
+    return ok
+
+
+def judge_jitter(folder):
+    ok = True
+    for name, case in jitter_cases():
+        sub = os.path.join(folder, name)
+        path = os.path.join(sub, "phase.bin")
+        if not os.path.exists(path) or os.path.getsize(path) < 8 * JITTER_BITS:
+            print("%s: no phase record" % name)
+            ok = False
+            continue
+        rec = np.fromfile(path, dtype="<u4").reshape(-1, 2)
+        index = rec[:, 0].astype(np.int64)
+        phase = rec[:, 1].astype(np.float64) * 2.0 * np.pi / 2.0 ** 32
+        # Use the live stretch after the last reader jump, skipping its first 20,000 samples
+        jumps = np.nonzero(np.diff(index) < 0)[0]
+        first = (jumps[-1] + 1 if jumps.size else 0) + 20000
+        d = program.rate_plan(case["rate_bps"])["d"]
+        segments, chan = scenario.build(case)
+        t = index[first:] * d / program.F_CLK
+        err = chan.carrier_phase(t) - phase[first:]
+        err = np.angle(np.exp(4j * err)) / 4.0
+        err -= np.angle(np.mean(np.exp(4j * err))) / 4.0
+        bound = program.CAR_TRACK_BLT / 10.0 ** (case["ebn0_db"] / 10.0)
+        ratio = np.var(err) / bound
+        good = ratio <= 2.0
+        print("%4.1f dB: variance %.3e rad^2, bound %.3e, ratio %.2f: %s" % (case["ebn0_db"], np.var(err), bound, ratio,
+                                                                         "pass" if good else "FAIL"))
+        ok = ok and good
+    return ok
+
+
+def judge(kind, folder):
+    if kind == "acq":
+        return judge_count(folder, 15)
+    if kind == "falselock":
+        return judge_count(folder, 16)
+    if kind == "ber":
+        return judge_ber(folder)
+    return judge_jitter(folder)
+
+
+if __name__ == "__main__":
+    action, kind, folder = sys.argv[1:4]
+    if action == "write":
+        write(kind, folder)
+    else:
+        verdict = judge(kind, folder)
+        print("target %s: %s" % (kind, "MET" if verdict else "NOT MET"))
+        sys.exit(0 if verdict else 1)

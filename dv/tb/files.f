@@ -1,0 +1,4 @@
+--timescale 1ps/1ps
+dv/tb/bgm_tb_if.sv
+dv/tb/bgm_tb_pkg.sv
+dv/tb/tb_bgm_top.sv
