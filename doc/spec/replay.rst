@@ -1,0 +1,394 @@
+Replay ring
+===========
+
+The replay ring (``bgm_replay``) stores the decimated AGC output in a 65,536-sample circular
+buffer and hands it to the timing unit. It is always in the path. In live operation it is the
+elastic store between the writer and a consumer that may be stalled by the output FIFO. At lock
+it replays the acquisition samples from the mark, so bits received before lock are delivered.
+
+Every sample written since the last clear or reset has an absolute index, counted from 0 in
+``INDEX_W`` = 40 bits. The write index, the read index, the mark and the rewind target are all
+absolute indices. They are compared modulo 2^40, which stays correct while all of them lie within
+2^39 of each other. The counters wrap after 2^40 samples, which is 51 minutes at D = 1.
+
+Ring organization
+-----------------
+
+We pack four samples into one RAM word, so one single-port RAM carries a write every four clocks
+and reads of up to two samples per clock. Sample *n* is held in word *n*/4, slot *n* mod 4. The
+word is stored at RAM address (*n*/4) mod 16,384. The ring has 16,384 words of 104 bits.
+
+Only the fields that the reader side needs are stored. The other flag bits of ``i_wr_smp`` are
+dropped and read back as zero.
+
+.. list-table:: Ring word (slot *k* occupies bits 26k+25 to 26k)
+   :header-rows: 1
+
+   * - Bits in the slot
+     - Field
+   * - 11:0
+     - I, two's complement
+   * - 23:12
+     - Q, two's complement
+   * - 24
+     - epoch
+   * - 25
+     - ovr
+
+Write path
+~~~~~~~~~~
+
+``i_wr_valid`` may be asserted in every clock. The first three samples of a word are held in
+flops. When the fourth arrives the word is complete and is written in the next clock. We call
+that write the commit of the word. A write always wins the RAM port, and it needs the port at
+most once every four clocks.
+
+A sample can be read once its word is committed. The ring therefore delays a sample by up to
+three later samples plus two clocks before it can be fetched. The writer never stalls.
+
+Read path
+~~~~~~~~~
+
+The reader fetches whole words into a queue of four words. It fetches at most four words ahead
+of the word that holds ``o_rd_index``, and only words that have been committed. A read takes the
+port in any clock without a write, and the data is registered into the queue in the clock after
+the read. After any reader jump the first sample is presented three clocks later at the
+soonest (four when a write takes the port).
+
+Read interface
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``o_rd_count``
+     - out
+     - Number of samples presented this clock (0, 1 or 2). It is 0 while ``i_credit`` is low,
+       in the two clocks in which a rewind target is formed, and at the end of a settle pass.
+   * - ``o_rd_smp0``, ``o_rd_smp1``
+     - out
+     - The oldest unread sample and the one after it. Valid when ``o_rd_count`` is at least 1
+       and 2.
+   * - ``i_rd_take``
+     - in
+     - Samples consumed this clock, 0 to ``o_rd_count``. The read index advances by it at the
+       clock edge.
+   * - ``i_credit``
+     - in
+     - Output FIFO room. Gates ``o_rd_count`` combinationally.
+   * - ``o_rd_index``
+     - out
+     - Absolute index of ``o_rd_smp0``.
+   * - ``o_wr_index``
+     - out
+     - Absolute index of the next sample to be written.
+   * - ``o_level``
+     - out
+     - ``o_wr_index`` minus ``o_rd_index``, at most 65,560.
+
+``o_rd_count`` is never more than the number of committed samples from ``o_rd_index`` on. The
+reader is never starved. While ``i_credit`` is high, no rewind is being formed and a committed
+sample is waiting, ``o_rd_count`` becomes non-zero within eight clocks. At D = 1 with one sample
+written per clock and both samples taken in every clock, the backlog drains by about one sample
+per clock.
+
+Flags at read
+~~~~~~~~~~~~~
+
+The flags of both presented samples are formed in the clock in which they are presented, from the
+inputs of that clock. Flags marked "first" go on ``o_rd_smp0`` only, and are cleared once a
+sample has been taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flag
+     - Value
+   * - ovr
+     - As stored.
+   * - epoch
+     - As stored, or (first) an epoch sample was dropped by an overrun since the last sample read.
+   * - gap
+     - (first) Samples were dropped by an overrun, or the head of a rewind was lost.
+   * - dlv
+     - ``i_deliver`` and not settle.
+   * - notrack
+     - Not ``i_track``.
+   * - settle
+     - The sample belongs to the settle pass of a rewind.
+   * - rewind
+     - (first) First sample after a rewind jump, in pass 1 and in pass 2.
+   * - others
+     - Zero.
+
+The first undelivered sample is one past the last sample taken with dlv set, or 0 if none has
+been delivered since the clear.
+
+Mark
+----
+
+The mark is an absolute index with a valid bit. It records where a rewind should start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Effect at the next clock edge
+   * - ``i_mark_set``
+     - mark = ``o_wr_index`` minus ``i_mark_backdate``, or 0 if that is negative. Valid.
+   * - ``i_mark_oldest``
+     - mark = the later of the oldest sample in the RAM and the first undelivered sample. Valid.
+   * - ``i_mark_clear``
+     - Not valid.
+   * - ``i_rewind_req`` with no rewind running
+     - Not valid (the mark is consumed, whether a rewind follows or not).
+
+When requests meet in one clock, ``i_mark_clear`` wins over ``i_mark_set``, which wins over
+``i_mark_oldest``, which wins over the consumption by a rewind request. A rewind request always
+uses the mark held before that clock. The oldest sample in the RAM is sample 4(*c* − 16,384),
+where *c* is the number of committed words, or sample 0 while *c* is below 16,384.
+
+Two-pass rewind
+---------------
+
+A rewind is started by an ``i_rewind_req`` pulse while no rewind is running. It takes place only
+if the mark is valid, ``replay_en`` is set and ``dlog2`` is at least 1 (both from ``i_cfg``).
+Otherwise ``o_rewind_done`` pulses in the next clock and nothing else happens. Requests made while
+``o_rewind_busy`` is high are ignored. ``i_settle_len`` is sampled with the request.
+
+With the request in clock *t*, the sequence is as follows:
+
+#. Clock *t*\ +1: the target becomes the later of the mark and the first undelivered sample.
+   ``o_rewind_busy`` is high from here until pass 2 starts, and ``o_rd_count`` is 0 in this
+   clock and the next.
+#. Clock *t*\ +2: the target is clamped to the floor. The floor is sample 4(*c* − 16,384 + 2)
+   once *c* has reached 16,382 committed words, and 0 before that, so it lies two words above
+   the oldest word in the RAM. If the target is below the floor it is raised to the floor, the
+   head is lost, and ``o_head_lost`` pulses in clock *t*\ +3. The reader jumps to the target.
+   If an overrun moves the reader in this clock, the clamp is retried in the next clock.
+#. Pass 1 (settle): the reader presents ``i_settle_len`` samples from the target, all with settle
+   set and dlv clear, the first with rewind set. ``o_rd_count`` never runs past the end of the
+   pass.
+#. In the clock after the last settle sample is taken, the reader jumps to the target again.
+#. Pass 2: ``o_rewind_done`` pulses and ``o_rewind_busy`` drops in the next clock. The first
+   sample of pass 2 has rewind set, and gap set if the head was lost. From there the reader
+   reads forward to the writer and continues live, so the handover has no gap and no duplicate.
+
+Pass 1 waits for the writer when the settle span reaches past the write index, so a rewind only
+completes while samples keep arriving. A settle span that does not fit in the ring behind the
+writer ends in the overrun described below.
+
+With ``i_settle_len`` = 0, pass 1 is skipped. The jump in clock *t*\ +2 is then the pass-2 jump,
+and ``o_rewind_done`` pulses in clock *t*\ +3.
+
+The first undelivered sample never moves back, and the target is never before it, so the
+indices of samples read with dlv set strictly increase across rewinds.
+
+During pass 1 the target word is protected as if the reader were still on it. If the writer
+reaches it, the overrun ends the rewind: ``o_rewind_done`` pulses together with ``o_overrun``,
+the reader continues live from the restart point, and the next sample carries gap but not
+rewind. This can only happen when the consumer holds the reader back for most of a ring.
+
+Overrun
+-------
+
+An overrun is checked at every commit of word *c* once the ring is full. It occurs when the
+reader still needs word *c* − 16,384, which the commit destroys. The word the reader needs is
+the next word it would fetch, or the target word during pass 1. The reader then drops everything
+it holds and jumps to sample 4(*c* − 16,384 + 1 + 1,024), leaving 1,024 words of room, so that a
+stalled consumer sees one overrun per 4,096 samples instead of one per word. At depths below 256
+samples the room is one word.
+
+``o_overrun`` pulses in the next clock, once for every jump. The first sample read after the jump
+carries gap. If one of the dropped samples carried epoch, epoch is carried onto that sample.
+Dropped samples are those from the read index after the clock's take up to the restart point.
+The ring remembers the two newest epoch samples written, so the carry is exact while epoch
+samples lie more than half a ring apart, which holds for register commits.
+
+A consumer stall can hold the reader back by the whole ring plus the four queued words. The
+read index then trails the write index by at most 65,560 samples.
+
+Clear and reset
+---------------
+
+``i_clear`` and ``i_rst_n`` low have the same effect at the next clock edge: the indices return
+to 0, the ring is empty, the mark is invalid, any rewind is dropped without ``o_rewind_done``, and
+no pulse output is asserted in the following clock. RAM contents are not cleared and are never
+read before they are written again. A write and a rewind request in the first clock after the
+clear are accepted normally.
+
+RAM wrapper
+-----------
+
+Every RAM of the design goes through ``bgm_spram`` (parameters ``WIDTH`` and ``DEPTH``). It is a
+single-port RAM with one clock of read latency. In simulation it is a behavioural array. When
+``BGM_ASAP7`` is defined, arrays of more than 4,096 bits are tiled onto the fakeram7 macros of the
+ASAP7 platform, and smaller arrays stay in flops.
+
+The macros have no write mask. ``ce_in`` and ``we_in`` are active high, as in the platform's
+behavioural models. A read returns the word in ``rd_out`` one clock later. The macro output is
+not held over a write or an idle clock, so ``o_rdata`` is defined only in the clock after a read.
+Every user registers it in that clock.
+
+The wrapper costs every macro by its footprint including the 2 µm placement halo, and takes the
+one with the smallest total footprint for the array, with fewer tiles on a tie. The 64x256 cell
+is not used because it costs twice the area per bit. Deep arrays are split into rows by the high
+address bits. The row of the last read is registered and steers the output multiplexer.
+
+.. list-table:: Macros considered
+   :header-rows: 1
+
+   * - Macro
+     - Words x bits
+     - Footprint with halo (µm²)
+   * - fakeram7_2048x39
+     - 2,048 x 39
+     - 4,151
+   * - fakeram7_256x256
+     - 256 x 256
+     - 3,278
+   * - fakeram7_256x34
+     - 256 x 34
+     - 595
+   * - fakeram7_256x32
+     - 256 x 32
+     - 569
+   * - fakeram7_128x64
+     - 128 x 64
+     - 530
+   * - fakeram7_64x28
+     - 64 x 28
+     - 186
+   * - fakeram7_64x25
+     - 64 x 25
+     - 171
+   * - fakeram7_64x21
+     - 64 x 21
+     - 145
+
+The ring (16,384 x 104) maps onto 24 fakeram7_2048x39 tiles, three columns by eight rows, with 13
+of the 117 bits unused. A 4,096 x 40 array maps onto four of the same tile, and a 256 x 49 array
+onto two fakeram7_128x64.
+
+Black boxes of the macros are in ``syn/fakeram_stubs.sv``. The ASAP7 branch is checked with
+``slang -D BGM_ASAP7`` and ``verilator --lint-only -DBGM_ASAP7`` on the stubs, and Yosys reads
+it with the ring mapped onto the 24 tiles.
+
+Verification
+------------
+
+Unit test
+~~~~~~~~~
+
+``make unit-replay`` runs two instances side by side, one at the full depth of 65,536 samples and
+one at 256 samples, where every event is frequent. The reference model in the testbench is
+written from this specification. It tracks the write index, the commit of each word, the read
+index, the mark, the first undelivered sample and the rewind sequence clock by clock. Every
+written sample carries its own index in I and Q, so the data check is also a check on the index.
+The model does not know how far the reader has prefetched. It reads the overrun decision from
+``o_overrun`` and checks it against the window that the four-word prefetch allows: no overrun
+unless the read word has been destroyed, and an overrun whenever a word within four of it has.
+
+Each clock the test checks ``o_rd_index``, ``o_wr_index``, ``o_level``, ``o_rewind_busy``,
+``o_rewind_done`` and ``o_head_lost``, the data and flags of every presented sample, that nothing
+uncommitted or beyond the settle length is presented, that dlv indices strictly increase, and
+that the reader is never starved. The stimulus mixes random write spacing (D = 1 to 16), credit
+drops, random takes, marks of all three kinds, rewinds at random times, long stalls that cause
+overruns, rewinds with the mark overwritten, D = 1 drains of a half-ring backlog with two samples
+taken per clock, and clears and resets in mid-traffic.
+
+.. list-table:: Unit test result (seeds 11 and 5, about 1.1 million clocks, 5 s of run time)
+   :header-rows: 1
+
+   * - Instance
+     - Overruns
+     - Rewinds
+     - Head lost
+     - Settle aborted
+     - Epoch carries
+     - Clears, resets
+   * - 65,536 samples
+     - 3
+     - 179
+     - 2
+     - 3
+     - 1
+     - 2, 0
+   * - 256 samples
+     - 1,287
+     - 293
+     - 113
+     - 104
+     - 90
+     - 48, 9
+
+The test fails unless every instance sees at least one overrun, lost head, pass-2 start, D = 1
+drain and two-sample take. Four more seed pairs were run once by hand and passed. We also checked
+by hand that the test fails on five one-line faults in the RTL (a wrong margin, a missed word
+commit, an overrun one word late, epoch carried onto the second sample, and the rewind target not
+clamped to the first undelivered sample).
+
+The RTL carries concurrent assertions that run in this test: take within count, queue bound,
+commit order, no RAM read of a destroyed or uncommitted word, no presentation beyond the committed
+samples, strictly increasing dlv indices, pass 2 read in order from the target, no rewind target
+below the first undelivered sample, and the level bound.
+
+Formal
+~~~~~~
+
+``formal/replay`` checks the ring at 16 samples (four words) with SymbiYosys. Inputs are free
+apart from ``i_rd_take`` not exceeding ``o_rd_count``, a reset in the first clock, and each
+written sample carrying the low bits of its index in I. The properties are clocked
+single-expression assertions on the ports. They are split into two tasks so that the ordering
+task does not carry the RAM and queue data.
+
+* data: a presented sample is the sample written with that index, so nothing stale, overwritten
+  or never written is read.
+* order: presented samples have been written, the indices of samples taken with dlv set strictly
+  increase, every sample taken is the one after the previous sample taken unless it carries gap or
+  rewind (nothing is lost or duplicated across the replay-to-live handover), no settle sample
+  carries dlv, and the level bound holds.
+
+The proofs are bounded. Each task is run with
+``sby -f -d build/formal_replay/<task> formal/replay/replay.sby <task>``.
+
+.. list-table:: Formal result (smtbmc with bitwuzla)
+   :header-rows: 1
+
+   * - Task
+     - Mode
+     - Depth (clocks from reset)
+     - Result
+     - Run time
+   * - order
+     - bmc
+     - 32
+     - pass
+     - 2.5 min
+   * - data
+     - bmc
+     - 24
+     - pass
+     - 3 min
+   * - cover
+     - cover
+     - 40
+     - all reached
+     - 1 min
+
+The cover task reaches a delivered pass-2 start at step 9, a lost head at step 16, an overrun at
+step 23 and a delivered pass-2 start after an overrun at step 25. The order task was also run once
+to 40 clocks, which passed in 16 minutes. The data task slows steeply past 24 clocks (more than
+four minutes for step 26 alone), which is why its depth is the smaller one. With the rewind target not clamped to the first
+undelivered sample, the order task fails at step 14 on the dlv property.
+
+Not run
+~~~~~~~
+
+An unbounded proof of the order task with abc pdr did not converge in 25 minutes, and the data
+properties are proved to a smaller depth than the ordering ones. The ASAP7 branch has not been through synthesis with the real macro libraries or
+through layout, and no timing report exists yet for the ring. The ring has not yet been run at the
+top level.

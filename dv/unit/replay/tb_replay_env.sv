@@ -1,0 +1,640 @@
+// Stimulus, reference model and checks for one replay ring instance.
+module tb_replay_env
+  import bgm_pkg::*;
+#(
+    parameter int DEPTH  = 256,
+    parameter int SEED   = 1,
+    parameter int PHASES = 40
+) (
+    input  logic i_clk,
+    output logic o_done
+);
+
+  // RING CONSTANTS AS SPECIFIED
+  localparam longint WORDS = longint'(DEPTH) / 4;
+  localparam longint SLACK = (WORDS >= 64) ? WORDS / 16 : 1;  // words skipped after an overrun
+  localparam longint MARGIN = 2;  // words kept below a clamped target
+  localparam longint PREFETCH = 4;  // words fetched ahead of the read index
+  localparam longint STORE = 1 << 20;
+  localparam longint LONG_DEPTH = longint'(DEPTH);
+  localparam int STARVE_LIMIT = 8;
+
+  localparam int M_IDLE = 0;
+  localparam int M_MERGE = 1;
+  localparam int M_CLAMP = 2;
+  localparam int M_SETTLE = 3;
+
+  // DUT PORTS
+  logic rst_n;
+  logic clear;
+  bgm_wcfg_t cfg;
+  logic [15:0] settle_len;
+  logic wr_valid;
+  bgm_ring_smp_t wr_smp;
+  logic [1:0] rd_count;
+  bgm_ring_smp_t rd_smp0;
+  bgm_ring_smp_t rd_smp1;
+  logic [1:0] rd_take;
+  logic credit;
+  logic mark_set;
+  logic [15:0] mark_backdate;
+  logic mark_clear;
+  logic mark_oldest;
+  logic rewind_req;
+  logic deliver;
+  logic track;
+  logic rewind_busy;
+  logic rewind_done;
+  logic overrun;
+  logic head_lost;
+  logic [LEVEL_W-1:0] level;
+  logic [INDEX_W-1:0] rd_index;
+  logic [INDEX_W-1:0] wr_index;
+
+  bgm_replay #(
+      .DEPTH(DEPTH)
+  ) u_dut (
+      .i_clk          (i_clk),
+      .i_rst_n        (rst_n),
+      .i_clear        (clear),
+      .i_cfg          (cfg),
+      .i_settle_len   (settle_len),
+      .i_wr_valid     (wr_valid),
+      .i_wr_smp       (wr_smp),
+      .o_rd_count     (rd_count),
+      .o_rd_smp0      (rd_smp0),
+      .o_rd_smp1      (rd_smp1),
+      .i_rd_take      (rd_take),
+      .i_credit       (credit),
+      .i_mark_set     (mark_set),
+      .i_mark_backdate(mark_backdate),
+      .i_mark_clear   (mark_clear),
+      .i_mark_oldest  (mark_oldest),
+      .i_rewind_req   (rewind_req),
+      .i_deliver      (deliver),
+      .i_track        (track),
+      .o_rewind_busy  (rewind_busy),
+      .o_rewind_done  (rewind_done),
+      .o_overrun      (overrun),
+      .o_head_lost    (head_lost),
+      .o_level        (level),
+      .o_rd_index     (rd_index),
+      .o_wr_index     (wr_index)
+  );
+
+  // RANDOM SOURCE
+  // A private xorshift keeps each instance's stream fixed whatever the scheduling order.
+  longint unsigned rng_state;
+
+  function automatic int unsigned rand_below(input int unsigned limit);
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return (limit == 0) ? 0 : int'(rng_state[47:16] % limit);
+  endfunction
+
+  function automatic bit chance(input int unsigned percent_x10);
+    return rand_below(1000) < percent_x10;
+  endfunction
+
+  // REFERENCE STATE
+  bit [1:0] store[1<<20];  // epoch and ovr of each written sample
+  longint r_wr;
+  longint r_commit;
+  bit r_pend;
+  longint r_rd;
+  longint r_undel;
+  longint r_last_dlv;
+  bit r_dlv_seen;
+  bit r_mark_valid;
+  longint r_mark;
+  longint r_target;
+  bit r_lost;
+  int r_state;
+  longint r_settle_len;
+  longint r_settle_left;
+  bit r_gap;
+  bit r_rew;
+  bit r_epoch;
+  bit exp_done;
+  bit exp_head_lost;
+  longint last_epoch;  // stimulus side, restarts with the index
+
+  // Inputs of the previous cycle, replayed into the model after the clock edge
+  typedef struct {
+    bit rst_n;
+    bit clear;
+    bit wr_valid;
+    bit wr_epoch;
+    bit wr_ovr;
+    longint take;
+    bit dlv;
+    bit mark_set;
+    longint backdate;
+    bit mark_clear;
+    bit mark_oldest;
+    bit rewind_req;
+    bit replay_en;
+    int dlog2;
+    longint settle_len;
+  } cycle_in_t;
+
+  cycle_in_t prev;
+  bit have_prev;
+
+  int starve;  // clocks a committed sample has waited unpresented
+  bit trace_on;
+  longint trace_from;
+
+  // COVERAGE COUNTERS
+  int n_overrun;
+  int n_rewind;
+  int n_head_lost;
+  int n_no_rewind;
+  int n_abort;
+  int n_epoch_carry;
+  int n_pass2;
+  int n_take2;
+  longint n_dlv;
+  int n_clear;
+  int n_reset;
+  int n_drain;
+
+  task automatic fail(input string msg);
+    $fatal(1, "[replay %0d] cycle %0t: %s (rd %0d wr %0d state %0d)", DEPTH, $time, msg, r_rd,
+           r_wr, r_state);
+  endtask
+
+  function automatic void ref_reset();
+    r_wr = 0;
+    r_commit = 0;
+    r_pend = 0;
+    r_rd = 0;
+    r_undel = 0;
+    r_last_dlv = 0;
+    r_dlv_seen = 0;
+    r_mark_valid = 0;
+    r_mark = 0;
+    r_target = 0;
+    r_lost = 0;
+    r_state = M_IDLE;
+    r_settle_len = 0;
+    r_settle_left = 0;
+    r_gap = 0;
+    r_rew = 0;
+    r_epoch = 0;
+    exp_done = 0;
+    exp_head_lost = 0;
+    last_epoch = -LONG_DEPTH;
+  endfunction
+
+  function automatic longint later(input longint a, input longint b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // MODEL STEP
+  // Advance the model over one clock edge. Whether the DUT took an overrun is only known
+  // inside a window set by its prefetch depth, so the choice is read from o_overrun and
+  // checked against that window.
+  task automatic ref_step(input cycle_in_t c, input bit overrun_seen);
+    longint rd0;
+    longint commit0;
+    longint undel0;
+    longint wr0;
+    longint lost_word;
+    longint floor_index;
+    longint lo;
+    longint hi;
+    longint settle_left0;
+    bit must;
+    bit may;
+
+    exp_done = 0;
+    exp_head_lost = 0;
+    if (!c.rst_n || c.clear) begin
+      if (overrun_seen) fail("overrun pulse after reset or clear");
+      ref_reset();
+      return;
+    end
+
+    rd0 = r_rd;
+    commit0 = r_commit;
+    undel0 = r_undel;
+    wr0 = r_wr;
+    settle_left0 = r_settle_left;
+
+    // Reads
+    if (c.take > 0) begin
+      if (c.dlv) begin
+        if (r_dlv_seen && (r_rd <= r_last_dlv)) fail("delivered index did not increase");
+        r_dlv_seen = 1;
+        r_last_dlv = r_rd + c.take - 1;
+        r_undel = r_rd + c.take;
+        n_dlv += c.take;
+      end
+      r_gap   = 0;
+      r_rew   = 0;
+      r_epoch = 0;
+      r_rd += c.take;
+      if (r_state == M_SETTLE) r_settle_left -= c.take;
+      if (c.take == 2) n_take2++;
+    end
+
+    // Overrun window
+    must = 0;
+    may  = 0;
+    if (r_pend && (commit0 >= WORDS)) begin
+      lost_word = commit0 - WORDS;
+      if (r_state == M_SETTLE) begin
+        must = (r_target / 4) <= lost_word;
+        may  = must;
+      end else begin
+        must = (rd0 / 4 + PREFETCH) <= lost_word;
+        may  = (rd0 / 4) <= lost_word;
+      end
+    end
+    if (overrun_seen && !may) fail("overrun without a lapped reader");
+    if (!overrun_seen && must) fail("lapped reader was not moved");
+
+    // Rewind sequence
+    case (r_state)
+      M_IDLE: begin
+        if (c.rewind_req) begin
+          if (r_mark_valid && c.replay_en && (c.dlog2 != 0)) begin
+            r_state = M_MERGE;
+            r_target = r_mark;
+            r_settle_len = c.settle_len;
+          end else begin
+            exp_done = 1;
+            n_no_rewind++;
+          end
+          r_mark_valid = 0;
+        end
+      end
+      M_MERGE: begin
+        r_target = later(r_target, undel0);
+        r_state  = M_CLAMP;
+      end
+      M_CLAMP: begin
+        if (!overrun_seen) begin
+          floor_index = (commit0 >= WORDS - MARGIN) ? (commit0 - WORDS + MARGIN) * 4 : 0;
+          r_lost = r_target < floor_index;
+          if (r_lost) begin
+            r_target = floor_index;
+            n_head_lost++;
+          end
+          exp_head_lost = r_lost;
+          r_rd = r_target;
+          r_rew = 1;
+          n_rewind++;
+          if (r_settle_len == 0) begin
+            r_gap = r_gap || r_lost;
+            exp_done = 1;
+            r_state = M_IDLE;
+            n_pass2++;
+          end else begin
+            r_settle_left = r_settle_len;
+            r_state = M_SETTLE;
+          end
+        end
+      end
+      default: begin
+        if (overrun_seen) begin
+          exp_done = 1;
+          r_state  = M_IDLE;
+          n_abort++;
+        end else if (settle_left0 == 0) begin
+          r_rd = r_target;
+          r_rew = 1;
+          r_gap = r_gap || r_lost;
+          exp_done = 1;
+          r_state = M_IDLE;
+          n_pass2++;
+        end
+      end
+    endcase
+
+    // Overrun jump and epoch carry
+    if (overrun_seen) begin
+      lo = rd0 + c.take;
+      hi = (commit0 - WORDS + 1 + SLACK) * 4;
+      for (longint k = lo; k < hi; k++) begin
+        if (store[20'(k%STORE)][1]) begin
+          if (!r_epoch) n_epoch_carry++;
+          r_epoch = 1;
+        end
+      end
+      r_gap = 1;
+      r_rd  = hi;
+      n_overrun++;
+    end
+
+    // Mark, later requests win
+    if (c.mark_oldest) begin
+      r_mark_valid = 1;
+      r_mark = later((commit0 >= WORDS) ? (commit0 - WORDS) * 4 : 0, undel0);
+    end
+    if (c.mark_set) begin
+      r_mark_valid = 1;
+      r_mark = (wr0 < c.backdate) ? 0 : wr0 - c.backdate;
+    end
+    if (c.mark_clear) r_mark_valid = 0;
+
+    // Writer
+    if (r_pend) r_commit++;
+    r_pend = 0;
+    if (c.wr_valid) begin
+      store[20'(r_wr%STORE)] = {c.wr_epoch, c.wr_ovr};
+      if ((r_wr % 4) == 3) r_pend = 1;
+      r_wr++;
+    end
+  endtask
+
+  // PER-CYCLE CHECKS
+  task automatic check_state();
+    if (rd_index != INDEX_W'(r_rd)) fail($sformatf("o_rd_index %0d", rd_index));
+    if (wr_index != INDEX_W'(r_wr)) fail($sformatf("o_wr_index %0d", wr_index));
+    if (level != LEVEL_W'(r_wr - r_rd)) fail($sformatf("o_level %0d", level));
+    if (rewind_busy != (r_state != M_IDLE)) fail("o_rewind_busy");
+    if (rewind_done != exp_done) fail("o_rewind_done");
+    if (head_lost != exp_head_lost) fail("o_head_lost");
+  endtask
+
+  task automatic check_sample(input bgm_ring_smp_t smp, input longint index, input bit first);
+    bgm_flags_t flags;
+    bit [1:0] stored;
+    stored = store[20'(index%STORE)];
+    flags = '0;
+    flags.ovr = stored[0];
+    flags.epoch = stored[1] || (first && r_epoch);
+    flags.gap = first && r_gap;
+    flags.rewind = first && r_rew;
+    flags.settle = (r_state == M_SETTLE);
+    flags.dlv = deliver && (r_state != M_SETTLE);
+    flags.notrack = !track;
+    if (index >= r_wr) fail("sample presented before it was written");
+    if (smp.i != RING_W'(index)) fail($sformatf("sample I %0d for index %0d", smp.i, index));
+    if (smp.q != RING_W'(index >> RING_W)) fail($sformatf("sample Q for index %0d", index));
+    if (smp.flags != flags) begin
+      fail($sformatf("flags %b expected %b at index %0d", smp.flags, flags, index));
+    end
+  endtask
+
+  task automatic check_presentation();
+    longint count;
+    count = longint'(rd_count);
+    if (count > 2) fail("count above two");
+    if ((!credit || (r_state == M_MERGE) || (r_state == M_CLAMP)) && (count != 0)) begin
+      fail("samples presented while reading is held");
+    end
+    if ((r_state == M_SETTLE) && (count > r_settle_left)) fail("settle pass overran");
+    if (r_rd + count > r_commit * 4) fail("uncommitted sample presented");
+    if (count >= 1) check_sample(rd_smp0, r_rd, 1'b1);
+    if (count >= 2) check_sample(rd_smp1, r_rd + 1, 1'b0);
+
+    // Progress whenever a committed sample waits and reading is allowed
+    if (credit && rst_n && !clear && (r_rd < r_commit * 4) && (count == 0) &&
+        ((r_state == M_IDLE) || ((r_state == M_SETTLE) && (r_settle_left > 0)))) begin
+      starve++;
+      if (starve > STARVE_LIMIT) fail("reader starved");
+    end else begin
+      starve = 0;
+    end
+  endtask
+
+  // STIMULUS KNOBS
+  int spacing;  // clocks per written sample
+  int credit_on_pct;
+  int take_max_pct;
+  int rewind_pct_x10;
+  int mark_pct_x10;
+  int deliver_flip_pct_x10;
+  bit hold_credit_low;
+  bit take_greedy;
+  int spacing_phase;
+  int settle_pick;
+  bit force_mark;
+  bit force_rewind;
+  int deliver_request;  // level applied in the next cycle, -1 for none
+
+  // ONE CLOCK OF STIMULUS
+  task automatic drive_cycle(input bit allow_events);
+    cycle_in_t c;
+
+    @(negedge i_clk);
+    if (have_prev) ref_step(prev, overrun);
+    if (trace_on && ($time > trace_from)) begin
+      $display("%0t [%0d] rd %0d/%0d wr %0d commit %0d state %0d overrun %b done %b count %0d",
+               $time, DEPTH, rd_index, r_rd, r_wr, r_commit, r_state, overrun, rewind_done,
+               rd_count);
+    end
+    check_state();
+
+    // Inputs for this cycle
+    clear = 1'b0;
+    rst_n = 1'b1;
+    wr_valid = (spacing_phase == 0);
+    spacing_phase = (spacing_phase + 1) % spacing;
+    wr_smp = '0;
+    wr_smp.i = RING_W'(r_wr);
+    wr_smp.q = RING_W'(r_wr >> RING_W);
+    wr_smp.flags.ovr = chance(100);
+    // Epochs are kept over half a ring apart, as register commits are in use
+    wr_smp.flags.epoch = wr_valid && (r_wr - last_epoch > LONG_DEPTH / 2 + 16) &&
+        (rand_below(DEPTH) == 0);
+    if (wr_smp.flags.epoch) last_epoch = r_wr;
+    wr_smp.flags.lowq = chance(500);  // not stored, so must read back as zero
+    if (hold_credit_low) credit = 1'b0;
+    else if (chance(50)) credit = rand_below(100) < credit_on_pct;
+    mark_set = force_mark || (allow_events && chance(mark_pct_x10));
+    mark_backdate = 16'(rand_below(4) == 0 ? rand_below(65536) : rand_below(DEPTH));
+    mark_oldest = allow_events && chance(mark_pct_x10 / 4);
+    mark_clear = allow_events && chance(mark_pct_x10 / 6);
+    rewind_req = force_rewind || (allow_events && chance(rewind_pct_x10));
+    if (allow_events && chance(deliver_flip_pct_x10)) deliver = !deliver;
+    if (deliver_request >= 0) deliver = deliver_request[0];
+    deliver_request = -1;
+    if (chance(5)) track = !track;
+    cfg.replay_en = !chance(30);
+    cfg.dlog2 = chance(30) ? 3'd0 : 3'(1 + rand_below(6));
+    settle_len = 16'(rand_below(4) == 0 ? 0 : rand_below(settle_pick + 1));
+    if (force_rewind) begin
+      cfg.replay_en = 1'b1;
+      cfg.dlog2 = 3'd2;
+    end
+
+    #1;
+    if (take_greedy) rd_take = rd_count;
+    else if (rand_below(100) < take_max_pct) rd_take = rd_count;
+    else rd_take = 2'(rand_below(int'(rd_count) + 1));
+    #1;
+    check_presentation();
+
+    c.rst_n = rst_n;
+    c.clear = clear;
+    c.wr_valid = wr_valid;
+    c.wr_epoch = wr_smp.flags.epoch;
+    c.wr_ovr = wr_smp.flags.ovr;
+    c.take = longint'(rd_take);
+    c.dlv = deliver && (r_state != M_SETTLE);
+    c.mark_set = mark_set;
+    c.backdate = longint'(mark_backdate);
+    c.mark_clear = mark_clear;
+    c.mark_oldest = mark_oldest;
+    c.rewind_req = rewind_req;
+    c.replay_en = cfg.replay_en;
+    c.dlog2 = int'(cfg.dlog2);
+    c.settle_len = longint'(settle_len);
+    prev = c;
+    have_prev = 1;
+  endtask
+
+  // Reset or clear in the middle of traffic, with traffic again in the next cycle
+  task automatic drive_reset(input bit is_clear);
+    cycle_in_t c;
+    @(negedge i_clk);
+    if (have_prev) ref_step(prev, overrun);
+    check_state();
+    rst_n = is_clear;
+    clear = is_clear;
+    wr_valid = chance(500);
+    wr_smp = '0;
+    rd_take = 2'd0;
+    rewind_req = chance(500);
+    mark_set = chance(500);
+    #2;
+    c = prev;
+    c.rst_n = rst_n;
+    c.clear = clear;
+    c.take = 0;
+    prev = c;
+    starve = 0;
+    if (is_clear) n_clear++;
+    else n_reset++;
+  endtask
+
+  // PHASES
+  task automatic run_phase(input int kind);
+    int cycles;
+    int backlog;
+    starve = 0;
+    hold_credit_low = 0;
+    take_greedy = 0;
+    spacing = 1 << rand_below(5);
+    spacing_phase = 0;
+    credit_on_pct = 50 + rand_below(51);
+    take_max_pct = rand_below(101);
+    rewind_pct_x10 = 1 + rand_below(5);
+    mark_pct_x10 = 2 + rand_below(8);
+    deliver_flip_pct_x10 = rand_below(4);
+    settle_pick = (rand_below(3) == 0) ? 4 : rand_below(DEPTH);
+    cycles = 2000 + rand_below((DEPTH < 4096) ? 8 * DEPTH : 30000);
+
+    unique case (kind)
+      // Mixed traffic with marks and rewinds
+      0: begin
+        repeat (cycles) drive_cycle(1'b1);
+      end
+
+      // Stalled consumer: overruns, then recovery
+      1: begin
+        credit_on_pct = rand_below(20);
+        spacing = 1;
+        hold_credit_low = 1;
+        repeat (DEPTH + 64 + rand_below(DEPTH / 4)) drive_cycle(1'b1);
+        hold_credit_low = 0;
+        spacing = 1 + rand_below(2);
+        repeat (cycles + DEPTH) drive_cycle(1'b1);
+      end
+
+      // Mark, fill past the ring, then rewind with the mark overwritten
+      2: begin
+        spacing = 2 + rand_below(3);
+        credit_on_pct = 100;
+        deliver_request = 0;
+        repeat (400) drive_cycle(1'b0);
+        force_mark = 1;
+        drive_cycle(1'b0);
+        force_mark = 0;
+        repeat (spacing * (DEPTH + 64 + rand_below(DEPTH))) drive_cycle(1'b0);
+        force_rewind = 1;
+        drive_cycle(1'b0);
+        force_rewind = 0;
+        deliver_request = 1;
+        repeat (cycles) drive_cycle(1'b0);
+      end
+
+      // Two samples per clock draining a backlog at one written sample per clock
+      default: begin
+        drive_reset(1'b1);
+        spacing = 1;
+        hold_credit_low = 1;
+        backlog = DEPTH / 2;
+        repeat (backlog) drive_cycle(1'b0);
+        hold_credit_low = 0;
+        credit_on_pct = 100;
+        credit = 1;
+        take_greedy = 1;
+        repeat (backlog * 2 + 64) drive_cycle(1'b0);
+        if (level > 16) fail($sformatf("backlog not drained at D = 1, level %0d", level));
+        n_drain++;
+      end
+    endcase
+
+    if (chance(150)) drive_reset(chance(500));
+  endtask
+
+  // MAIN
+
+  initial begin
+    trace_on = $test$plusargs("trace");
+    if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
+    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(SEED);
+    o_done = 1'b0;
+    have_prev = 0;
+    force_mark = 0;
+    force_rewind = 0;
+    deliver_request = -1;
+    rst_n = 1'b0;
+    clear = 1'b0;
+    cfg = '0;
+    settle_len = '0;
+    wr_valid = 1'b0;
+    wr_smp = '0;
+    rd_take = '0;
+    credit = 1'b1;
+    mark_set = 1'b0;
+    mark_backdate = '0;
+    mark_clear = 1'b0;
+    mark_oldest = 1'b0;
+    rewind_req = 1'b0;
+    deliver = 1'b0;
+    track = 1'b0;
+    ref_reset();
+    repeat (3) @(negedge i_clk);
+    rst_n = 1'b1;
+    @(negedge i_clk);
+
+    for (int p = 0; p < PHASES; p++) begin
+      run_phase((p < 4) ? p : int'(rand_below(4)));
+    end
+
+    $display("[replay %0d] overruns %0d, rewinds %0d, head lost %0d, no rewind %0d, aborted %0d",
+             DEPTH, n_overrun, n_rewind, n_head_lost, n_no_rewind, n_abort);
+    $display("[replay %0d] pass 2 %0d, epoch carries %0d, two-sample takes %0d, delivered %0d",
+             DEPTH, n_pass2, n_epoch_carry, n_take2, n_dlv);
+    $display("[replay %0d] clears %0d, resets %0d, drains %0d", DEPTH, n_clear, n_reset, n_drain);
+    if ((n_overrun == 0) || (n_pass2 == 0) || (n_head_lost == 0) || (n_drain == 0) ||
+        (n_take2 == 0)) begin
+      fail("a required event was never reached");
+    end
+
+    // Park the instance in reset while the other one finishes
+    @(negedge i_clk);
+    rd_take = 2'd0;
+    wr_valid = 1'b0;
+    rst_n = 1'b0;
+    o_done = 1'b1;
+  end
+
+endmodule

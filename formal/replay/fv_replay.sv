@@ -1,0 +1,163 @@
+// Formal harness of the replay ring at a reduced depth.
+module fv_replay
+  import bgm_pkg::*;
+  import bgm_replay_pkg::*;
+#(
+    parameter int DEPTH = 16
+) (
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input logic                 i_clear,
+    input bgm_wcfg_t            i_cfg,
+    input logic          [15:0] i_settle_len,
+    input logic                 i_wr_valid,
+    input bgm_ring_smp_t        i_wr_smp,
+    input logic          [ 1:0] i_rd_take,
+    input logic                 i_credit,
+    input logic                 i_mark_set,
+    input logic          [15:0] i_mark_backdate,
+    input logic                 i_mark_clear,
+    input logic                 i_mark_oldest,
+    input logic                 i_rewind_req,
+    input logic                 i_deliver,
+    input logic                 i_track
+);
+
+  logic [1:0] rd_count;
+  bgm_ring_smp_t rd_smp0;
+  bgm_ring_smp_t rd_smp1;
+  logic rewind_busy;
+  logic rewind_done;
+  logic overrun;
+  logic head_lost;
+  logic [LEVEL_W-1:0] level;
+  logic [INDEX_W-1:0] rd_index;
+  logic [INDEX_W-1:0] wr_index;
+
+  bgm_replay #(
+      .DEPTH(DEPTH)
+  ) u_dut (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (i_clear),
+      .i_cfg          (i_cfg),
+      .i_settle_len   (i_settle_len),
+      .i_wr_valid     (i_wr_valid),
+      .i_wr_smp       (i_wr_smp),
+      .o_rd_count     (rd_count),
+      .o_rd_smp0      (rd_smp0),
+      .o_rd_smp1      (rd_smp1),
+      .i_rd_take      (i_rd_take),
+      .i_credit       (i_credit),
+      .i_mark_set     (i_mark_set),
+      .i_mark_backdate(i_mark_backdate),
+      .i_mark_clear   (i_mark_clear),
+      .i_mark_oldest  (i_mark_oldest),
+      .i_rewind_req   (i_rewind_req),
+      .i_deliver      (i_deliver),
+      .i_track        (i_track),
+      .o_rewind_busy  (rewind_busy),
+      .o_rewind_done  (rewind_done),
+      .o_overrun      (overrun),
+      .o_head_lost    (head_lost),
+      .o_level        (level),
+      .o_rd_index     (rd_index),
+      .o_wr_index     (wr_index)
+  );
+
+  // ENVIRONMENT
+  // Each written sample carries the low bits of its own index, so a sample read back under
+  // a wrong index, a stale slot or a never-written word shows up as a data mismatch.
+  logic init_r = 1'b1;
+  logic active;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
+  assign active = i_rst_n && !i_clear;
+
+  m_reset_first :
+  assume property (@(posedge i_clk) !init_r || !i_rst_n);
+  m_take_le_count :
+  assume property (@(posedge i_clk) i_rd_take <= rd_count);
+  m_index_in_data :
+  assume property (@(posedge i_clk) !i_wr_valid || (i_wr_smp.i == RING_W'(wr_index)));
+
+  // GHOST STATE
+  logic taking;
+  logic [INDEX_W-1:0] expect_r;
+  logic [INDEX_W-1:0] last_dlv_r;
+  logic dlv_seen_r;
+  logic seen_overrun_r;
+
+  assign taking = active && (i_rd_take != 2'd0);
+
+  always_ff @(posedge i_clk) begin
+    if (!active) begin
+      expect_r <= '0;
+      dlv_seen_r <= 1'b0;
+      last_dlv_r <= '0;
+      seen_overrun_r <= 1'b0;
+    end else begin
+      seen_overrun_r <= seen_overrun_r || overrun;
+      if (taking) begin
+        expect_r <= rd_index + INDEX_W'(i_rd_take);
+        if (rd_smp0.flags.dlv) begin
+          dlv_seen_r <= 1'b1;
+          last_dlv_r <= rd_index + INDEX_W'(i_rd_take) - INDEX_W'(1);
+        end
+      end
+    end
+  end
+
+  // DATA PROPERTIES
+  // Kept apart from the ordering properties so that those proofs drop the RAM and the queue data.
+`ifdef FV_DATA
+  p_data0 :
+  assert property (@(posedge i_clk) !(active && (rd_count != 2'd0)) ||
+                   (rd_smp0.i == RING_W'(rd_index)));
+
+  p_data1 :
+  assert property (@(posedge i_clk) !(active && (rd_count == 2'd2)) ||
+                   (rd_smp1.i == RING_W'(rd_index + INDEX_W'(1))));
+`endif
+
+  // ORDERING PROPERTIES
+`ifdef FV_ORDER
+  p_written :
+  assert property (@(posedge i_clk) !(active && (rd_count != 2'd0)) || index_before(
+      rd_index + INDEX_W'(rd_count) - INDEX_W'(1), wr_index
+  ));
+
+  p_dlv_increasing :
+  assert property (@(posedge i_clk) !(taking && rd_smp0.flags.dlv && dlv_seen_r) || index_before(
+      last_dlv_r, rd_index
+  ));
+
+  // A sample is either the one after the last sample read or the first after a flagged jump
+  p_no_loss_no_duplicate :
+  assert property (@(posedge i_clk) !taking || (rd_index == expect_r) ||
+                   rd_smp0.flags.gap || rd_smp0.flags.rewind);
+
+  p_settle_not_delivered :
+  assert property (@(posedge i_clk) !(taking && rd_smp0.flags.settle) || !rd_smp0.flags.dlv);
+
+  p_level :
+  assert property (@(posedge i_clk) !active || (32'(level) <= DEPTH + 24));
+`endif
+
+  // REACHABILITY
+`ifdef FV_COVER
+  c_overrun :
+  cover property (@(posedge i_clk) active && overrun);
+  c_head_lost :
+  cover property (@(posedge i_clk) active && head_lost);
+  c_pass2 :
+  cover property (@(posedge i_clk) taking && rd_smp0.flags.rewind && rd_smp0.flags.dlv);
+  c_overrun_then_pass2 :
+  cover property (@(posedge i_clk) taking && rd_smp0.flags.rewind && rd_smp0.flags.dlv &&
+                  seen_overrun_r);
+`endif
+
+endmodule

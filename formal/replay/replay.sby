@@ -1,0 +1,28 @@
+[tasks]
+order
+data
+cover
+
+[options]
+order: mode bmc
+order: depth 32
+data: mode bmc
+data: depth 24
+cover: mode cover
+cover: depth 40
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+order: read_slang -D SYNTHESIS -D FV_ORDER bgm_pkg.sv bgm_replay_pkg.sv bgm_spram.sv bgm_replay.sv fv_replay.sv --top fv_replay
+data: read_slang -D SYNTHESIS -D FV_DATA bgm_pkg.sv bgm_replay_pkg.sv bgm_spram.sv bgm_replay.sv fv_replay.sv --top fv_replay
+cover: read_slang -D SYNTHESIS -D FV_COVER bgm_pkg.sv bgm_replay_pkg.sv bgm_spram.sv bgm_replay.sv fv_replay.sv --top fv_replay
+prep -top fv_replay
+
+[files]
+rtl/bgm_pkg.sv
+rtl/bgm_replay_pkg.sv
+rtl/bgm_spram.sv
+rtl/bgm_replay.sv
+formal/replay/fv_replay.sv

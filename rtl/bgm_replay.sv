@@ -1,0 +1,597 @@
+// Replay ring of decimated samples with mark, two-pass rewind and overrun recovery.
+module bgm_replay
+  import bgm_pkg::*;
+  import bgm_replay_pkg::*;
+#(
+    parameter int DEPTH = RING_DEPTH
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_clear,
+    // Only replay_en and dlog2 of the writer configuration are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  bgm_wcfg_t                   i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          [       15:0] i_settle_len,
+    input  logic                        i_wr_valid,
+    input  bgm_ring_smp_t               i_wr_smp,
+    output logic          [        1:0] o_rd_count,
+    output bgm_ring_smp_t               o_rd_smp0,
+    output bgm_ring_smp_t               o_rd_smp1,
+    input  logic          [        1:0] i_rd_take,
+    input  logic                        i_credit,
+    input  logic                        i_mark_set,
+    input  logic          [       15:0] i_mark_backdate,
+    input  logic                        i_mark_clear,
+    input  logic                        i_mark_oldest,
+    input  logic                        i_rewind_req,
+    input  logic                        i_deliver,
+    input  logic                        i_track,
+    output logic                        o_rewind_busy,
+    output logic                        o_rewind_done,
+    output logic                        o_overrun,
+    output logic                        o_head_lost,
+    output logic          [LEVEL_W-1:0] o_level,
+    output logic          [INDEX_W-1:0] o_rd_index,
+    output logic          [INDEX_W-1:0] o_wr_index
+);
+
+  localparam int WORDS = DEPTH / SAMPLES_PER_WORD;
+  localparam int WAW = $clog2(WORDS);
+  localparam int QUEUE_DEPTH = 4;  // fetched RAM words
+  localparam int QCOUNT_W = 3;
+  localparam int SLACK_WORDS = (WORDS >= 64) ? WORDS / 16 : 1;  // room left after an overrun
+  localparam int MARGIN_WORDS = 2;  // room left below a clamped rewind target
+  localparam int EPOCH_SLOTS = 2;
+  localparam int LEVEL_LIMIT = DEPTH + (QUEUE_DEPTH + 2) * SAMPLES_PER_WORD;
+
+  localparam int RESTART_OFFSET = 1 + SLACK_WORDS - WORDS;
+  localparam int FLOOR_OFFSET = MARGIN_WORDS - WORDS;
+  localparam logic [WORD_INDEX_W-1:0] LAP_RESET = WORD_INDEX_W'(-WORDS);
+  localparam logic [WORD_INDEX_W-1:0] RESTART_RESET = WORD_INDEX_W'(RESTART_OFFSET);
+  localparam logic [WORD_INDEX_W-1:0] FLOOR_RESET = WORD_INDEX_W'(FLOOR_OFFSET);
+
+  if ((DEPTH < 16) || ((DEPTH & (DEPTH - 1)) != 0)) begin : g_depth_check
+    $error("bgm_replay DEPTH must be a power of two of at least 16");
+  end
+
+  // WRITE SIDE STATE
+  logic [INDEX_W-1:0] wr_index_r;
+  logic [INDEX_W-1:0] wr_index_nxt;
+  bgm_ring_slot_t [SAMPLES_PER_WORD-2:0] open_r;  // first samples of the word being filled
+  bgm_ring_slot_t [SAMPLES_PER_WORD-2:0] open_nxt;
+  logic wpend_r;
+  logic wpend_nxt;
+  bgm_ring_word_t wword_r;
+  bgm_ring_word_t wword_nxt;
+  logic [WORD_INDEX_W-1:0] commit_r;  // next word to be written
+  logic [WORD_INDEX_W-1:0] commit_nxt;
+  logic [WORD_INDEX_W-1:0] lap_r;  // oldest word, destroyed by the next write once filled
+  logic [WORD_INDEX_W-1:0] lap_nxt;
+  logic [WORD_INDEX_W-1:0] restart_r;  // reader restart word after an overrun
+  logic [WORD_INDEX_W-1:0] restart_nxt;
+  logic [WORD_INDEX_W-1:0] floor_r;  // lowest safe rewind target word
+  logic [WORD_INDEX_W-1:0] floor_nxt;
+  logic filled_r;
+  logic filled_nxt;
+  logic near_r;
+  logic near_nxt;
+
+  // READ SIDE STATE
+  logic [INDEX_W-1:0] rd_index_r;
+  logic [INDEX_W-1:0] rd_index_nxt;
+  logic [WORD_INDEX_W-1:0] fetch_r;
+  logic [WORD_INDEX_W-1:0] fetch_nxt;
+  bgm_ring_word_t [QUEUE_DEPTH-1:0] queue_r;
+  bgm_ring_word_t [QUEUE_DEPTH-1:0] queue_nxt;
+  logic [QCOUNT_W-1:0] qcount_r;
+  logic [QCOUNT_W-1:0] qcount_nxt;
+  logic issue_r;
+  logic squash_r;  // the read in flight was issued before a jump
+  logic gap_pend_r;
+  logic gap_pend_nxt;
+  logic rewind_pend_r;
+  logic rewind_pend_nxt;
+  logic epoch_pend_r;
+  logic epoch_pend_nxt;
+  logic [INDEX_W-1:0] undel_r;  // first sample not yet delivered
+  logic [INDEX_W-1:0] undel_nxt;
+
+  // MARK AND REWIND STATE
+  bgm_rewind_state_e state_r;
+  bgm_rewind_state_e state_nxt;
+  logic mark_valid_r;
+  logic mark_valid_nxt;
+  logic [INDEX_W-1:0] mark_r;
+  logic [INDEX_W-1:0] mark_nxt;
+  logic [INDEX_W-1:0] target_r;
+  logic [INDEX_W-1:0] target_nxt;
+  logic [15:0] settle_len_r;
+  logic [15:0] settle_len_nxt;
+  logic [15:0] settle_left_r;
+  logic [15:0] settle_left_nxt;
+  logic lost_r;
+  logic lost_nxt;
+  logic done_r;
+  logic done_nxt;
+  logic overrun_r;
+  logic head_lost_r;
+  logic head_lost_nxt;
+
+  // EPOCH TRACKING STATE
+  logic [EPOCH_SLOTS-1:0][INDEX_W-1:0] epoch_index_r;
+  logic [EPOCH_SLOTS-1:0][INDEX_W-1:0] epoch_index_nxt;
+  logic [EPOCH_SLOTS-1:0] epoch_valid_r;
+  logic [EPOCH_SLOTS-1:0] epoch_valid_nxt;
+  logic check_r;
+  logic [INDEX_W-1:0] check_lo_r;
+  logic [INDEX_W-1:0] check_hi_r;
+  logic check2_r;
+  logic [EPOCH_SLOTS-1:0][INDEX_W-1:0] epoch_dist_r;
+  logic [EPOCH_SLOTS-1:0] epoch_dvalid_r;
+  logic [INDEX_W-1:0] span_r;
+
+  // COMBINATIONAL SIGNALS
+  logic ram_ce;
+  logic ram_we;
+  logic [WAW-1:0] ram_addr;
+  bgm_ring_word_t ram_rdata;
+  logic issue;
+  logic jump;
+  logic [INDEX_W-1:0] jump_index;
+  logic overrun;
+  logic [WORD_INDEX_W-1:0] hold_word;
+  logic [1:0] offset;
+  logic [1:0] avail;
+  logic [1:0] count;
+  logic [1:0] take;
+  logic pop;
+  logic push;
+  logic settle;
+  logic dlv;
+  logic [INDEX_W-1:0] rd_adv;
+  logic [INDEX_W-1:0] oldest_index;
+  logic [INDEX_W-1:0] floor_index;
+  logic [INDEX_W-1:0] backdated;
+  bgm_ring_slot_t slot0;
+  bgm_ring_slot_t slot1;
+  logic epoch_hit;
+
+  // RING RAM
+  bgm_spram #(
+      .WIDTH(WORD_W),
+      .DEPTH(WORDS)
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_ce   (ram_ce),
+      .i_we   (ram_we),
+      .i_addr (ram_addr),
+      .i_wdata(wword_r),
+      .o_rdata(ram_rdata)
+  );
+
+  // WRITER
+  always_comb begin
+    wr_index_nxt = wr_index_r;
+    open_nxt = open_r;
+    wpend_nxt = 1'b0;
+    wword_nxt = wword_r;
+    commit_nxt = commit_r;
+    lap_nxt = lap_r;
+    restart_nxt = restart_r;
+    floor_nxt = floor_r;
+    filled_nxt = filled_r;
+    near_nxt = near_r;
+
+    if (i_wr_valid) begin
+      wr_index_nxt = wr_index_r + INDEX_W'(1);
+      if (wr_index_r[1:0] == 2'd3) begin
+        wpend_nxt = 1'b1;
+        wword_nxt = {to_slot(i_wr_smp), open_r};
+      end else begin
+        open_nxt[wr_index_r[1:0]] = to_slot(i_wr_smp);
+      end
+    end
+
+    // The write of word commit_r goes out the cycle after it fills
+    if (wpend_r) begin
+      commit_nxt = commit_r + WORD_INDEX_W'(1);
+      lap_nxt = lap_r + WORD_INDEX_W'(1);
+      restart_nxt = restart_r + WORD_INDEX_W'(1);
+      floor_nxt = floor_r + WORD_INDEX_W'(1);
+      filled_nxt = filled_r || (lap_r == '1);
+      near_nxt = near_r || (floor_r == '1);
+    end
+  end
+
+  // RAM PORT
+  // Writes take the port when due, at most once every four clocks. Reads fill the
+  // remaining cycles.
+  always_comb begin
+    hold_word = (state_r == RW_SETTLE) ? target_r[INDEX_W-1:2] : fetch_r;
+    overrun = wpend_r && filled_r && !word_before(lap_r, hold_word);
+
+    ram_we = wpend_r;
+    ram_addr = wpend_r ? commit_r[WAW-1:0] : fetch_r[WAW-1:0];
+    issue = !wpend_r && word_before(fetch_r, commit_r) &&
+        ((qcount_r + QCOUNT_W'(issue_r)) < QCOUNT_W'(QUEUE_DEPTH));
+    ram_ce = wpend_r || issue;
+  end
+
+  // PRESENTATION
+  always_comb begin
+    offset = rd_index_r[1:0];
+    slot0  = queue_r[0][offset];
+    slot1  = (offset == 2'd3) ? queue_r[1][0] : queue_r[0][offset+2'd1];
+
+    if (qcount_r == '0) begin
+      avail = 2'd0;
+    end else if ((qcount_r == QCOUNT_W'(1)) && (offset == 2'd3)) begin
+      avail = 2'd1;
+    end else begin
+      avail = 2'd2;
+    end
+
+    settle = (state_r == RW_SETTLE);
+    count  = avail;
+    if (settle && (settle_left_r < 16'd2) && (settle_left_r[1:0] < avail)) begin
+      count = settle_left_r[1:0];
+    end
+    if (!i_credit || (state_r == RW_MERGE) || (state_r == RW_CLAMP)) begin
+      count = 2'd0;
+    end
+
+    take = i_rd_take;
+    dlv = i_deliver && !settle;
+    rd_adv = rd_index_r + INDEX_W'(take);
+    pop = ({1'b0, offset} + {1'b0, take}) >= 3'd4;
+
+    o_rd_count = count;
+
+    o_rd_smp0 = '0;
+    o_rd_smp0.i = slot0.i;
+    o_rd_smp0.q = slot0.q;
+    o_rd_smp0.flags.ovr = slot0.ovr;
+    o_rd_smp0.flags.epoch = slot0.epoch || epoch_pend_r;
+    o_rd_smp0.flags.gap = gap_pend_r;
+    o_rd_smp0.flags.rewind = rewind_pend_r;
+    o_rd_smp0.flags.settle = settle;
+    o_rd_smp0.flags.dlv = dlv;
+    o_rd_smp0.flags.notrack = !i_track;
+
+    o_rd_smp1 = '0;
+    o_rd_smp1.i = slot1.i;
+    o_rd_smp1.q = slot1.q;
+    o_rd_smp1.flags.ovr = slot1.ovr;
+    o_rd_smp1.flags.epoch = slot1.epoch;
+    o_rd_smp1.flags.settle = settle;
+    o_rd_smp1.flags.dlv = dlv;
+    o_rd_smp1.flags.notrack = !i_track;
+  end
+
+  // MARK AND REWIND CONTROL
+  always_comb begin
+    oldest_index = filled_r ? {lap_r, 2'b00} : '0;
+    floor_index  = near_r ? {floor_r, 2'b00} : '0;
+    if ((wr_index_r[INDEX_W-1:16] == '0) && (wr_index_r[15:0] < i_mark_backdate)) begin
+      backdated = '0;
+    end else begin
+      backdated = wr_index_r - INDEX_W'(i_mark_backdate);
+    end
+
+    state_nxt = state_r;
+    mark_valid_nxt = mark_valid_r;
+    mark_nxt = mark_r;
+    target_nxt = target_r;
+    settle_len_nxt = settle_len_r;
+    settle_left_nxt = settle_left_r;
+    lost_nxt = lost_r;
+    done_nxt = 1'b0;
+    head_lost_nxt = 1'b0;
+    jump = 1'b0;
+    jump_index = target_r;
+    gap_pend_nxt = gap_pend_r && (take == 2'd0);
+    rewind_pend_nxt = rewind_pend_r && (take == 2'd0);
+
+    unique case (state_r)
+      RW_IDLE: begin
+        if (i_rewind_req) begin
+          mark_valid_nxt = 1'b0;
+          if (mark_valid_r && i_cfg.replay_en && (i_cfg.dlog2 != '0)) begin
+            state_nxt = RW_MERGE;
+            target_nxt = mark_r;
+            settle_len_nxt = i_settle_len;
+          end else begin
+            done_nxt = 1'b1;
+          end
+        end
+      end
+
+      RW_MERGE: begin
+        target_nxt = index_later(target_r, undel_r);
+        state_nxt  = RW_CLAMP;
+      end
+
+      // Retry when an overrun takes the reader this cycle
+      RW_CLAMP: begin
+        if (!overrun) begin
+          lost_nxt = index_before(target_r, floor_index);
+          jump = 1'b1;
+          jump_index = lost_nxt ? floor_index : target_r;
+          target_nxt = jump_index;
+          head_lost_nxt = lost_nxt;
+          rewind_pend_nxt = 1'b1;
+          if (settle_len_r == '0) begin
+            gap_pend_nxt = gap_pend_nxt || lost_nxt;
+            done_nxt = 1'b1;
+            state_nxt = RW_IDLE;
+          end else begin
+            settle_left_nxt = settle_len_r;
+            state_nxt = RW_SETTLE;
+          end
+        end
+      end
+
+      // An overrun during the settle pass ends the rewind at the restart point
+      RW_SETTLE: begin
+        settle_left_nxt = settle_left_r - 16'(take);
+        if (overrun) begin
+          done_nxt  = 1'b1;
+          state_nxt = RW_IDLE;
+        end else if (settle_left_r == '0) begin
+          jump = 1'b1;
+          rewind_pend_nxt = 1'b1;
+          gap_pend_nxt = gap_pend_nxt || lost_r;
+          done_nxt = 1'b1;
+          state_nxt = RW_IDLE;
+        end
+      end
+
+      default: state_nxt = RW_IDLE;
+    endcase
+
+    if (overrun) begin
+      jump = 1'b1;
+      jump_index = {restart_r, 2'b00};
+      gap_pend_nxt = 1'b1;
+    end
+
+    // Later requests win: clear over set over oldest
+    if (i_mark_oldest) begin
+      mark_valid_nxt = 1'b1;
+      mark_nxt = index_later(oldest_index, undel_r);
+    end
+    if (i_mark_set) begin
+      mark_valid_nxt = 1'b1;
+      mark_nxt = backdated;
+    end
+    if (i_mark_clear) begin
+      mark_valid_nxt = 1'b0;
+    end
+  end
+
+  // READER
+  always_comb begin
+    rd_index_nxt = rd_adv;
+    fetch_nxt = fetch_r + WORD_INDEX_W'(issue);
+    queue_nxt = queue_r;
+    qcount_nxt = qcount_r;
+    push = issue_r && !squash_r && !jump;
+    undel_nxt = undel_r;
+
+    if ((take != 2'd0) && dlv) begin
+      undel_nxt = rd_adv;
+    end
+
+    if (pop) begin
+      for (int k = 0; k < QUEUE_DEPTH - 1; k++) begin
+        queue_nxt[k] = queue_r[k+1];
+      end
+      qcount_nxt = qcount_nxt - QCOUNT_W'(1);
+    end
+    if (push) begin
+      queue_nxt[qcount_nxt[1:0]] = ram_rdata;
+      qcount_nxt = qcount_nxt + QCOUNT_W'(1);
+    end
+
+    if (jump) begin
+      rd_index_nxt = jump_index;
+      fetch_nxt = jump_index[INDEX_W-1:2];
+      qcount_nxt = '0;
+    end
+  end
+
+  // EPOCH CARRY
+  // The two newest epoch samples are remembered. When an overrun drops a range holding one of
+  // them, epoch goes onto the next sample read. The range test is spread over two cycles, which
+  // is safe because the first sample after a jump is presented three cycles later at the soonest.
+  always_comb begin
+    epoch_index_nxt = epoch_index_r;
+    epoch_valid_nxt = epoch_valid_r;
+    if (i_wr_valid && i_wr_smp.flags.epoch) begin
+      epoch_index_nxt = {epoch_index_r[0], wr_index_r};
+      epoch_valid_nxt = {epoch_valid_r[0], 1'b1};
+    end
+
+    epoch_hit = 1'b0;
+    for (int k = 0; k < EPOCH_SLOTS; k++) begin
+      if (epoch_dvalid_r[k] && (epoch_dist_r[k] < span_r)) begin
+        epoch_hit = 1'b1;
+      end
+    end
+    epoch_pend_nxt = (epoch_pend_r && (take == 2'd0)) ||
+      (check2_r && !span_r[INDEX_W-1] && epoch_hit);
+  end
+
+  // CONTROL REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      wr_index_r <= '0;
+      wpend_r <= 1'b0;
+      commit_r <= '0;
+      lap_r <= LAP_RESET;
+      restart_r <= RESTART_RESET;
+      floor_r <= FLOOR_RESET;
+      filled_r <= 1'b0;
+      near_r <= 1'b0;
+      rd_index_r <= '0;
+      fetch_r <= '0;
+      qcount_r <= '0;
+      issue_r <= 1'b0;
+      squash_r <= 1'b0;
+      gap_pend_r <= 1'b0;
+      rewind_pend_r <= 1'b0;
+      epoch_pend_r <= 1'b0;
+      undel_r <= '0;
+      state_r <= RW_IDLE;
+      mark_valid_r <= 1'b0;
+      mark_r <= '0;
+      target_r <= '0;
+      settle_len_r <= '0;
+      settle_left_r <= '0;
+      lost_r <= 1'b0;
+      done_r <= 1'b0;
+      overrun_r <= 1'b0;
+      head_lost_r <= 1'b0;
+      epoch_index_r <= '0;
+      epoch_valid_r <= '0;
+      check_r <= 1'b0;
+      check2_r <= 1'b0;
+    end else begin
+      wr_index_r <= wr_index_nxt;
+      wpend_r <= wpend_nxt;
+      commit_r <= commit_nxt;
+      lap_r <= lap_nxt;
+      restart_r <= restart_nxt;
+      floor_r <= floor_nxt;
+      filled_r <= filled_nxt;
+      near_r <= near_nxt;
+      rd_index_r <= rd_index_nxt;
+      fetch_r <= fetch_nxt;
+      qcount_r <= qcount_nxt;
+      issue_r <= issue;
+      squash_r <= jump;
+      gap_pend_r <= gap_pend_nxt;
+      rewind_pend_r <= rewind_pend_nxt;
+      epoch_pend_r <= epoch_pend_nxt;
+      undel_r <= undel_nxt;
+      state_r <= state_nxt;
+      mark_valid_r <= mark_valid_nxt;
+      mark_r <= mark_nxt;
+      target_r <= target_nxt;
+      settle_len_r <= settle_len_nxt;
+      settle_left_r <= settle_left_nxt;
+      lost_r <= lost_nxt;
+      done_r <= done_nxt;
+      overrun_r <= overrun;
+      head_lost_r <= head_lost_nxt;
+      epoch_index_r <= epoch_index_nxt;
+      epoch_valid_r <= epoch_valid_nxt;
+      check_r <= overrun;
+      check2_r <= check_r;
+    end
+  end
+
+  // DATAPATH REGISTERS
+  always_ff @(posedge i_clk) begin
+    open_r  <= open_nxt;
+    wword_r <= wword_nxt;
+    queue_r <= queue_nxt;
+    if (overrun) begin
+      check_lo_r <= rd_adv;
+      check_hi_r <= {restart_r, 2'b00};
+    end
+    for (int k = 0; k < EPOCH_SLOTS; k++) begin
+      epoch_dist_r[k]   <= epoch_index_r[k] - check_lo_r;
+      epoch_dvalid_r[k] <= epoch_valid_r[k];
+    end
+    span_r <= check_hi_r - check_lo_r;
+  end
+
+  // OUTPUTS
+  assign o_rewind_busy = (state_r != RW_IDLE);
+  assign o_rewind_done = done_r;
+  assign o_overrun = overrun_r;
+  assign o_head_lost = head_lost_r;
+  assign o_level = LEVEL_W'(wr_index_r - rd_index_r);
+  assign o_rd_index = rd_index_r;
+  assign o_wr_index = wr_index_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [INDEX_W-1:0] last_dlv_r;
+  logic dlv_seen_r;
+  logic pass2_r;
+  logic [INDEX_W-1:0] expect_r;
+
+  // Pass 2 runs from the pass-2 jump until the next jump of any kind
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      dlv_seen_r <= 1'b0;
+      last_dlv_r <= '0;
+      pass2_r <= 1'b0;
+      expect_r <= '0;
+    end else begin
+      if ((take != 2'd0) && dlv) begin
+        dlv_seen_r <= 1'b1;
+        last_dlv_r <= rd_adv - INDEX_W'(1);
+      end
+      expect_r <= expect_r + INDEX_W'(take);
+      if (jump) begin
+        pass2_r <= !overrun && ((state_r == RW_SETTLE) ||
+                                ((state_r == RW_CLAMP) && (settle_len_r == '0)));
+        expect_r <= jump_index;
+      end
+    end
+  end
+
+  a_take_le_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_take <= o_rd_count);
+
+  a_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (qcount_r + QCOUNT_W'(issue_r)) <= QCOUNT_W'(QUEUE_DEPTH));
+
+  a_commit_is_pending_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wpend_r |-> (commit_r == wr_index_r[INDEX_W-1:2] - WORD_INDEX_W'(1)));
+
+  a_read_live_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (issue && filled_r) |-> !word_before(
+      fetch_r, lap_r
+  ));
+
+  a_read_written_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> word_before(
+      fetch_r, commit_r
+  ));
+
+  a_present_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_rd_count != 2'd0) |-> !index_before(
+      {commit_r, 2'b00}, rd_index_r + INDEX_W'(o_rd_count)
+  ));
+
+  a_dlv_increasing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((take != 2'd0) && dlv && dlv_seen_r) |-> index_before(
+      last_dlv_r, rd_index_r
+  ));
+
+  a_pass2_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (pass2_r && (take != 2'd0)) |-> (rd_index_r == expect_r));
+
+  a_rewind_at_undelivered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (jump && !overrun) |-> !index_before(
+      jump_index, undel_r
+  ));
+
+  a_level_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wr_index_r - rd_index_r) <= INDEX_W'(LEVEL_LIMIT));
+
+  a_done_not_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rewind_done |-> !o_rewind_busy);
+`endif
+
+endmodule

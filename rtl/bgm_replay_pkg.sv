@@ -1,0 +1,57 @@
+// Ring word format and index arithmetic of the replay ring.
+package bgm_replay_pkg;
+
+  import bgm_pkg::*;
+
+  localparam int SAMPLES_PER_WORD = 4;
+  localparam int WORD_INDEX_W = INDEX_W - 2;  // absolute RAM word index
+
+  // One stored sample
+  typedef struct packed {
+    logic ovr;
+    logic epoch;
+    logic signed [RING_W-1:0] q;
+    logic signed [RING_W-1:0] i;
+  } bgm_ring_slot_t;
+
+  typedef bgm_ring_slot_t [SAMPLES_PER_WORD-1:0] bgm_ring_word_t;
+
+  localparam int WORD_W = $bits(bgm_ring_word_t);
+
+  typedef enum logic [1:0] {
+    RW_IDLE   = 2'd0,
+    RW_MERGE  = 2'd1,  // target from mark and first undelivered sample
+    RW_CLAMP  = 2'd2,  // clamp to the ring and jump
+    RW_SETTLE = 2'd3   // settle pass
+  } bgm_rewind_state_e;
+
+  // Indices are compared modulo 2^INDEX_W, so a wrap of the counters is harmless while every
+  // distance in play stays below 2^(INDEX_W-1).
+  function automatic logic index_before(input logic [INDEX_W-1:0] a, input logic [INDEX_W-1:0] b);
+    logic [INDEX_W-1:0] diff;
+    diff = a - b;
+    return diff[INDEX_W-1];
+  endfunction
+
+  function automatic logic word_before(input logic [WORD_INDEX_W-1:0] a,
+                                       input logic [WORD_INDEX_W-1:0] b);
+    logic [WORD_INDEX_W-1:0] diff;
+    diff = a - b;
+    return diff[WORD_INDEX_W-1];
+  endfunction
+
+  function automatic logic [INDEX_W-1:0] index_later(input logic [INDEX_W-1:0] a,
+                                                     input logic [INDEX_W-1:0] b);
+    return index_before(a, b) ? b : a;
+  endfunction
+
+  function automatic bgm_ring_slot_t to_slot(input bgm_ring_smp_t smp);
+    bgm_ring_slot_t slot;
+    slot.i = smp.i;
+    slot.q = smp.q;
+    slot.epoch = smp.flags.epoch;
+    slot.ovr = smp.flags.ovr;
+    return slot;
+  endfunction
+
+endpackage
