@@ -14,14 +14,14 @@ KNOWN       = $(shell grep -v '^\#' dv/known_issues.txt | cut -d' ' -f1)
 VFLAGS = --binary --timing --assert -j 0 -Wall -Wno-fatal \
          --x-assign unique --x-initial unique -Irtl
 
-.PHONY: all ci lint elab test setup clean
+.PHONY: all ci lint elab test docs mutants setup clean
 
 all: lint elab test
 
-ci: lint elab test
+ci: lint elab docs test formal coverage mutants
 
 setup:
-	$(PYTHON) -m pip install --quiet scipy numpy
+	$(PYTHON) -m pip install --quiet scipy numpy docutils
 
 # LINT
 # Waivers live next to the code they cover, each with its reason.
@@ -30,6 +30,20 @@ lint:
 	$(VERILATOR) --lint-only -Wall -Irtl -DBGM_ASAP7 -f $(TOP_F) syn/fakeram_stubs.sv --top-module bgm_top
 	$(SLANG) -q -f $(TOP_F) --top bgm_top
 	$(SLANG) -q -DBGM_ASAP7 -f $(TOP_F) syn/fakeram_stubs.sv --top bgm_top
+
+# DOCUMENTS
+# Every reStructuredText file must parse without a warning.
+docs:
+	$(PYTHON) -c "import sys, docutils.core; \
+	  [docutils.core.publish_doctree(open(f).read(), source_path=f, \
+	   settings_overrides={'halt_level': 2, 'report_level': 2}) for f in sys.argv[1:]]" \
+	  doc/*.rst syn/README.rst
+	@echo "docs: every document parses"
+
+# MUTANTS
+# Deliberate test bugs from dv/mutants/table.tsv, each applied to a copy under $(BUILD)/mutants.
+mutants:
+	$(PYTHON) dv/mutants/run.py
 
 # ELABORATION
 elab:

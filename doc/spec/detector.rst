@@ -92,7 +92,9 @@ Eb/N0 estimate
 
 Per bit, with s = ``ebn0_shift`` and all shifts arithmetic:
 
-   M += |y| − M/2^s,   Q += floor(y²/2^12) − Q/2^s,   F += |y| − F/8
+::
+
+   M += |y| - M/2^s,   Q += floor(y^2/2^12) - Q/2^s,   F += |y| - F/8
 
 M and Q hold while the previous bit was judged low quality, F never does. From these the estimate is
 formed in a chain that advances one stage per bit:

@@ -80,7 +80,7 @@ CAR_KD_EVERY = 0.30
 CAR_GAIN_EXP = 24
 TIM_KP_EXP = -14
 TIM_KI_EXP = -22
-C0_POWER_CLEAN = 9.01e7  # C0 output power of a clean signal at the AGC target
+C0_POWER_CLEAN = 1.36e8  # C0 output power of a clean signal at the AGC target (timing section)
 C0_NOISE_GAIN = 1.227  # white-noise power gain of the default C0 taps
 
 ZETA = 0.707
