@@ -42,7 +42,11 @@ def run_one(row):
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        return row, "line gone"
+        # The file may have moved since the draw: take the line only where its text is unique.
+        matches = [k for k, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "line gone"
+        number = matches[0]
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
