@@ -35,7 +35,7 @@ failing case, its severity, the fix now in the design and the test or run that c
        form, so about 2,000 wrong bits went out with good status.
      - high
      - Bits are flagged on any arm-parity change and when the loop's accumulated phase correction leaves
-       its slow average by more than 45 degrees. A pair of pure 180 degree channel steps inside one frame
+       its slow reference by more than the excursion threshold (38 degrees by default). A pair of pure 180 degree channel steps inside one frame
        is stated as undetectable without data aid.
      - COVER_ROW_3
    * - 4

@@ -727,7 +727,7 @@ together, so ``FREQ`` and ``FREQ_FRAC`` read in two transfers may come from diff
      - 15:0
      - THRESH
      - RWS
-     - 0x2000
+     - 0x1B00
      - Excursion threshold, 2^-16 turn
    * -
      -
@@ -977,8 +977,8 @@ The reset values follow from R = 10 Mbps and D = 8, with the formulas of the uni
 - The carrier gains are the worked examples of the carrier section: pull-in for B_L·T = 0.02 with the
   every-sample detector (Kp 208·2^-20, Ki 178·2^-5) and track for B_L·T = 0.005 with the per-bit
   detector (Kp 250·2^-22, Ki 213·2^-5). The ramp path is off because its gain has no design equation yet.
-  Lock detectors use window 6, on 32 and off 16, and the excursion detector 45° (0x2000) with an average
-  over 2^12 samples.
+  The carrier lock detector uses window 6, on 32 and off 16, the timing lock detector window 8, on 192
+  and off 128, and the excursion detector 38° (0x1B00) with an average over 2^12 samples.
 - The timing gains (``TIM_GAIN_PULL`` 128·2^-10 and 128·2^-18, ``TIM_GAIN_TRACK`` 128·2^-12 and
   128·2^-22) are provisional until the timing section gives design values.
 - The C0 taps are the carrier section's table, the Laurent C0 pulse for BT = 0.25 at four samples per

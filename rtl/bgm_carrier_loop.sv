@@ -96,7 +96,7 @@ module bgm_carrier_loop
   logic hold_phase_r;  // freeze
   logic hold_integ_r;  // freeze or settle
   logic hold_ramp_r;  // also without the ramp path
-  logic mode_r;
+  logic watch_r;  // excursion references run
 
   // The epoch sample itself already runs on the new gains.
   bgm_gain_t k3;
@@ -137,7 +137,9 @@ module bgm_carrier_loop
     hold_phase_r <= i_freeze;
     hold_integ_r <= i_freeze || i_flags.settle;
     hold_ramp_r <= i_freeze || i_flags.settle || !ramp_en;
-    mode_r <= i_mode;
+    // The settle pass re-acquires phase on purpose after a reader jump, so it restarts the
+    // excursion references as mode 0 does.
+    watch_r <= i_mode && !i_flags.settle;
   end
 
   // SHIFT
@@ -151,7 +153,7 @@ module bgm_carrier_loop
     zero_phase_r <= hold_phase_r;
     zero_integ_r <= hold_integ_r;
     zero_ramp_r <= hold_ramp_r;
-    track_r <= mode_r;
+    track_r <= watch_r;
   end
 
   // CORRECTION
@@ -182,6 +184,8 @@ module bgm_carrier_loop
 
   localparam int RESID_DROP = 16;  // F_ext fraction bits the residual leaves out
   localparam int RESID_W = FREQ_EXT_W - RESID_DROP;
+  localparam int AGE_W = 15;
+  localparam int MIN_SHIFT = 2;  // below 2 the delayed leak does not decay
 
   typedef logic signed [RESID_W-1:0] resid_t;
   typedef logic signed [PHASE_W-1:0] loop_phase_t;
@@ -211,6 +215,48 @@ module bgm_carrier_loop
     if (!i_rst_n || i_cfg_load || cmp_epoch) thresh_r <= i_cfg.exc_thresh;
   end
 
+  // Reference age
+  // After a restart the loop is often still settling. The references start with a memory as
+  // long as their age, doubling up to 2^exc_shift, so that they begin from the mean loop
+  // frequency since the restart rather than from its first value.
+  function automatic logic [SHIFT_W-1:0] age_shift(input logic [AGE_W-1:0] age);
+    logic [SHIFT_W-1:0] rank;
+    rank = SHIFT_W'(MIN_SHIFT);
+    for (int k = MIN_SHIFT - 1; k < AGE_W; k++) begin
+      if (age[k]) rank = SHIFT_W'(k + 1);
+    end
+    return rank;
+  endfunction
+
+  function automatic logic [SHIFT_W-1:0] min_shift(input logic [SHIFT_W-1:0] a,
+                                                   input logic [SHIFT_W-1:0] b);
+    return a < b ? a : b;
+  endfunction
+
+  logic [  AGE_W-1:0] age_r;
+  logic [  AGE_W-1:0] age_nxt;
+  logic [SHIFT_W-1:0] warm_r;  // age_shift(age_r)
+  logic [SHIFT_W-1:0] resid_warm_r;
+  logic [SHIFT_W-1:0] loop_warm_r;
+
+  always_comb begin
+    age_nxt = age_r;
+    if (valid_r[2]) begin
+      if (!corr_track_r) age_nxt = '0;
+      else if (age_r != '1) age_nxt = age_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      age_r  <= '0;
+      warm_r <= SHIFT_W'(MIN_SHIFT);
+    end else begin
+      age_r  <= age_nxt;
+      warm_r <= age_shift(age_nxt);
+    end
+  end
+
   // Frequency residual against its slow average
   resid_t resid_r;
   resid_t resid_inc_r;
@@ -224,7 +270,9 @@ module bgm_carrier_loop
     end else if (valid_r[2]) begin
       if (corr_track_r) begin
         resid_r <= resid_r + resid_inc_r;
-        resid_inc_r <= resid_t'(corr_r.dfreq >>> RESID_DROP) - (resid_r >>> freq_shift);
+        resid_inc_r <= resid_t'(corr_r.dfreq >>> RESID_DROP) - (resid_r >>> min_shift(
+            freq_shift, warm_r
+        ));
       end else begin
         resid_r <= '0;
         resid_inc_r <= '0;
@@ -235,6 +283,7 @@ module bgm_carrier_loop
   always_ff @(posedge i_clk) begin
     resid_phase_r <= corr_r.phase;
     resid_track_r <= corr_track_r;
+    resid_warm_r  <= warm_r;
   end
 
   // Phase step of the sample
@@ -244,6 +293,7 @@ module bgm_carrier_loop
   always_ff @(posedge i_clk) begin
     loop_step_r  <= resid_phase_r + loop_phase_t'(resid_r >>> (FREQ_FRAC_W - RESID_DROP));
     loop_track_r <= resid_track_r;
+    loop_warm_r  <= resid_warm_r;
   end
 
   // Phase deviation against its slow reference
@@ -257,7 +307,7 @@ module bgm_carrier_loop
     end else if (valid_r[4]) begin
       if (loop_track_r) begin
         dev_r <= dev_r + dev_inc_r;
-        dev_inc_r <= loop_step_r - (dev_r >>> dev_shift);
+        dev_inc_r <= loop_step_r - (dev_r >>> min_shift(dev_shift, loop_warm_r));
       end else begin
         dev_r <= '0;
         dev_inc_r <= '0;
@@ -335,6 +385,8 @@ module bgm_carrier_loop
   a_lag_not_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       valid_r[6] |-> lag_fill < (LAG_AW + 1)'(EXC_LAG));
+  a_warm_follows_age :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) warm_r == age_shift(age_r));
   a_freeze_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_corr_valid && $past(
       i_freeze, 3

@@ -106,12 +106,15 @@ module bgm_phase_lock
 `ifndef SYNTHESIS
   a_lock_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_lock));
+  // A clear drops lock in the cycle after it, where the disable no longer holds.
   a_lock_changes_after_compare :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) $changed(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
       o_lock
   ) |-> $past(
-      step_r[4]
+      step_r[4] || i_clear
   ));
+  a_clear_drops_lock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> !o_lock);
   a_strobe_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) strobe |=> !strobe ##1 !strobe);
 `endif

@@ -90,13 +90,14 @@ Epochs must be at least 32 samples apart. The loop and lock copies follow ``i_cf
      - lock detector averaging and thresholds
    * - ``exc_thresh``, ``exc_shift``
      - 2^-16 turn, 2 to 15
-     - excursion threshold and reference time constant of 2^exc_shift samples
+     - excursion threshold, and the longest reference time constant as 2^exc_shift samples
 
 We suggest these reset values for the register file: the C0 table below, ``car_kp_pull`` (208, 20)
 and ``car_ki_pull`` (178, 3) for B_L·T = 0.02 with the every-sample detector, ``car_kp_track``
 (250, 22) and ``car_ki_track`` (213, 7) for B_L·T = 0.005 with the per-bit detector, ``car_k3`` (0, 0)
-with ``car_ramp_en`` clear, ``car_lock`` window 6, on 32 and off 16, ``exc_thresh`` 0x2000 and
-``exc_shift`` 12. The gains assume a clean signal at the AGC target (K_D = 9,050 LSB).
+with ``car_ramp_en`` clear, ``car_lock`` window 6, on 32 and off 16, ``exc_thresh`` 0x1B00 and
+``exc_shift`` 12. The gains assume a clean signal at the AGC target (K_D = 9,050 LSB). The excursion
+settings depend on the track bandwidth and are given by the rule under Phase excursion.
 
 C0 filter
 ^^^^^^^^^
@@ -328,7 +329,7 @@ At every strobe of ``o_c0`` the unit forms c = |Ic| − |Qc| on an I-arm bit (|Q
 and s = |Ic| + |Qc|, and averages both over 2^window bits: C += c − C/2^window, L += s − L/2^window.
 Lock is then set when 256·C > on·L and cleared when 256·C < off·L. A clean locked signal gives
 C/L = 0.28 (71/256) and noise alone gives 0. Defaults are window 6, on 32 and off 16. ``o_lock`` changes
-six clocks after the strobe sample leaves ``o_c0``.
+six clocks after the strobe sample leaves ``o_c0``, and drops in the clock after ``i_clear``.
 
 Phase excursion
 ^^^^^^^^^^^^^^^
@@ -341,23 +342,32 @@ flagged when the two part by more than ``exc_thresh``.
 The loop phase P gains each correction's ``phase`` at once and the integral G of its ``dfreq`` from the
 next sample on, as in the NCO. The ramp word counts as prediction, so ``dramp`` is left out. The
 reference has a phase and a slope. The slope is a first-order average of G, and the phase advances by
-the slope on every sample and closes 1/τ of its distance to P, with τ = 2^exc_shift samples. We keep only the
-differences, the frequency residual E (G less its average) and the deviation D (P less its reference).
-For correction m with fields p[m] and f[m] and s = ``exc_shift``:
+the slope on every sample and closes 1/τ of its distance to P. We keep only the differences, the
+frequency residual E (G less its average) and the deviation D (P less its reference). For correction
+m with fields p[m] and f[m]:
 
-   a[m] = (f[m] >>> 16) − (E[m−1] >>> s),   E[m] = E[m−1] + a[m−1]
+   a[m] = (f[m] >>> 16) − (E[m−1] >>> s[m]),   E[m] = E[m−1] + a[m−1]
 
-   w[m] = p[m] + (E[m] >>> 8),   b[m] = w[m] − (D[m−1] >>> s),   D[m] = D[m−1] + b[m−1]
+   w[m] = p[m] + (E[m] >>> 8),   b[m] = w[m] − (D[m−1] >>> s[m]),   D[m] = D[m−1] + b[m−1]
 
 E is 40 bits in units of 2^-40 turn per sample, D and w are 32 bits in 2^-32 turn, and all wrap. Each
 leak is taken from the value one sample older, so that every pipeline stage holds one wide add. This
-is why ``exc_shift`` must be 2 or more (at 0 the recursion does not decay). Correction m is excessive
-when |D[m]| > ``exc_thresh``·2^16. 45° is 0x2000.
+is why the shift must be 2 or more (at 0 the recursion does not decay). Correction m is excessive
+when |D[m]| > ``exc_thresh``·2^16.
 
-* While ``i_mode`` is 0 the unit clears E, D, a and b on every sample, so the reference restarts from
-  the loop's own frequency at the first sample of mode 1. The controller must leave PULLIN only once
-  the loop frequency has settled. A frequency error Δf (turn per sample) left at the switch shows as a
-  deviation of about Δf·τ.
+The shift grows with the age of the references. With n[m] the number of mode-1 corrections since the
+last restart, before correction m and saturating at 2^15 − 1, and bitlen(n) the position of the
+highest set bit of n plus one (0 for n = 0),
+
+   s[m] = min(``exc_shift``, max(2, bitlen(n[m])))
+
+so τ = 2^s[m] lies between the age and twice the age until it reaches 2^``exc_shift``. The references
+then start from the mean loop frequency since the restart and not from its first value.
+
+* While ``i_mode`` is 0, and on every sample with ``flags.settle``, the unit clears E, D, a, b and n.
+  Reset and ``i_clear`` do the same. The reference then restarts at the next sample in mode 1
+  without ``settle``. The settle pass of a rewind re-acquires phase on purpose after the reader jump,
+  and delivery starts right after it, so the reference starts with delivery.
 * ``exc_shift`` and ``exc_thresh`` follow the epoch of the corrected sample, like the gains.
 * The verdict of correction m is applied to C0 output sample m + 16 (4 bits later), through a
   16-entry FIFO primed with zeros that every correction pushes and every C0 output sample pops. The
@@ -365,34 +375,56 @@ when |D[m]| > ``exc_thresh``·2^16. 45° is 0x2000.
   n when any correction from n − 271 to n − 16 was excessive, which holds the flag for 256 samples
   (64 bits) after the last one. Reset and ``i_clear`` prime the FIFO again and drop the hold.
 
-The reference follows a steady frequency with no lag. A Doppler ramp of ρ turn per sample² leaves a
-deviation of about ρ·τ². At 1 Mbit/s a ramp of 3 kHz/s is ρ = 1.9e-10, which gives 1.1° with
-``exc_shift`` 12, 18° with 14 and 72° with 15, so we keep ``exc_shift`` at 14 or less. A first-order
-average of P, without the slope, would lag a residual of 500 Hz at 1 Mbit/s by half a turn.
+Software sets both fields from the track bandwidth:
 
-The reference must also be slow against the loop. A phase step of the channel moves P by the step
-plus the loop's overshoot. We suggest τ of at least five times 1/B_L, that is ``exc_shift`` 12 for
-B_L·T = 0.005 in track. The table gives the peak |D| in the step runs of the unit test, with
-``exc_shift`` 12.
+   ``exc_shift`` = min(14, ceil(log2(20 / B_L·T))),   ``exc_thresh`` = 0x1B00 (38°)
 
-.. list-table:: Peak deviation on channel phase steps, 20 dB
+The shift makes τ at least five times 1/B_L (20/B_L·T samples). It is 10 for B_L·T = 0.02, 11 for
+0.01, 12 for 0.005 and 14 for 0.002. The rule comes from three cases.
+
+* A channel phase step moves P by the step plus the loop's overshoot, and the reference must be slow
+  against the loop to see it. The peak of |D| is about 0.7 to 0.9 times the step once the detector
+  has settled. It is lower when an earlier step of the same sign lies less than about 2τ before,
+  because the reference slope then undershoots.
+* A steady residual frequency leaves no deviation. A Doppler ramp of ρ turn per sample² leaves about
+  ρ·τ², with the ramp path on or off. The lowest bit rate is the worst case. At 1 Mbit/s a ramp of
+  3 kHz/s is 3.0e-9 turn per bit², or ρ = 1.9e-10 turn per sample², which gives 1.1° with
+  ``exc_shift`` 12, 18° with 14 and 72° with 15. This is why the shift is capped at 14. At 10 Mbit/s
+  and above the term stays below 0.02°.
+* The controller leaves PULLIN once lock holds, and the loop frequency is then often still settling
+  from the initial phase error. The reference restarts there. A loop frequency that still moves by
+  Δf (turn per sample) after the restart would give a deviation of about Δf·τ with a fixed τ. The
+  growing time constant limits it to the mean of the settling. For a settling from the initial phase
+  error this depends on the loop and not on the bit rate. In the 1 Mbit/s Doppler run of the unit test the loop switches to track 150 bits
+  after it starts from a 37° phase error, and the deviation peaks at 35°. A fixed τ of 2^12 samples
+  gives 79° there and flags most of the run.
+
+The threshold lies between the last case and a 60° step, and the margins are small (about 3° in the
+unit test runs). A switch to track less than about 0.5/B_L after the start of pull-in can still be
+flagged.
+
+.. list-table:: Peak deviation on channel phase steps, 20 dB, ``exc_shift`` 12
    :header-rows: 1
 
    * - B_L·T
+     - steps at bits
      - 30° step
      - 60° step
      - 90° step
    * - 0.005
-     - 35°
-     - 56°
-     - 16°, seen as an arm parity change
+     - 600, 2,000, 4,000
+     - 19°
+     - 41°
+     - 71°
    * - 0.02
-     - 47°
-     - 80°
-     - 123°
+     - 600, 1,400, 2,800
+     - 28°
+     - 55°
+     - 134°
 
-At B_L·T = 0.02 the 10.5-bit loop delay raises the overshoot of the linear loop to 56 %, so a 30° step
-is flagged too. This is one more reason to keep the track bandwidth at or below 0.01.
+With the steps 2,400 bits apart at B_L·T = 0.005, the 60° step reaches 52° to 53° on three seeds. At
+B_L·T = 0.02 the 10.5-bit loop delay raises the overshoot of the linear loop to 56 %. This is one more
+reason to keep the track bandwidth at or below 0.01.
 
 Latency
 ^^^^^^^
@@ -426,12 +458,13 @@ bit-true NumPy model in ``carrier_model.py``, written from this section.
 * Open loop (12,000 samples at 7 dB with a 90° step, a noise-only stretch and a full-scale burst):
   ``o_c0`` with all its flags, every correction, every ``o_err`` and the lock level after every strobe
   match the model exactly. Modes, gears, freeze, settle, the ramp path, saturation, an epoch with new
-  taps, gains and excursion settings, ``i_cfg_load``, a reset in mid-traffic and ``i_clear`` are
-  covered. Random idle gaps between samples. The three configurations use random gains, so about 2,800
-  samples carry the excursion flag.
+  taps, gains and excursion settings, ``i_cfg_load``, a reset in mid-traffic and two ``i_clear``
+  pulses are covered, one of them while lock is held. Random idle gaps between samples. The three
+  configurations use random gains, so about 2,700 samples carry the excursion flag.
 * Closed loop: a second instance runs behind a behavioural NCO with its K-deep correction FIFO. On every
   sample of every run the NCO phase and the C0 flags match the closed-loop model exactly. The runs are
-  at 20 dB and start from reset in track mode unless stated.
+  at 20 dB and start from reset in track mode unless stated. Every excursion run uses ``exc_shift`` 12
+  and ``exc_thresh`` 0x1B00.
 
 .. list-table::
    :header-rows: 1
@@ -446,8 +479,8 @@ bit-true NumPy model in ``carrier_model.py``, written from this section.
      - the 30° response follows the linear loop from the design equations to 1.9° RMS after smoothing.
        No flag before the first step, flags after the 60° step, and the 90° step flagged or
        parity-flagged.
-   * - the same steps
-     - 14,400
+   * - the same steps at bits 600, 2,000 and 4,000
+     - 20,800
      - B_L·T = 0.005
      - no flag through the 30° step, flags after the 60° step
    * - ramp of 2.5e-6 rad/bit² from bit 500
@@ -455,17 +488,23 @@ bit-true NumPy model in ``carrier_model.py``, written from this section.
      - third order, B_L·T = 0.002
      - phase error settles to 1.3°, R_ext within 10 % of the ramp, and the second-order loop lags by
        9.95° against 10.1° predicted. The ramp is about 130 times the 3 kHz/s requirement at 1 Mbit/s
-       and is flagged (about 5,000 samples).
+       and is flagged (about 5,700 samples).
    * - 500 Hz residual at 1 Mbit/s, then 3 kHz/s from bit 2,500
      - 20,000
      - B_L·T = 0.005, ramp path off
-     - eight samples of mode 0 at bit 1,500 restart the detector, and no flag after. Peak deviation 6°.
+     - eight samples of mode 0 at bit 1,500 restart the detector, and no flag after. Peak deviation 3°.
    * - the same
      - 20,000
      - third order, B_L·T = 0.005, ramp path on
-     - the same, peak deviation 12°
+     - the same, peak deviation 17°
+   * - 1 Mbit/s case at 30 dB: 37° phase error, 2 Hz residual, −3 kHz/s ramp
+     - 16,000
+     - pull-in gains and mode 0 for 150 bits, then B_L·T = 0.005 in track
+     - no flag anywhere. Peak deviation 35°.
 
-A copy of the unit that leaves the frequency term out of w[m] fails the closed-loop flag check.
+Before the growing shift was added, a copy of the unit that left the frequency term out of w[m]
+failed the closed-loop flag check. That copy has not been run since. The model with a fixed τ of 2^12
+samples reaches 79° on the 1 Mbit/s run and flags 10,594 of its samples.
 
 ``jitter_check.py`` closes the float loop with the per-bit detector on a GMSK signal through the C0
 filter, with K = 32, and compares the phase variance with B_L·T/(Eb/N0) (40,000 bits per point):

@@ -88,6 +88,7 @@ CAR_PULL_BLT = 0.005
 CAR_TRACK_BLT = 0.005
 TIM_PULL_BLT = 0.002
 TIM_TRACK_BLT = 0.001
+EXC_THRESH = 0x1B00  # 38 degrees, carrier section
 
 
 def mant_shift(gain, exponent):
@@ -203,6 +204,8 @@ def datapath_writes(cfg):
         ("CAR_GAIN_TRACK", gain_pair(*car_track)),
         ("TIM_GAIN_PULL", gain_pair(*tim_pull)),
         ("TIM_GAIN_TRACK", gain_pair(*tim_track)),
+        ("EXCURSION_CFG", pack("EXCURSION_CFG", thresh=EXC_THRESH,
+                               shift=min(14, math.ceil(math.log2(20.0 / CAR_TRACK_BLT))))),
         ("MARKER_LO", marker & 0xFFFFFFFF),
         ("MARKER_HI", (marker >> 32) & 0xFFFFFFFF),
         ("FRAME_CFG", pack("FRAME_CFG", frame_len=cfg.get("frame_len", 1024), marker_len=marker_len)),

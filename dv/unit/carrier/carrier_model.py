@@ -6,6 +6,8 @@ PAR_SHIFT = 5
 PAR_FLAG_BITS = 16
 EXC_HOLD = 256
 EXC_LAG = 16
+EXC_AGE_MAX = (1 << 15) - 1  # samples since a restart, saturating
+EXC_MIN_SHIFT = 2
 FREQ_FRAC_W = 24
 RESID_DROP = 16  # F_ext fraction bits the excursion residual leaves out
 RESID_W = 56 - RESID_DROP
@@ -41,6 +43,7 @@ class Excursion:
         self.resid_inc = 0
         self.dev = 0  # loop phase less its slow reference, 2^-32 turn
         self.dev_inc = 0
+        self.age = 0  # track-mode samples since the last restart
         self.lag = [False] * EXC_LAG
         self.hold = 0
         self.devs = []  # deviation after every sample, for the generator's own checks
@@ -59,7 +62,11 @@ class Excursion:
         phase, dfreq, _ = corr
         if not track:
             self.resid = self.resid_inc = self.dev = self.dev_inc = 0
+            self.age = 0
         else:
+            # the time constant grows with the age of the references up to 2^shift
+            shift = min(shift, max(EXC_MIN_SHIFT, self.age.bit_length()))
+            self.age = min(self.age + 1, EXC_AGE_MAX)
             self.resid, self.resid_inc = (wrap(self.resid + self.resid_inc, RESID_W),
                                           wrap((dfreq >> RESID_DROP) - (self.resid >> shift), RESID_W))
             loop_step = wrap(phase + (self.resid >> (FREQ_FRAC_W - RESID_DROP)), 32)
@@ -204,5 +211,6 @@ class Carrier:
         hold = freeze or bit(out_f, F_SETTLE)
         dfreq = 0 if hold else scale(err, ki, 48)
         dramp = 0 if (hold or not lc.ramp_en) else scale(err, lc.k3, 40)
-        self.exc.update((phase, dfreq, dramp), mode, lc.exc_shift, lc.exc_thresh)
+        self.exc.update((phase, dfreq, dramp), mode and not bit(out_f, F_SETTLE), lc.exc_shift,
+                        lc.exc_thresh)
         return (ci, cq, out_f), probe, (phase, dfreq, dramp), lock

@@ -89,8 +89,8 @@ def main():
     gear[1000:1500] = 1
     gear[3000:] = 1
     freeze[6800:7200] = 1
-    events = {1000: EV_NONE, 1200: EV_RESET, 1500: EV_NONE, 2000: EV_NONE, 3000: EV_NONE, 5800: EV_NEXT_CFG,
-              6800: EV_NONE, 7200: EV_NONE, 8000: EV_CLEAR, 10000: EV_LOAD}
+    events = {1000: EV_NONE, 1200: EV_RESET, 1500: EV_NONE, 2000: EV_NONE, 3000: EV_NONE, 3400: EV_CLEAR,
+              5800: EV_NEXT_CFG, 6800: EV_NONE, 7200: EV_NONE, 8000: EV_CLEAR, 10000: EV_LOAD}
     gaps = np.where(rng.random(n) < 0.5, 0, rng.integers(1, 4, n))
     for s, ev in events.items():
         gaps[s] = 0 if ev == EV_RESET else 40
@@ -98,6 +98,7 @@ def main():
     model = cm.Carrier(cfgs[0])
     rcfg = cfgs[0]
     seg = 0
+    clear_locked = 0
     c0_exp, probe_exp, corr_exp, lock_exp = [], [], [], []
     with open(os.path.join(out, "stim.txt"), "w") as f:
         for k in range(n):
@@ -107,6 +108,7 @@ def main():
             if ev == EV_RESET:
                 model.reset(rcfg)
             elif ev == EV_CLEAR:
+                clear_locked += model.lock
                 model.clear()
             elif ev == EV_NEXT_CFG:
                 rcfg = cfgs[1]
@@ -138,12 +140,17 @@ def main():
           f"parity-flagged samples {par}, excursion-flagged samples {exc.sum()} "
           f"({exc_own.sum()} beyond the input flags)")
     assert rises >= 2 and falls >= 1, "stimulus does not exercise the lock hysteresis"
+    assert clear_locked, "no clear while locked"
     assert 500 < exc_own.sum() < n - 4000, "stimulus does not exercise the excursion flag both ways"
     closed_loop(out, rng)
 
 
 STEP_BITS = (600, 1400, 2800)  # +30, +60 and +90 degree channel phase steps
 LOOP_BITS = 3600
+WIDE_STEP_BITS = (600, 2000, 4000)  # the same, each step after the detector has settled
+WIDE_LOOP_BITS = 5200
+EXC_THRESH = 0x1B00  # 38 degrees
+EXC_SHIFT = 12  # for B_L*T = 0.005 in track
 KD_CLEAN = 9050  # per-bit detector slope at an envelope of 4096 LSB
 AMP_CLEAN = 4096 / np.sqrt(1.04)
 
@@ -173,18 +180,18 @@ def peak_degrees(devs, first_bit, last_bit):
     return float(np.max(np.abs(devs[first_bit * gm.SPS:last_bit * gm.SPS]))) * 360 / 2 ** 32
 
 
-def step_run(out, rng, bl_t, name):
+def step_run(out, rng, bl_t, name, step_bits=STEP_BITS, loop_bits=LOOP_BITS):
     """Track-mode loop with a behavioural NCO on +30, +60 and +90 degree channel steps."""
     taps = gm.c0_q15()
     kp, ki = lg.design(bl_t, KD_CLEAN)
     on, off = lock_levels(taps)
     cfg = cm.Config(taps, (0, 0), (0, 0), lg.to_gain(kp), lg.to_gain(ki), (0, 0), 0, 6, on, off,
-                    0x2000, 12)
+                    EXC_THRESH, EXC_SHIFT)
     write_cfg(os.path.join(out, f"cfg_{name}.txt"), cfg)
-    _, x = gm.gmsk(LOOP_BITS, rng, 20.0)
+    _, x = gm.gmsk(loop_bits, rng, 20.0)
     n = x.size
     channel = np.full(n, 0.3)
-    for b, step in zip(STEP_BITS, (30, 60, 90)):
+    for b, step in zip(step_bits, (30, 60, 90)):
         channel[b * 4:] += np.radians(step)
     x = x * np.exp(1j * channel) * AMP_CLEAN
     xi = np.round(x.real).astype(int)
@@ -194,8 +201,8 @@ def step_run(out, rng, bl_t, name):
     write_loop(os.path.join(out, f"loop_{name}.txt"), xi, xq, flags, phases, out_flags)
 
     # excursion verdicts of the model, in the windows the bench checks
-    s1, s2, s3 = STEP_BITS
-    windows = ((0, s1), (s1, s2), (s2, s2 + 400), (s2 + 400, s3), (s3, LOOP_BITS))
+    s1, s2, s3 = step_bits
+    windows = ((0, s1), (s1, s2), (s2, s2 + 400), (s2 + 400, s3), (s3, loop_bits))
     counts = [flagged_bits(out_flags, a, b) for a, b in windows]
     peaks = [peak_degrees(devs, a, b) for a, b in windows]
     print(f"steps at B_L*T = {bl_t}: excursion bits " + "/".join(str(c) for c in counts) +
@@ -209,7 +216,8 @@ def closed_loop(out, rng):
     """Phase steps at B_L*T = 0.02 against the linear loop, and at the default 0.005."""
     cfg, kp, ki, channel, flags, phases, _ = step_run(out, rng, 0.02, "in")
     # Later runs draw from their own generators, so that the earlier stimulus stays as it was.
-    _, _, _, _, _, _, counts = step_run(out, np.random.default_rng(SEED + 1), 0.005, "steps")
+    _, _, _, _, _, _, counts = step_run(out, np.random.default_rng(SEED + 1), 0.005, "steps",
+                                        WIDE_STEP_BITS, WIDE_LOOP_BITS)
     assert counts[1] == 0, "model flags the 30 degree step at the default bandwidth"
 
     # against the linear loop from the design equations, both on the 30 degree step
@@ -238,6 +246,7 @@ def closed_loop(out, rng):
     assert diff < 3.0 and abs(bias) < 2.0 and settled < 3.0, "loop response does not follow the design equations"
     ramp_loop(out, rng, cfg)
     drift_loops(out, np.random.default_rng(SEED + 2), cfg)
+    doppler_loop(out, np.random.default_rng(SEED + 3), cfg)
 
 
 RAMP_START = 500  # bits
@@ -250,7 +259,7 @@ def ramp_loop(out, rng, cfg2):
     """Third-order loop on a frequency ramp, and the second-order loop's lag on the same ramp."""
     kp, ki, k3 = lg.design3(RAMP_BL_T, KD_CLEAN)
     cfg3 = cm.Config(cfg2.taps, (0, 0), (0, 0), lg.to_gain(kp), lg.to_gain(ki), lg.to_gain(k3), 1,
-                     6, cfg2.lock_on, cfg2.lock_off, 0x2000, 12)
+                     6, cfg2.lock_on, cfg2.lock_off, EXC_THRESH, EXC_SHIFT)
     write_cfg(os.path.join(out, "cfg_ramp.txt"), cfg3)
     _, x = gm.gmsk(RAMP_BITS, rng, 20.0)
     n = x.size
@@ -269,7 +278,7 @@ def ramp_loop(out, rng, cfg2):
     ramp_expected = RAMP_RATE / (2 * np.pi * gm.SPS ** 2) * 2 ** 64
     kp2, ki2 = lg.design(RAMP_BL_T, KD_CLEAN)
     cfg2 = cm.Config(cfg2.taps, (0, 0), (0, 0), lg.to_gain(kp2), lg.to_gain(ki2), (0, 0), 0, 6,
-                     cfg2.lock_on, cfg2.lock_off, 0x2000, 12)
+                     cfg2.lock_on, cfg2.lock_off, EXC_THRESH, EXC_SHIFT)
     phases2, _, _, _ = lm.run_closed(cfg2, xi, xq, flags)
     err2 = np.angle(np.exp(1j * (channel - 2 * np.pi * phases2 / 2 ** 32)))
     err2 = err2 - np.round(np.mean(err2[tail]) / (np.pi / 2)) * np.pi / 2
@@ -302,7 +311,7 @@ def drift_loops(out, rng, cfg_loop):
     for name, (kp, ki, k3), ramp_en in cases:
         cfg = cm.Config(taps, (0, 0), (0, 0), lg.to_gain(kp),
                         lg.to_gain(ki), lg.to_gain(k3) if k3 else (0, 0), ramp_en, 6,
-                        cfg_loop.lock_on, cfg_loop.lock_off, 0x2000, 12)
+                        cfg_loop.lock_on, cfg_loop.lock_off, EXC_THRESH, EXC_SHIFT)
         write_cfg(os.path.join(out, f"cfg_{name[5:]}.txt"), cfg)
         _, x = gm.gmsk(DRIFT_BITS, rng, 20.0)
         n = x.size
@@ -327,6 +336,42 @@ def drift_loops(out, rng, cfg_loop):
               f"end, peak deviation {steady:.1f} deg on the offset and {ramp:.1f} deg on the ramp, "
               f"{flagged} flagged samples")
         assert flagged == 0 and max(steady, ramp) < 30, "excursion detector follows no drift"
+
+
+
+DOPPLER_PULL_BITS = 150
+DOPPLER_BITS = 4000
+DOPPLER_PHASE = np.radians(37)
+DOPPLER_OFFSET = 2 / 4e6  # estimate error left at 1 Mbit/s, cycles per sample
+DOPPLER_RATE = -3e3 / 4e6 ** 2
+
+
+def doppler_loop(out, rng, cfg_loop):
+    """The 1 Mbit/s Doppler case of the top level. The loop pulls in with the every-sample
+    detector from a 37 degree phase error and switches to track after 150 bits, while its
+    frequency is still settling, on a -3 kHz/s ramp. No sample may be flagged."""
+    kp_pull, ki_pull = lg.design(0.005, 0.30 * KD_CLEAN, per_bit=False)
+    kp, ki = lg.design(0.005, KD_CLEAN)
+    cfg = cm.Config(cfg_loop.taps, lg.to_gain(kp_pull), lg.to_gain(ki_pull), lg.to_gain(kp),
+                    lg.to_gain(ki), (0, 0), 0, 6, cfg_loop.lock_on, cfg_loop.lock_off, EXC_THRESH, EXC_SHIFT)
+    write_cfg(os.path.join(out, "cfg_doppler.txt"), cfg)
+    _, x = gm.gmsk(DOPPLER_BITS, rng, 30.0)
+    n = x.size
+    smp = np.arange(n)
+    channel = DOPPLER_PHASE + 2 * np.pi * (DOPPLER_OFFSET * smp + 0.5 * DOPPLER_RATE * smp ** 2)
+    x = x * np.exp(1j * channel) * AMP_CLEAN
+    xi = np.round(x.real).astype(int)
+    xq = np.round(x.imag).astype(int)
+    flags = strobes(n)
+    mode = np.ones(n, int)
+    mode[:DOPPLER_PULL_BITS * gm.SPS] = 0
+    gear = mode.copy()
+    phases, out_flags, _, devs = lm.run_closed(cfg, xi, xq, flags, mode, gear)
+    write_loop(os.path.join(out, "loop_doppler.txt"), xi, xq, flags, phases, out_flags, mode, gear)
+    flagged = int(np.sum(out_flags >> cm.F_EXC & 1))
+    print(f"loop_doppler: peak deviation {peak_degrees(devs, 0, DOPPLER_BITS):.1f} deg after the "
+          f"switch to track at bit {DOPPLER_PULL_BITS}, {flagged} flagged samples")
+    assert flagged == 0, "excursion detector flags the settling loop after pull-in"
 
 
 if __name__ == "__main__":

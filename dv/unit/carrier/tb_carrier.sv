@@ -356,9 +356,9 @@ module tb_carrier;
   end
 
   // BEHAVIOURAL NCO
-  localparam int STEP1 = 600;  // channel phase steps of 30, 60 and 90 degrees, in bits
-  localparam int STEP2 = 1400;
-  localparam int STEP3 = 2800;
+  int step1 = 600;  // channel phase steps of 30, 60 and 90 degrees, in bits
+  int step2 = 1400;
+  int step3 = 2800;
   localparam int MODE_GAP = 40;  // idle clocks before a mode or gear change
   logic loop_start = 1'b0;
   logic loop_done = 1'b0;
@@ -386,10 +386,10 @@ module tb_carrier;
       void'(loop_flags_exp.pop_front());
       if (loop_c0.flags.excursion && loop_out >= exc_from) exc_samples++;
       if (loop_c0.flags.strobe && loop_c0.flags.excursion) begin
-        if (loop_out / 4 < STEP1) exc_bits[0]++;
-        else if (loop_out / 4 < STEP2) exc_bits[1]++;
-        else if (loop_out / 4 < STEP2 + 400) exc_bits[2]++;
-        else if (loop_out / 4 < STEP3) exc_bits[3]++;
+        if (loop_out / 4 < step1) exc_bits[0]++;
+        else if (loop_out / 4 < step2) exc_bits[1]++;
+        else if (loop_out / 4 < step2 + 400) exc_bits[2]++;
+        else if (loop_out / 4 < step3) exc_bits[3]++;
         else exc_bits[4]++;
       end
       if (loop_c0.flags.strobe && loop_c0.flags.parity) parity_bits++;
@@ -486,7 +486,9 @@ module tb_carrier;
         "B_L*T 0.02, excursion bits before and after the 30, 60 and 90 degree steps: %0d/%0d/%0d/%0d/%0d",
         exc_bits[0], exc_bits[1], exc_bits[2], exc_bits[3], exc_bits[4]);
 
-    // the same steps at the default track bandwidth
+    // the same steps further apart at the default track bandwidth
+    step2 = 2000;
+    step3 = 4000;
     read_cfg(3, "cfg_steps.txt");
     run_loop("loop_steps.txt");
     if (exc_bits[0] != 0 || exc_bits[1] != 0)
@@ -512,6 +514,12 @@ module tb_carrier;
     read_cfg(3, "cfg_drift3.txt");
     run_loop("loop_drift3.txt");
     if (exc_samples != 0) $fatal(1, "excursion flagged on a slow ramp with the ramp path");
+
+    // 1 Mbit/s Doppler ramp, track entered after 150 bits of pull-in
+    exc_from = 0;
+    read_cfg(3, "cfg_doppler.txt");
+    run_loop("loop_doppler.txt");
+    if (exc_samples != 0) $fatal(1, "excursion flagged on the loop settling after pull-in");
     loop_done = 1'b1;
   end
 

@@ -84,7 +84,7 @@ REGISTERS = [
     ("TIM_GAIN_TRACK", "RW", gain(128, 12, 128, 22)),
     ("CAR_LOCK_CFG", "RW", lock(32, 16, 6)),
     ("TIM_LOCK_CFG", "RW", lock(192, 128, 8)),
-    ("EXCURSION_CFG", "RW", [("THRESH", 0, 16, 0x2000), ("SHIFT", 16, 4, 12)]),
+    ("EXCURSION_CFG", "RW", [("THRESH", 0, 16, 0x1B00), ("SHIFT", 16, 4, 12)]),
     ("C0_ADDR", "RW", whole("INDEX", 5, 0)),
     ("C0_DATA", "C0DATA", whole("TAP", 16, 0)),
     ("WIENER_W0", "RW", whole("TAP", 16, q2_14(WIENER[0]))),
