@@ -202,7 +202,9 @@ The carrier loop is second order with an optional third-order path. The NCO hold
 frequency word F (32 bits with 24 more fraction bits, in units of 4R/2^32 per sample, R being the bit
 rate) and the ramp word. Each sample the carrier unit sends a proportional phase step, a frequency
 increment and a ramp increment. HOLD freezes the integrators by zeroing the increments, so the NCO coasts
-on frequency plus ramp. The timing loop is second order with its integrator on the Farrow rate. Gains are
+on frequency plus ramp. The timing loop is second order with its integrator on the Farrow rate. Its
+integrator is also held before PULLIN and is reset to the nominal rate with every estimate load, so
+noise and the AGC transient at the onset do not wind it up. Gains are
 given as mantissa and shift, K = M·2^-S. The error and correction units and the bilinear-transform design
 equations that software uses are given in the unit sections below.
 

@@ -23,13 +23,15 @@ module bgm_acq_ctrl
     input  logic               i_est_request,
 
     // LOOPS AND RING
-    input logic        i_car_lock,
-    input logic        i_tim_lock,
-    input logic        i_tim_epoch,
-    input logic        i_rewind_busy,
-    input logic        i_rewind_done,
-    input logic [31:0] i_nco_freq,
-    input logic [31:0] i_nco_scale,
+    input logic               i_car_lock,
+    input logic               i_tim_lock,
+    input logic               i_tim_epoch,
+    input logic               i_rewind_busy,
+    input logic               i_rewind_done,
+    input logic [INDEX_W-1:0] i_rd_index,
+    input logic [INDEX_W-1:0] i_wr_index,
+    input logic [       31:0] i_nco_freq,
+    input logic [       31:0] i_nco_scale,
 
     // CONTROL OUTPUTS
     output bgm_state_e         o_state,
@@ -42,6 +44,7 @@ module bgm_acq_ctrl
     output logic               o_car_mode,
     output logic               o_gear,
     output logic               o_freeze,
+    output logic               o_tim_freeze,
     output logic               o_nco_est_load,
     output logic               o_nco_rescale,
     output logic               o_nco_ramp_load,
@@ -114,6 +117,25 @@ module bgm_acq_ctrl
   assign presence_rise = i_presence && !presence_d_r;
   assign lock          = i_car_lock && i_tim_lock;
   assign rate_epoch    = i_tim_epoch && i_rate_change;
+
+  // REPLAY HOLD-OFF
+  // After a rewind the lock detectors judge replayed samples, which may begin with noise before
+  // the onset. A loss of lock is therefore ignored until the reader is back at the sample that
+  // was being written when TRACK was entered.
+  logic [INDEX_W-1:0] live_index_r;
+  logic               replaying;
+  logic               hold_off;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      live_index_r <= '0;
+    end else if (state_r == ST_VERIFY && state_nxt == ST_TRACK) begin
+      live_index_r <= i_wr_index;
+    end
+  end
+
+  assign replaying = signed'(i_rd_index - live_index_r) < 0;
+  assign hold_off  = i_rewind_busy || replaying;
 
   // ESTIMATOR HANDSHAKE
   // A start waits until the estimator is idle, and only the done of our own start is taken.
@@ -275,7 +297,7 @@ module bgm_acq_ctrl
             ev_false_lock_nxt = 1'b1;
             nco_est_load_nxt  = 1'b1;
             state_nxt         = ST_REACQUIRE;
-          end else if (!lock && !i_rewind_busy) begin
+          end else if (!lock && !hold_off) begin
             ev_lock_loss_nxt = 1'b1;
             state_nxt        = ST_HOLD;
           end
@@ -426,6 +448,9 @@ module bgm_acq_ctrl
   /* verilator lint_on UNUSEDSIGNAL */
 
   // OUTPUTS
+  // Delivery starts one cycle after the rewind request. A sample taken with delivery on in the
+  // request cycle would move the ring's first undelivered sample to the live point, and the rewind
+  // would then start there instead of at the mark.
   assign o_state         = state_r;
   assign o_est_collect   = state_r == ST_PRESENCE;
   assign o_est_start     = est_start_r;
@@ -433,11 +458,12 @@ module bgm_acq_ctrl
   assign o_mark_clear    = mark_clear_r;
   assign o_mark_oldest   = mark_oldest_r;
   assign o_rewind_req    = rewind_req_r;
-  assign o_deliver       = state_r == ST_TRACK || state_r == ST_HOLD;
+  assign o_deliver       = (state_r == ST_TRACK && !rewind_req_r) || state_r == ST_HOLD;
   assign o_track         = state_r == ST_TRACK;
   assign o_car_mode      = state_r == ST_VERIFY || state_r == ST_TRACK || state_r == ST_HOLD;
   assign o_gear          = o_car_mode;
   assign o_freeze        = state_r == ST_HOLD;
+  assign o_tim_freeze    = state_r inside {ST_IDLE, ST_PRESENCE, ST_ESTIMATE, ST_HOLD};
   assign o_nco_est_load  = nco_est_load_r;
   assign o_nco_rescale   = nco_rescale_r;
   assign o_ev_lock       = ev_lock_r;
@@ -464,7 +490,7 @@ module bgm_acq_ctrl
       idle_go_r    <= 1'b0;
     end else begin
       stay_r       <= state_change ? '0 : (stay_r == '1) ? stay_r : stay_r + 1'b1;
-      track_lost_r <= state_r == ST_TRACK && !lock && !i_rewind_busy;
+      track_lost_r <= state_r == ST_TRACK && !lock && !hold_off;
       idle_go_r    <= state_r == ST_IDLE && i_enable && !i_clear;
     end
   end

@@ -9,6 +9,7 @@ module bgm_farrow
     input  logic                 i_rst_n,
     input  logic                 i_clear,
     input  logic          [31:0] i_ratio,       // active FARROW_RATIO, UQ2.30
+    input  logic                 i_rate_reset,  // integrator back to zero
     input  logic          [ 1:0] i_rd_count,
     input  bgm_ring_smp_t        i_rd_smp0,
     input  bgm_ring_smp_t        i_rd_smp1,
@@ -235,6 +236,10 @@ module bgm_farrow
       if (pass1_r) begin
         replay_nxt = replay_r + pos_t'(i_corr_step) + (rate_r - rate_start_r);
       end
+    end
+
+    if (i_rate_reset) begin
+      nu_nxt = '0;
     end
 
     if (restart) begin

@@ -22,6 +22,9 @@ module bgm_ted
   localparam int R_W = 16;
   localparam int HIST = 5;
   localparam int LAT = 6;
+  // A squared sample with |re| + |im| this large comes from a C0 output at about twice its normal
+  // peak, which only an AGC transient produces. A clean signal at the AGC target stays below 6,600.
+  localparam int HOT_LEVEL = 2 ** 14;
 
   typedef struct packed {
     logic signed [R_W-1:0] re;
@@ -33,6 +36,7 @@ module bgm_ted
   logic [2:0] strobe_r;
   logic [LAT-1:0] settle_r;
   logic [LAT-1:0] rewind_r;
+  logic [1:0] ovr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -46,6 +50,7 @@ module bgm_ted
     strobe_r <= {strobe_r[1:0], i_smp.flags.strobe};
     settle_r <= {settle_r[LAT-2:0], i_smp.flags.settle};
     rewind_r <= {rewind_r[LAT-2:0], i_smp.flags.rewind};
+    ovr_r    <= {ovr_r[0], i_smp.flags.ovr};
   end
 
   // SQUARE
@@ -97,6 +102,10 @@ module bgm_ted
   // SAMPLE HISTORY
   // The history restarts at a rewind sample, so no error is formed across a ring jump.
   sq_t hist_r[HIST];
+  logic [HIST-1:0] hist_ovr_r;
+  logic signed [R_W:0] mag_re;
+  logic signed [R_W:0] mag_im;
+  logic hot;
   logic [2:0] fill_r;
   logic [2:0] fill_nxt;
   logic ready;
@@ -126,21 +135,31 @@ module bgm_ted
       for (int k = 1; k < HIST; k++) begin
         hist_r[k] <= hist_r[k-1];
       end
+      hist_ovr_r <= {hist_ovr_r[HIST-2:0], ovr_r[1] || hot};
     end
   end
 
   assign ready = (fill_r == 3'(HIST));
+  assign mag_re = sq_r.re[R_W-1] ? -(R_W + 1)'(sq_r.re) : (R_W + 1)'(sq_r.re);
+  assign mag_im = sq_r.im[R_W-1] ? -(R_W + 1)'(sq_r.im) : (R_W + 1)'(sq_r.im);
+  assign hot = (R_W + 2)'(mag_re) + (R_W + 2)'(mag_im) >= (R_W + 2)'(HOT_LEVEL);
 
   // GARDNER TERMS
+  // A term that touches a clipped or overdriven sample is set to zero. The AGC overshoots at a
+  // signal onset, and the error grows with the fourth power of the level, so a few such terms
+  // would drive the average to full scale in one direction.
+  logic clipped;
   logic signed [R_W:0] diff_re_r;
   logic signed [R_W:0] diff_im_r;
   sq_t mid_r;
   logic use_r;
 
+  assign clipped = hist_ovr_r[0] || hist_ovr_r[2] || hist_ovr_r[4];
+
   always_ff @(posedge i_clk) begin
     diff_re_r <= (R_W + 1)'(hist_r[0].re) - (R_W + 1)'(hist_r[4].re);
     diff_im_r <= (R_W + 1)'(hist_r[0].im) - (R_W + 1)'(hist_r[4].im);
-    mid_r <= hist_r[2];
+    mid_r <= clipped ? '0 : hist_r[2];
     use_r <= ready && strobe_r[2];
   end
 

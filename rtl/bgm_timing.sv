@@ -20,6 +20,7 @@ module bgm_timing
     input  bgm_bb_smp_t          i_c0,
     input  logic                 i_gear,
     input  logic                 i_freeze,
+    input  logic                 i_rate_reset,
     output logic                 o_lock,
     output logic          [31:0] o_rate,
     output logic                 o_epoch
@@ -91,6 +92,7 @@ module bgm_timing
       .i_rst_n     (i_rst_n),
       .i_clear     (i_clear),
       .i_ratio     (ratio_r),
+      .i_rate_reset(i_rate_reset),
       .i_rd_count  (i_rd_count),
       .i_rd_smp0   (i_rd_smp0),
       .i_rd_smp1   (i_rd_smp1),

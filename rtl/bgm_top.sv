@@ -136,6 +136,7 @@ module bgm_top
   logic               car_mode;
   logic               gear;
   logic               freeze;
+  logic               tim_freeze;
   logic               nco_est_load;
   logic               nco_rescale;
   logic               nco_ramp_load;
@@ -249,24 +250,25 @@ module bgm_top
 
   // TIMING RECOVERY
   bgm_timing u_timing (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_clear    (dp_clear),
-    .i_rcfg     (rcfg_pend),
-    .i_cfg_load (cfg_load),
-    .i_rd_count (rd_count),
-    .i_rd_smp0  (rd_smp0),
-    .i_rd_smp1  (rd_smp1),
-    .o_rd_take  (rd_take),
-    .o_valid    (far_valid),
-    .o_smp      (far_smp),
-    .i_c0_valid (c0_valid),
-    .i_c0       (c0_smp),
-    .i_gear     (gear),
-    .i_freeze   (freeze),
-    .o_lock     (tim_lock),
-    .o_rate     (tim_rate),
-    .o_epoch    (tim_epoch)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_clear     (dp_clear),
+    .i_rcfg      (rcfg_pend),
+    .i_cfg_load  (cfg_load),
+    .i_rd_count  (rd_count),
+    .i_rd_smp0   (rd_smp0),
+    .i_rd_smp1   (rd_smp1),
+    .o_rd_take   (rd_take),
+    .o_valid     (far_valid),
+    .o_smp       (far_smp),
+    .i_c0_valid  (c0_valid),
+    .i_c0        (c0_smp),
+    .i_gear      (gear),
+    .i_freeze    (tim_freeze),
+    .i_rate_reset(nco_est_load),
+    .o_lock      (tim_lock),
+    .o_rate      (tim_rate),
+    .o_epoch     (tim_epoch)
   );
 
   // NCO AND DEROTATOR
@@ -389,6 +391,8 @@ module bgm_top
     .i_tim_epoch     (tim_epoch),
     .i_rewind_busy   (rewind_busy),
     .i_rewind_done   (rewind_done),
+    .i_rd_index      (ring_rd_index),
+    .i_wr_index      (ring_wr_index),
     .i_nco_freq      (nco_freq),
     .i_nco_scale     (rcfg_pend.nco_scale),
     .o_state         (state),
@@ -401,6 +405,7 @@ module bgm_top
     .o_car_mode      (car_mode),
     .o_gear          (gear),
     .o_freeze        (freeze),
+    .o_tim_freeze    (tim_freeze),
     .o_nco_est_load  (nco_est_load),
     .o_nco_rescale   (nco_rescale),
     .o_nco_ramp_load (nco_ramp_load),

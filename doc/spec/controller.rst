@@ -27,7 +27,7 @@ States and outputs
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 10 10 10 10 10 10 24
+   :widths: 16 10 10 10 10 10 10 10 14
 
    * - State (code)
      - ``o_est_collect``
@@ -36,6 +36,7 @@ States and outputs
      - ``o_deliver``
      - ``o_track``
      - ``o_freeze``
+     - ``o_tim_freeze``
      - Timeout
    * - IDLE (0)
      - 0
@@ -44,6 +45,7 @@ States and outputs
      - 0
      - 0
      - 0
+     - 1
      - none
    * - PRESENCE (1)
      - 1
@@ -52,6 +54,7 @@ States and outputs
      - 0
      - 0
      - 0
+     - 1
      - ``TO_PRESENCE``
    * - ESTIMATE (2)
      - 0
@@ -60,8 +63,10 @@ States and outputs
      - 0
      - 0
      - 0
+     - 1
      - ``TO_ESTIMATE``
    * - PULLIN (3)
+     - 0
      - 0
      - 0
      - 0
@@ -76,6 +81,7 @@ States and outputs
      - 0
      - 0
      - 0
+     - 0
      - ``TO_VERIFY``
    * - TRACK (5)
      - 0
@@ -83,6 +89,7 @@ States and outputs
      - 1
      - 1
      - 1
+     - 0
      - 0
      - none
    * - HOLD (6)
@@ -92,8 +99,10 @@ States and outputs
      - 1
      - 0
      - 1
+     - 1
      - ``TO_HOLD``
    * - REACQUIRE (7)
+     - 0
      - 0
      - 0
      - 0
@@ -103,6 +112,16 @@ States and outputs
      - ``TO_REACQ``
 
 ``o_state`` carries the state code and is read back in ``STATUS.STATE``.
+
+``o_freeze`` goes to the carrier unit and ``o_tim_freeze`` to the timing unit. The timing integrator is
+held from IDLE until PULLIN, so the Farrow runs at ``FARROW_RATIO`` while the controller waits for
+presence and the estimate. Noise and the AGC transient at the signal onset then cannot wind the
+integrator up. In the 10 Mbps top-level case a clipped onset had moved the rate by 0.7 %, and pull-in
+needed more than 1 ms to undo it. The proportional path stays active, so timing lock can already be reached in
+ESTIMATE. ``o_nco_est_load`` also zeroes the timing integrator, so every pull-in from a new estimate
+starts at the nominal rate. The carrier loop runs free before PULLIN, and the estimate load then sets
+its frequency. Holding the carrier as well would delay its phase lock to PULLIN, and the frequency
+transient of that late pull-in is still decaying in TRACK, where the excursion detector flags it.
 
 Transitions
 ^^^^^^^^^^^
@@ -221,8 +240,14 @@ Further rules:
 - VERIFY has no frequency check of its own. A false lock that passes VERIFY is caught by the first
   in-track estimate.
 - ``o_rewind_req`` goes out at every VERIFY to TRACK step. The ring decides whether a fresh mark makes
-  it rewind. While ``i_rewind_busy`` is high a loss of lock in TRACK is not acted on, because the loops
-  then run on replayed samples.
+  it rewind. A loss of lock in TRACK is not acted on while the loops run on replayed samples, which is
+  while ``i_rewind_busy`` is high and afterwards until ``i_rd_index`` reaches the value ``i_wr_index``
+  had in the cycle of the VERIFY to TRACK step (compared modulo 2^40). The replay starts at the mark,
+  up to one presence window before the onset, so the lock detectors first see noise again. Without a
+  rewind the reader is live and the hold-off lasts only the few samples of the ring level.
+- ``o_deliver`` is low in the first cycle of TRACK after VERIFY, the cycle of ``o_rewind_req``. A
+  sample taken with delivery on in that cycle would move the ring's first undelivered sample to the
+  live point, and the rewind would then start there instead of at the mark.
 - When VERIFY reaches its window in the same cycle as its timeout, the window wins. When an estimate
   result meets the ESTIMATE timeout, the result wins.
 
@@ -287,7 +312,7 @@ Bounds
        register widths this is at most 65,535 · 65,535 + 1 cycles, whatever the inputs and even if the
        registers change during the state.
    * - TRACK
-     - Left in the cycle after lock is seen missing with ``i_rewind_busy`` low, after a rate epoch, or
+     - Left in the cycle after lock is seen missing outside the replay hold-off, after a rate epoch, or
        after a false-lock decision.
    * - IDLE
      - Left in the cycle after ``i_enable`` is high with ``i_clear`` low.
@@ -304,7 +329,8 @@ Verification
 
 ``make unit-acq_ctrl`` compares the controller with a cycle model written from this section, on every
 output in every cycle. A directed walk covers each transition with its pulses, the exact verify-window
-and hold-timeout lengths, a loss of lock held off during a rewind, a false lock from a 40 kHz estimate
+and hold-timeout lengths, a loss of lock held off during a rewind and during the replay that follows
+it (up to one sample before the live index), a false lock from a 40 kHz estimate
 error at 10 Mbps, a rate epoch in TRACK and a periodic run with ramp preload, checked against
 Δ · NCO_SCALE · 5/3 / 2^P. Then 150,000 cycles of random inputs and 50,000 cycles of steady lock with
 periodic estimates run with resets in mid-traffic. The bench fails if any arc of the state table, any

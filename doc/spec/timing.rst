@@ -43,7 +43,10 @@ Ports
      - 0: pull-in gains. 1: track gains.
    * - ``i_freeze``
      - in
-     - integrator held (HOLD)
+     - integrator held (IDLE, PRESENCE, ESTIMATE and HOLD)
+   * - ``i_rate_reset``
+     - in
+     - integrator set to zero, so the rate returns to FARROW_RATIO (pulse with each estimate load)
    * - ``o_lock``
      - out
      - timing lock level
@@ -123,6 +126,10 @@ makes the gains count in output samples:
 
    Ki = Ki_mant·2^−(22 + Ki_shift) output samples per output sample per LSB of e
 
+``i_rate_reset`` zeroes ν at the next clock edge, and corrections popped after that still add to it.
+The controller pulses it on entry to PULLIN, after the integrator has been held, so no Δν is then
+waiting in the FIFO.
+
 The C0 filter is outside the unit, so the loop must have at most K samples in flight from an ``o_smp``
 sample to its correction. At one sample per clock that is 10 clocks in this unit (from ``i_c0_valid`` to
 the push), the NCO latency of 5 and the carrier's C0 latency of 9, 24 in all.
@@ -152,6 +159,13 @@ sense of the GMSK phase rotation. It has strong pattern noise, about 6.7 bits of
 error per bit, but the noise is differenced (its spectrum is zero at DC), so an average over eight bits
 removes most of it at a cost of 3.5 bits of delay. The history and the average restart at every rewind
 sample.
+
+A term g[k] is set to zero when any of r[n], r[n − 2] and r[n − 4] comes from a C0 sample flagged
+``ovr`` or has |Re r| + |Im r| ≥ 2^14. A clean signal at the AGC target keeps |Re r| + |Im r| below
+6,600, so the limit is reached only at about twice the normal C0 peak. The AGC overshoots by up to four
+times for a few microseconds at a signal onset, and because g grows with the fourth power of the level,
+a handful of such terms would drive the average to full scale in one direction and kick the rate
+integrator. The zero terms stay in the average, which only lowers the detector gain for eight bits.
 
 g is kept at its full width of 26 bits through the sum, and only e is saturated to 16 bits. A clean
 signal at the AGC target drives g to about ±50,000. Clipping g to 16 bits there cuts a third of
@@ -316,7 +330,9 @@ positions, and a precoded GMSK signal (BT = 0.25, Laurent C0 filter, carrier pha
 4.6 samples per bit with a 200 ppm rate error. The bench models the ring (all presented, one per clock,
 or a pattern with gaps) and the C0 filter, and closes the loop through the unit. The loop also runs
 with the ring at the AGC target and the default C0 taps, the level of the full receiver. A detector
-that clips g to 16 bits settles half a bit off in that run.
+that clips g to 16 bits settles half a bit off in that run. In the same run 1,000 input samples carry
+``ovr`` and a later stretch is played 2.5 times louder, and a detector without either rule moves the
+rate there and fails. The bench's C0 model saturates to 16 bits like the filter.
 
 .. list-table:: Results of the last run
    :header-rows: 1
@@ -354,6 +370,15 @@ that clips g to 16 bits settles half a bit off in that run.
    * - rate while ``i_freeze`` is held
      - unchanged
      - unchanged
+   * - rate while 750 input samples flagged ``ovr`` pass (AGC-target run)
+     - unchanged
+     - unchanged
+   * - rate change over 500 input samples at 2.5 times the AGC target, unflagged
+     - 2^18 LSB
+     - 63,000 LSB (1.6 to 3.9 million without the level limit)
+   * - rate after an ``i_rate_reset`` pulse
+     - FARROW_RATIO
+     - FARROW_RATIO
    * - delivery pass after settle passes starting 0.05 to 0.48 bit off, all four counter leads:
        mean of the first 40 strobe errors
      - 0.06 bit

@@ -8,48 +8,51 @@ module tb_acq_ctrl;
   localparam int RAMP_AT = 18;  // cycles from i_est_done to the ramp result
 
   // DUT
-  logic               clk = 1'b0;
-  logic               rst_n;
-  logic               clear;
-  logic               enable;
-  bgm_acfg_t          cfg;
-  logic               rate_change;
-  logic               presence;
-  logic               est_busy;
-  logic               est_done;
-  logic               est_valid;
-  logic signed [31:0] est_freq;
-  logic               est_request;
-  logic               car_lock;
-  logic               tim_lock;
-  logic               tim_epoch;
-  logic               rewind_busy;
-  logic               rewind_done;
-  logic        [31:0] nco_freq;
-  logic        [31:0] nco_scale;
+  logic                      clk = 1'b0;
+  logic                      rst_n;
+  logic                      clear;
+  logic                      enable;
+  bgm_acfg_t                 cfg;
+  logic                      rate_change;
+  logic                      presence;
+  logic                      est_busy;
+  logic                      est_done;
+  logic                      est_valid;
+  logic signed [       31:0] est_freq;
+  logic                      est_request;
+  logic                      car_lock;
+  logic                      tim_lock;
+  logic                      tim_epoch;
+  logic                      rewind_busy;
+  logic                      rewind_done;
+  logic        [INDEX_W-1:0] rd_index;
+  logic        [INDEX_W-1:0] wr_index;
+  logic        [       31:0] nco_freq;
+  logic        [       31:0] nco_scale;
 
-  logic               est_collect;
-  logic               est_start;
-  bgm_state_e         state;
-  logic               mark_set;
-  logic               mark_clear;
-  logic               mark_oldest;
-  logic               rewind_req;
-  logic               deliver;
-  logic               track;
-  logic               car_mode;
-  logic               gear;
-  logic               freeze;
-  logic               nco_est_load;
-  logic               nco_rescale;
-  logic               nco_ramp_load;
-  logic signed [31:0] nco_ramp;
-  logic signed [31:0] doppler_rate;
-  logic               ev_lock;
-  logic               ev_lock_loss;
-  logic               ev_false_lock;
-  logic               ev_est_fail;
-  logic               ev_timeout;
+  logic                      est_collect;
+  logic                      est_start;
+  bgm_state_e                state;
+  logic                      mark_set;
+  logic                      mark_clear;
+  logic                      mark_oldest;
+  logic                      rewind_req;
+  logic                      deliver;
+  logic                      track;
+  logic                      car_mode;
+  logic                      gear;
+  logic                      freeze;
+  logic                      tim_freeze;
+  logic                      nco_est_load;
+  logic                      nco_rescale;
+  logic                      nco_ramp_load;
+  logic signed [       31:0] nco_ramp;
+  logic signed [       31:0] doppler_rate;
+  logic                      ev_lock;
+  logic                      ev_lock_loss;
+  logic                      ev_false_lock;
+  logic                      ev_est_fail;
+  logic                      ev_timeout;
 
   always #5 clk = ~clk;
 
@@ -73,6 +76,8 @@ module tb_acq_ctrl;
       .i_tim_epoch    (tim_epoch),
       .i_rewind_busy  (rewind_busy),
       .i_rewind_done  (rewind_done),
+      .i_rd_index     (rd_index),
+      .i_wr_index     (wr_index),
       .i_nco_freq     (nco_freq),
       .i_nco_scale    (nco_scale),
       .o_state        (state),
@@ -85,6 +90,7 @@ module tb_acq_ctrl;
       .o_car_mode     (car_mode),
       .o_gear         (gear),
       .o_freeze       (freeze),
+      .o_tim_freeze   (tim_freeze),
       .o_nco_est_load (nco_est_load),
       .o_nco_rescale  (nco_rescale),
       .o_nco_ramp_load(nco_ramp_load),
@@ -115,29 +121,30 @@ module tb_acq_ctrl;
     logic ramp_load;
   } pulses_t;
 
-  bgm_state_e         m_state;
-  pulses_t            m_pulse;
-  int                 m_tick;
-  int                 m_timer;
-  logic               m_pres_d;
-  logic               m_mark_valid;
-  logic               m_want;
-  logic               m_run;
-  logic               m_job_periodic;
-  longint             m_period_count;
-  int                 m_calc_age;  // 0 idle, else cycles since the accepted i_est_done
-  logic signed [31:0] m_word;
-  logic signed [31:0] m_diff;
-  logic signed [31:0] m_delta;
-  logic               m_cur_periodic;
-  logic               m_chain;
-  logic               m_hist_valid;
-  logic signed [31:0] m_prev_word;
-  logic signed [31:0] m_doppler;
-  logic signed [31:0] m_ramp;
-  logic signed [31:0] m_ramp_next;
-  logic signed [31:0] m_est_freq_at_done;
-  logic        [31:0] m_scale_at_done;
+  bgm_state_e                m_state;
+  pulses_t                   m_pulse;
+  int                        m_tick;
+  int                        m_timer;
+  logic                      m_pres_d;
+  logic                      m_mark_valid;
+  logic                      m_want;
+  logic                      m_run;
+  logic                      m_job_periodic;
+  longint                    m_period_count;
+  int                        m_calc_age;  // 0 idle, else cycles since the accepted i_est_done
+  logic signed [       31:0] m_word;
+  logic signed [       31:0] m_diff;
+  logic signed [       31:0] m_delta;
+  logic                      m_cur_periodic;
+  logic                      m_chain;
+  logic                      m_hist_valid;
+  logic signed [       31:0] m_prev_word;
+  logic signed [       31:0] m_doppler;
+  logic signed [       31:0] m_ramp;
+  logic signed [       31:0] m_ramp_next;
+  logic signed [       31:0] m_est_freq_at_done;
+  logic        [       31:0] m_scale_at_done;
+  logic        [INDEX_W-1:0] m_live_index;
 
   function automatic logic signed [31:0] sat(longint value);
     if (value > 64'sd2147483647) return 32'sh7FFF_FFFF;
@@ -168,6 +175,7 @@ module tb_acq_ctrl;
     m_chain        = 1'b0;
     m_doppler      = '0;
     m_ramp         = '0;
+    m_live_index   = '0;
   endtask
 
   task automatic m_step();
@@ -189,6 +197,7 @@ module tb_acq_ctrl;
     logic       want;
     logic       run;
     logic       leave_track;
+    logic       hold_off;
     longint     product;
 
     if (!rst_n) begin
@@ -198,6 +207,7 @@ module tb_acq_ctrl;
 
     p        = '0;
     next     = m_state;
+    hold_off = rewind_busy || $signed(rd_index - m_live_index) < 0;
     lock_now = car_lock && tim_lock;
     rise     = presence && !m_pres_d;
     result   = m_run && est_done;
@@ -264,6 +274,7 @@ module tb_acq_ctrl;
           end else if (m_timer >= cfg.verify_window) begin
             p.ev_lock = 1'b1;
             p.rewind_req = 1'b1;
+            m_live_index = wr_index;
             next = ST_TRACK;
           end else if (timed_out) begin
             p.ev_timeout = 1'b1;
@@ -278,7 +289,7 @@ module tb_acq_ctrl;
             p.ev_false_lock = 1'b1;
             p.nco_est_load = 1'b1;
             next = ST_REACQUIRE;
-          end else if (!lock_now && !rewind_busy) begin
+          end else if (!lock_now && !hold_off) begin
             p.ev_lock_loss = 1'b1;
             next = ST_HOLD;
           end
@@ -381,7 +392,10 @@ module tb_acq_ctrl;
       m_hist_valid = 1'b0;
       p.ramp_load  = 1'b0;
     end
-    if (clear) m_doppler = '0;
+    if (clear) begin
+      m_doppler    = '0;
+      m_live_index = '0;
+    end
 
     // period counter and time base
     if (m_state != ST_TRACK || changed || rerun || skip) m_period_count = 0;
@@ -421,11 +435,14 @@ module tb_acq_ctrl;
     if (rst_n) begin
       if (state !== m_state) fail("state");
       if (est_collect !== (m_state == ST_PRESENCE)) fail("o_est_collect");
-      if (deliver !== (m_state == ST_TRACK || m_state == ST_HOLD)) fail("o_deliver");
+      if (deliver !== ((m_state == ST_TRACK && !m_pulse.rewind_req) || m_state == ST_HOLD))
+        fail("o_deliver");
       if (track !== (m_state == ST_TRACK)) fail("o_track");
       if (car_mode !== (m_state inside {ST_VERIFY, ST_TRACK, ST_HOLD})) fail("o_car_mode");
       if (gear !== (m_state inside {ST_VERIFY, ST_TRACK, ST_HOLD})) fail("o_gear");
       if (freeze !== (m_state == ST_HOLD)) fail("o_freeze");
+      if (tim_freeze !== (m_state inside {ST_IDLE, ST_PRESENCE, ST_ESTIMATE, ST_HOLD}))
+        fail("o_tim_freeze");
       if (est_start !== m_pulse.est_start) fail("o_est_start");
       if (mark_set !== m_pulse.mark_set) fail("o_mark_set");
       if (mark_clear !== m_pulse.mark_clear) fail("o_mark_clear");
@@ -513,6 +530,8 @@ module tb_acq_ctrl;
     tim_epoch   = 1'b0;
     rewind_busy = 1'b0;
     rewind_done = 1'b0;
+    rd_index    = '0;
+    wr_index    = '0;
     nco_freq    = '0;
     nco_scale   = 32'd251658;
   endtask
@@ -639,6 +658,29 @@ module tb_acq_ctrl;
     rewind_busy = 1'b0;
     wait_state(ST_HOLD, 2);
 
+    // after a rewind, loss of lock waits until the reader is back at the live index
+    wr_index = 40'd5000;
+    rd_index = 40'd5000;
+    set_lock(1'b1);
+    wait_state(ST_TRACK, 2);
+    set_lock(1'b0);
+    wait_state(ST_HOLD, 2);
+    wait_state(ST_REACQUIRE, 40);
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    rd_index = 40'd1000;
+    wait_state(ST_TRACK, 40);
+    wr_index = 40'd5200;
+    tim_lock = 1'b0;
+    step(10);
+    if (state != ST_TRACK) $fatal(1, "lock loss taken while replaying");
+    rd_index = 40'd4999;
+    step(2);
+    if (state != ST_TRACK) $fatal(1, "lock loss taken one sample before the live index");
+    rd_index = 40'd5000;
+    wait_state(ST_HOLD, 2);
+    rd_index = wr_index;
+
     // hold timeout: REACQUIRE, mark cleared, then reacquire timeout: ESTIMATE with oldest mark
     t0 = cycle;
     wait_state(ST_REACQUIRE, 40);
@@ -760,7 +802,10 @@ module tb_acq_ctrl;
       rate_change = ($urandom % 2) == 0;
       if (($urandom % 60) == 0) rewind_busy = !rewind_busy;
       rewind_done = ($urandom % 100) == 0;
-      clear       = ($urandom % 3000) == 0;
+      wr_index = wr_index + INDEX_W'($urandom % 2);
+      if (($urandom % 3000) == 0) rd_index = wr_index - INDEX_W'($urandom % 100);
+      else if (rd_index != wr_index) rd_index = rd_index + 1'b1;
+      clear = ($urandom % 3000) == 0;
       if (($urandom % 5000) == 0) enable = !enable;
       else if (!enable && ($urandom % 50) == 0) enable = 1'b1;
       nco_freq = to_word(est_freq, nco_scale) + 32'(($urandom % (steady ? 2 : 8)) * 400_000);

@@ -21,6 +21,7 @@ module tb_timing;
   bgm_bb_smp_t c0_smp;
   logic gear = 1'b0;
   logic freeze = 1'b0;
+  logic rate_reset = 1'b0;
   logic lock;
   logic [31:0] rate;
   logic epoch;
@@ -28,24 +29,25 @@ module tb_timing;
   always #1 clk = ~clk;
 
   bgm_timing dut (
-      .i_clk     (clk),
-      .i_rst_n   (rst_n),
-      .i_clear   (clear),
-      .i_rcfg    (rcfg),
-      .i_cfg_load(cfg_load),
-      .i_rd_count(rd_count),
-      .i_rd_smp0 (rd_smp0),
-      .i_rd_smp1 (rd_smp1),
-      .o_rd_take (rd_take),
-      .o_valid   (far_valid),
-      .o_smp     (far_smp),
-      .i_c0_valid(c0_valid),
-      .i_c0      (c0_smp),
-      .i_gear    (gear),
-      .i_freeze  (freeze),
-      .o_lock    (lock),
-      .o_rate    (rate),
-      .o_epoch   (epoch)
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_clear     (clear),
+      .i_rcfg      (rcfg),
+      .i_cfg_load  (cfg_load),
+      .i_rd_count  (rd_count),
+      .i_rd_smp0   (rd_smp0),
+      .i_rd_smp1   (rd_smp1),
+      .o_rd_take   (rd_take),
+      .o_valid     (far_valid),
+      .o_smp       (far_smp),
+      .i_c0_valid  (c0_valid),
+      .i_c0        (c0_smp),
+      .i_gear      (gear),
+      .i_freeze    (freeze),
+      .i_rate_reset(rate_reset),
+      .o_lock      (lock),
+      .o_rate      (rate),
+      .o_epoch     (epoch)
   );
 
   // STIMULUS MEMORY AND RING MODEL
@@ -57,6 +59,10 @@ module tb_timing;
   logic [MAX_IN*2-1:0] order_rewind;
   logic [MAX_IN*2-1:0] order_epoch;
   int order_len;
+  int ovr_lo = -1;  // input samples in [ovr_lo, ovr_hi) carry ovr
+  int ovr_hi = -1;
+  int loud_lo = -1;  // input samples in [loud_lo, loud_hi) are 2.5 times louder
+  int loud_hi = -1;
   int rd_pos;  // next entry of order to present
   int written;  // live mode: entries of order released so far
   int mode;  // 0 all available, 1 one per clock, 2 fixed pattern of gaps
@@ -65,13 +71,18 @@ module tb_timing;
 
   function automatic bgm_ring_smp_t ring_entry(int k);
     bgm_ring_smp_t s;
-    s = '0;
+    s   = '0;
     s.i = RING_W'(in_i[order[k]]);
     s.q = RING_W'(in_q[order[k]]);
+    if (order[k] >= loud_lo && order[k] < loud_hi) begin
+      s.i = RING_W'(5 * in_i[order[k]] / 2);
+      s.q = RING_W'(5 * in_q[order[k]] / 2);
+    end
     s.flags.settle = order_settle[k];
     s.flags.rewind = order_rewind[k];
     s.flags.epoch = order_epoch[k];
     s.flags.dlv = 1'b1;
+    s.flags.ovr = order[k] >= ovr_lo && order[k] < ovr_hi;
     return s;
   endfunction
 
@@ -144,6 +155,12 @@ module tb_timing;
   end
 
   // C0 FILTER MODEL
+  function automatic logic signed [BB_W-1:0] sat_bb(longint value);
+    if (value > 32767) return 16'sd32767;
+    if (value < -32768) return -16'sd32768;
+    return BB_W'(value);
+  endfunction
+
   int taps[C0_TAPS];
   int c0_shift = 14;  // Q1.14 unit-gain taps, or 15 for the carrier's table
   longint c0_round = 0;
@@ -168,8 +185,8 @@ module tb_timing;
           acc_i += longint'(taps[k]) * longint'(line[k].i);
           acc_q += longint'(taps[k]) * longint'(line[k].q);
         end
-        y.i = BB_W'((acc_i + c0_round) >>> c0_shift);
-        y.q = BB_W'((acc_q + c0_round) >>> c0_shift);
+        y.i = sat_bb((acc_i + c0_round) >>> c0_shift);
+        y.q = sat_bb((acc_q + c0_round) >>> c0_shift);
         y.flags = line[C0_TAPS/2].flags;
       end
       c0_pipe_valid <= {c0_pipe_valid[1:0], far_valid};
@@ -325,7 +342,7 @@ module tb_timing;
   endtask
 
   // CLOSED LOOP AND REWIND
-  task automatic loop_case(string stem, int mark, int settle);
+  task automatic loop_case(string stem, int mark, int settle, bit with_ovr = 1'b0);
     int fd, fixed, kp_m, kp_s, ki_m, ki_s, n, part_a, p2_start;
     real sum, sum2, rate_true, rate_err, rate_p1_start, rate_p1_end;
     int count, p2_checked;
@@ -334,6 +351,7 @@ module tb_timing;
     real p2_sum = 0.0;
     logic lock_a;
     logic [31:0] rate_hold;
+    logic [31:0] rate_ovr;
     read_samples({stem, "_in.txt"}, in_count);
     fd = $fopen({stem, "_cfg.txt"}, "r");
     void'($fscanf(fd, "%d %d %d %d %d %d", fixed, kp_m, kp_s, ki_m, ki_s, n));
@@ -381,6 +399,31 @@ module tb_timing;
     @(negedge clk);
     cfg_load = 1'b0;
     gear = 1'b1;
+
+    // Clipped samples must not move the loop
+    if (with_ovr) begin
+      ovr_lo = 12000;
+      ovr_hi = 13000;
+      wait (rd_pos >= 12200);
+      rate_ovr = rate;
+      wait (rd_pos >= 12950);
+      if (rate != rate_ovr) $fatal(1, "rate moved on samples flagged ovr");
+      $display("rate held over %0d samples flagged ovr", 750);
+      ovr_lo  = -1;
+      ovr_hi  = -1;
+      loud_lo = 13500;
+      loud_hi = 14000;
+      wait (rd_pos >= 13400);
+      rate_ovr = rate;
+      wait (rd_pos >= 14200);
+      $display("rate moved by %0d LSB over a stretch at 2.5 times the level",
+               $signed(rate - rate_ovr));
+      if ($signed(rate - rate_ovr) > 2 ** 18 || $signed(rate - rate_ovr) < -(2 ** 18))
+        $fatal(1, "rate kicked by a stretch at 2.5 times the level");
+      loud_lo = -1;
+      loud_hi = -1;
+    end
+
     wait (rd_pos >= part_a - 4);
     lock_a = lock;
     rate_true = bit_sps / 4.0;
@@ -392,6 +435,17 @@ module tb_timing;
     wait (rd_pos >= order_len - 8);
     repeat (50) @(posedge clk);
     track_positions = 1'b0;
+    ovr_lo = -1;
+    ovr_hi = -1;
+
+    // A rate reset puts the integrator back to zero
+    @(negedge clk);
+    rate_reset = 1'b1;
+    @(negedge clk);
+    rate_reset = 1'b0;
+    @(negedge clk);
+    if (rate != rcfg.farrow_ratio)
+      $fatal(1, "rate %0h after a rate reset, ratio %0h", rate, rcfg.farrow_ratio);
 
     sum = 0.0;
     sum2 = 0.0;
@@ -456,7 +510,7 @@ module tb_timing;
 
     // Ring at the AGC target through the default C0 taps, the level of the full receiver
     load_taps("c0_taps_default.txt", 15);
-    loop_case("loop_target", 9001, 2800);
+    loop_case("loop_target", 9001, 2800, 1'b1);
     $display("TEST PASSED");
     $finish;
   end
