@@ -176,7 +176,7 @@ A bit phase b toggles on every strobe, starting at 0 after reset or ``i_clear``.
 says which bit phase carries the I arm (p = 0 for b = 0). On every strobe sample of ``o_c0``,
 ``flags.arm`` = 1 when b = p, else 0. Other samples have ``flags.arm`` = 0.
 
-At each strobe the unit forms d = |Ic| − |Qc| (negated when b = 1) and s = |Ic| + |Qc| and updates
+At each strobe the unit forms d = abs(Ic) − abs(Qc) (negated when b = 1) and s = abs(Ic) + abs(Qc) and updates
 two averages over 32 bits: S += d − S/32 and M += s − M/32 (arithmetic shifts). Before the update, and
 only after the first 32 strobes, p changes to 1 when S < −M/4 and back to 0 when S > M/4. The new parity
 applies from the next strobe.
@@ -214,7 +214,7 @@ The every-sample detector has a mean slope of 0.30·K_D per sample.
 
 ``o_err`` carries e of the per-bit detector, saturated to 16 bits, with ``o_err_valid`` on every strobe
 in mode 1. Verification estimates the phase error of bit k as o_err[k]/K_D, with K_D taken as the mean
-|arm value| at the strobes.
+the absolute arm value at the strobes.
 
 Corrections
 ^^^^^^^^^^^
@@ -325,8 +325,8 @@ Saturation slows the response to large steps but keeps the sign.
 Lock detector
 ^^^^^^^^^^^^^
 
-At every strobe of ``o_c0`` the unit forms c = |Ic| − |Qc| on an I-arm bit (|Qc| − |Ic| on a Q-arm bit)
-and s = |Ic| + |Qc|, and averages both over 2^window bits: C += c − C/2^window, L += s − L/2^window.
+At every strobe of ``o_c0`` the unit forms c = abs(Ic) − abs(Qc) on an I-arm bit (abs(Qc) − abs(Ic) on a Q-arm bit)
+and s = abs(Ic) + abs(Qc), and averages both over 2^window bits: C += c − C/2^window, L += s − L/2^window.
 Lock is then set when 256·C > on·L and cleared when 256·C < off·L. A clean locked signal gives
 C/L = 0.28 (71/256) and noise alone gives 0. Defaults are window 6, on 32 and off 16. ``o_lock`` changes
 six clocks after the strobe sample leaves ``o_c0``, and drops in the clock after ``i_clear``.
@@ -353,7 +353,7 @@ m with fields p[m] and f[m]:
 E is 40 bits in units of 2^-40 turn per sample, D and w are 32 bits in 2^-32 turn, and all wrap. Each
 leak is taken from the value one sample older, so that every pipeline stage holds one wide add. This
 is why the shift must be 2 or more (at 0 the recursion does not decay). Correction m is excessive
-when |D[m]| > ``exc_thresh``·2^16.
+when abs(D[m]) > ``exc_thresh``·2^16.
 
 The shift grows with the age of the references. With n[m] the number of mode-1 corrections since the
 last restart, before correction m and saturating at 2^15 − 1, and bitlen(n) the position of the
@@ -383,7 +383,7 @@ The shift makes τ at least five times 1/B_L (20/B_L·T samples). It is 10 for B
 0.01, 12 for 0.005 and 14 for 0.002. The rule comes from three cases.
 
 * A channel phase step moves P by the step plus the loop's overshoot, and the reference must be slow
-  against the loop to see it. The peak of |D| is about 0.7 to 0.9 times the step once the detector
+  against the loop to see it. The peak of abs(D) is about 0.7 to 0.9 times the step once the detector
   has settled. It is lower when an earlier step of the same sign lies less than about 2τ before,
   because the reference slope then undershoots.
 * A steady residual frequency leaves no deviation. A Doppler ramp of ρ turn per sample² leaves about

@@ -161,7 +161,7 @@ removes most of it at a cost of 3.5 bits of delay. The history and the average r
 sample.
 
 A term g[k] is set to zero when any of r[n], r[n − 2] and r[n − 4] comes from a C0 sample flagged
-``ovr`` or has |Re r| + |Im r| ≥ 2^14. A clean signal at the AGC target keeps |Re r| + |Im r| below
+``ovr`` or has abs(Re r) + abs(Im r) ≥ 2^14. A clean signal at the AGC target keeps abs(Re r) + abs(Im r) below
 6,600, so the limit is reached only at about twice the normal C0 peak. The AGC overshoots by up to four
 times for a few microseconds at a signal onset, and because g grows with the fourth power of the level,
 a handful of such terms would drive the average to full scale in one direction and kick the rate
@@ -172,7 +172,7 @@ signal at the AGC target drives g to about ±50,000. Clipping g to 16 bits there
 the bits or more, and the clipped average then has the opposite sign, so the loop settles half a bit
 off.
 
-The detector gain grows with the square of the C0 output power P = E|y|² (LSB²):
+The detector gain grows with the square of the C0 output power P = E[abs(y)²] (LSB²):
 
    K_D ≈ 0.0166·P²/2^38 LSB of e per output sample of timing error
 
@@ -263,7 +263,7 @@ with n counted from a strobe (n ≡ 0 mod 4 at every strobe, the top bit togglin
 carrier phase cancels in U·conj(L), whose angle is 2π times the strobe error in bits. At the end of a
 window
 
-   m = 256·Re{U·conj(L)} / ((|U|² + |L|²)/2)
+   m = 256·Re{U·conj(L)} / ((abs(U)² + abs(L)²)/2)
 
 is compared with the thresholds. Lock is set when m ≥ on and cleared when m < off. The sums are shifted
 down by window + 2 bits before the products. A clean signal at the correct timing gives m = 250, a
