@@ -40,6 +40,11 @@ docs:
 	  doc/*.rst syn/README.rst
 	@echo "docs: every document parses"
 
+# ESTIMATOR MARGIN
+# Peak-to-mean with signal and on noise alone over 16 seeds, from the estimator's bit-true model.
+model-margin:
+	$(PYTHON) dv/unit/estimator/margin.py 11
+
 # MUTANTS
 # Deliberate test bugs from dv/mutants/table.tsv, each applied to a copy under $(BUILD)/mutants.
 mutants:

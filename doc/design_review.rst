@@ -21,7 +21,7 @@ failing case, its severity, the fix now in the design and the test or run that c
      - high
      - The mark is backdated by the presence detector's fixed latency. Two-pass rewind: a settle pass
        with delivery off and frozen integrators, a phase step-back, then delivery from the mark.
-     - COVER_ROW_1
+     - ``make top-clean_4m`` and ``make top-doppler_4m`` (scoreboard checks the first frame after the true onset), ``make unit-replay``; the 16-seed ``make top-acq`` target run
    * - 2
      - A lock after REACQUIRE rewound to a stale mark and delivered up to 9,000 bits a second time with
        good status.
@@ -29,7 +29,7 @@ failing case, its severity, the fix now in the design and the test or run that c
      - Only the first lock after a fresh mark rewinds. The mark is cleared at enable, soft reset, commit
        and on leaving TRACK or HOLD. The rewind target is clamped to the latest of the mark, the oldest
        sample in the ring, the first sample since the clear and the first undelivered sample.
-     - COVER_ROW_2
+     - ``make unit-replay`` (stale marks, clamps, lost heads), formal ``replay_order`` (delivered indices strictly increase), ``make unit-acq_ctrl`` (mark cleared on leaving TRACK and HOLD), ``make top-dropout_4m``
    * - 3
      - A +90 degree slip and a -90 degree slip inside one 8,920-bit frame leave both markers in the same
        form, so about 2,000 wrong bits went out with good status.
@@ -37,7 +37,7 @@ failing case, its severity, the fix now in the design and the test or run that c
      - Bits are flagged on any arm-parity change and when the loop's accumulated phase correction leaves
        its slow reference by more than the excursion threshold (38 degrees by default). A pair of pure 180 degree channel steps inside one frame
        is stated as undetectable without data aid.
-     - COVER_ROW_3
+     - ``make unit-framesync`` (slip pair flagged by PARITY), ``make unit-carrier`` (60 and 90 degree steps flag EXCURSION), ``make top-corner_phase_jump_10m``
    * - 4
      - Soft reset with beat 601 of 1,115 waiting under TREADY low dropped TVALID without a handshake. The
        frame never got TLAST and merged with the next one, which was marked good.
@@ -45,70 +45,71 @@ failing case, its severity, the fix now in the design and the test or run that c
      - The output keeps the pending beat until accepted, the frame synchronizer closes the open frame
        with TLAST and ABORT, then the datapath is cleared. A busy bit covers the sequence. Ring overrun
        and loss of delivery use the same close path.
-     - COVER_ROW_4
+     - ``make top-soft_reset_10m``, ``make unit-framesync`` (close request mid-frame), ``make unit-output``, ``make unit-regs`` (close sequence)
    * - 5
      - A 4 to 2 Mbps commit with 45,000 old-rate samples in the ring resampled them at the new ratio and
        kept the held frequency in old units, so REACQUIRE started 100 kHz off.
      - high
      - Configuration epochs travel with the data. The held frequency and ramp are rescaled by the
        programmed rate ratio and its square.
-     - COVER_ROW_5
+     - ``make top-corner_rate_change_4m``, ``make unit-nco`` (rescale), ``make unit-acq_ctrl`` (rate change to REACQUIRE)
    * - 6
      - The every-sample Costas detector leaves the phase variance at 4 to 5 times the bound at every loop
        bandwidth, which misses the target of two times.
      - high
      - The every-sample detector runs in PULLIN only. VERIFY, TRACK and HOLD use the per-bit detector on
        the active arm with its own gains.
-     - COVER_ROW_6
+     - ``make top-jitter`` target run against the bound; the float check in ``dv/unit/carrier/jitter_check.py``
    * - 7
      - At D = 1 the Farrow's stalls added backlog that a one-sample-per-clock reader could never drain,
        so the ring overran within seconds.
      - medium
      - The ring hands the Farrow up to two samples per clock, and the Farrow's base index has a
        one-sample hysteresis window. The received-rate ceiling at D = 1 is a stated limit.
-     - COVER_ROW_7
+     - ``make unit-timing`` (ratio 1.0 with no backlog growth, two inputs per clock), ``make unit-replay`` (two-per-clock drain), ``make top-clean_90m``
    * - 8
      - The plan stated one butterfly per clock for the FFT, which two single-port banks cannot give.
      - low
      - Half a butterfly per clock, 22,528 clocks for 2,048 points. The acquisition budget already used it.
-     - COVER_ROW_8
+     - ``make unit-estimator`` (22,706 clocks from the last window value to done at 2,048 points)
    * - 9
      - At the plus or minus 200 kHz edge at a bin midpoint and 5 dB the estimator's peak-to-mean is
        14.0 dB with signal against 11.6 dB on noise alone.
      - medium
-     - The validity threshold is programmable.
-     - COVER_ROW_9
+     - The validity threshold is programmable, 14 dB by default. With the half-bin search of row B2 the
+       16-seed model (``make model-margin``) gives 21.9 dB with signal against 12.2 dB on noise at 4 Mbps.
+     - ``make unit-estimator`` (noise-only rejection), ``make top-noise_2ms``, ``make top-corner_bin_edge_4m``, the ``make top-falselock`` target run
    * - B1
      - Shadow writes made after a commit reached samples of the committed epoch still waiting in the
        ring, so they were processed with a mixture of two configurations.
      - high
      - At commit the shadow is copied into a pending set from which every unit loads. A second commit is
        refused until the frame-level fields have switched.
-     - COVER_ROW_B1
+     - ``make unit-regs`` (a shadow write after the commit stays out of the pending set, second commit refused)
    * - B2
      - At 1 Mbps the estimator's single-line peak-to-mean falls to about 8.5 dB, below the worst
        noise-only peak, so no threshold separates signal from noise.
      - high
-     - COVER_FIX_B2
-     - COVER_ROW_B2
+     - Half-bin positions are searched and the CIC droop is equalized before the peak-to-mean test. The 16-seed model (``make model-margin``) gives 16.1 dB with signal against 11.0 dB on noise at 1 Mbps. Combining both lines was not built, because the second transform misses the 4 Mbps budget.
+     - ``make unit-estimator`` (1 Mbps at both 200 kHz edges at a bin midpoint under a 3 kHz/s ramp); 16-seed model margin from ``make model-margin``
    * - B3
      - A frame left open by a lock loss that ended in reacquisition continued into the next pass's frame,
        whose last beat reported good status.
      - high
      - When delivery stops with a frame open, the frame synchronizer ends it at once with TLAST and
        ABORT, in stream order.
-     - COVER_ROW_B3
+     - ``make unit-framesync`` (dlv drop mid-frame ends the frame with ABORT), ``make top-dropout_4m``
    * - B4
      - After a failed reacquisition the estimate started without a presence event, so no mark was set and
        about 8,000 bits before lock were discarded although the ring still held them.
      - high
      - Presence sets the mark in every state without lock. An estimate that starts without a presence
        event marks the oldest undelivered sample.
-     - COVER_ROW_B4
+     - ``make unit-acq_ctrl`` (presence in unlocked states sets the mark, an estimate without presence marks the oldest undelivered sample)
    * - B5
      - A commit accepted while frame-locked was followed by a fade that sent the synchronizer to search
        before the epoch bit arrived. It then searched for the old marker for ever.
      - medium
      - When the epoch bit arrives and the synchronizer is not locked, the frame-level fields switch at
        that bit and any open frame is aborted.
-     - COVER_ROW_B5
+     - ``make unit-framesync`` (marker change switched at the epoch bit while unlocked)

@@ -231,7 +231,7 @@ products and no divide. The second condition keeps an all-zero input (o_peak = o
 Peak-to-mean figures
 ^^^^^^^^^^^^^^^^^^^^
 
-We ran the bit-true model (``dv/unit/estimator/margin.py``) at Eb/N0 = 5 dB, N = 2,048 and a range of
+We ran the bit-true model (``make model-margin``, which runs ``dv/unit/estimator/margin.py``) at Eb/N0 = 5 dB, N = 2,048 and a range of
 ±683 bins. The signal cases put the line at the bin midpoint nearest +400 kHz or −400 kHz
 (f_d = ±199,951 Hz), with a 3 kHz/s ramp, on 16 seeds alternating between the two edges. The noise cases
 use 16 other seeds. The AGC output is modelled as white noise over the decimated band plus the GMSK

@@ -6,7 +6,7 @@ module tb_decim;
   localparam int NUM_D = 7;
   localparam bgm_flags_t ALLOWED_FLAGS = '{ovr: 1'b1, epoch: 1'b1, default: 1'b0};
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n = 1'b0;
   logic clear = 1'b0;
   logic epoch = 1'b0;
@@ -16,7 +16,10 @@ module tb_decim;
   logic out_valid;
   bgm_fe_smp_t out_smp;
 
-  always #1 clk = ~clk;
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
 
   bgm_decim u_dut (
       .i_clk  (clk),
@@ -56,11 +59,18 @@ module tb_decim;
 
   // OUTPUT MONITOR
   int cur_d = 0;
-  int got = 0;
+  int got;
   bit checking = 1'b0;
-  bit epoch_armed = 1'b0;
-  int epoch_seen = 0;
-  int cycle = 0;
+  bit epoch_armed;
+  int epoch_seen;
+  int cycle;
+
+  initial begin
+    got = 0;
+    epoch_armed = 1'b0;
+    epoch_seen = 0;
+    cycle = 0;
+  end
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -78,7 +88,7 @@ module tb_decim;
         $fatal(1, "D=%0d output %0d: epoch flag %0b, expected %0b", 1 << cur_d, got,
                out_smp.flags.epoch, epoch_armed);
       end
-      if (out_smp.flags.epoch) epoch_seen++;
+      if (out_smp.flags.epoch) epoch_seen <= epoch_seen + 1;
       if ((out_smp.flags & ~ALLOWED_FLAGS) != '0) begin
         $fatal(1, "unexpected flag set");
       end
@@ -92,8 +102,51 @@ module tb_decim;
     end
   end
 
+  // COMPENSATION FILTER DELAY LINE
+  // The OR over the span hides the order in which flags move along the line, so every tap of the
+  // droop-compensating filter is compared with a copy of that filter's own input history.
+  localparam int COMP_TAPS = 13;
+  localparam bgm_flags_t SPAN_FLAGS = '{
+      ovr: 1'b1,
+      gap: 1'b1,
+      lowq: 1'b1,
+      parity: 1'b1,
+      excursion: 1'b1,
+      default: 1'b0
+  };
+
+  bgm_fe_smp_t comp_history[COMP_TAPS];
+  int comp_fill;
+
+  initial comp_fill = 0;
+
+  always @(posedge clk) begin
+    if (comp_fill >= COMP_TAPS) begin
+      for (int k = 0; k < COMP_TAPS; k++) begin
+        if (u_dut.u_comp.line_i_r[k] != comp_history[k].i ||
+            u_dut.u_comp.line_q_r[k] != comp_history[k].q ||
+            u_dut.u_comp.line_flags_r[k] != comp_history[k].flags) begin
+          $fatal(1, "cycle %0d: compensation filter tap %0d holds %0d %0d %h, expected %0d %0d %h",
+                 cycle, k, int'(u_dut.u_comp.line_i_r[k]), int'(u_dut.u_comp.line_q_r[k]),
+                 u_dut.u_comp.line_flags_r[k], int'(comp_history[k].i), int'(comp_history[k].q),
+                 comp_history[k].flags);
+        end
+      end
+    end
+    if (u_dut.u_comp.i_valid) begin
+      comp_history[0] <= '{
+          i: u_dut.u_comp.i_smp.i,
+          q: u_dut.u_comp.i_smp.q,
+          flags: u_dut.u_comp.i_smp.flags & SPAN_FLAGS
+      };
+      for (int k = 1; k < COMP_TAPS; k++) comp_history[k] <= comp_history[k-1];
+      comp_fill <= comp_fill + 1;
+    end
+  end
+
   // DRIVER
   task automatic drive(input int d, input int first, input int last, input int duty);
+    if (d < 0 || d >= NUM_D) $fatal(1, "no stimulus for D=2^%0d", d);
     for (int k = first; k < last; k++) begin
       while ($urandom_range(
           99

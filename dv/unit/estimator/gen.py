@@ -47,6 +47,9 @@ CASES = [
          seed=10, collect=-1, start=150 + 300 * 3, lead=0, bins=(600, 700)),
     dict(name="r10_4096", rate=10e6, dlog2=3, log2n=12, fd=151.3e3, signal=True,
          seed=6, collect=-1, start=150 + 300 * 3, lead=0),
+    # The line sits in bin 0, which only the replay of bins 0 and 1 after the negative half searches.
+    dict(name="zero_offset", rate=10e6, dlog2=3, log2n=10, fd=0.0, signal=True,
+         seed=11, collect=-1, start=150 + 300 * 3, lead=0),
 ]
 
 

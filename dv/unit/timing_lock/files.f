@@ -1,0 +1,3 @@
+rtl/bgm_pkg.sv
+rtl/bgm_timing_lock.sv
+dv/unit/timing_lock/tb_timing_lock.sv

@@ -1,0 +1,181 @@
+module tb_timing_lock;
+  import bgm_pkg::*;
+
+  localparam int MAX_SAMPLES = 8192;
+  localparam int MAX_SEGMENTS = 32;
+  localparam int SETTLE = 16;  // idle clocks before a segment's lock state is read
+  localparam int WATCHDOG = 100_000;
+
+  logic clk;
+  logic rst_n;
+  logic clear;
+  logic valid;
+  logic strobe;
+  logic signed [15:0] re;
+  logic signed [15:0] im;
+  bgm_lock_cfg_t cfg;
+  logic lock;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  bgm_timing_lock dut (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_clear (clear),
+      .i_valid (valid),
+      .i_strobe(strobe),
+      .i_re    (re),
+      .i_im    (im),
+      .i_cfg   (cfg),
+      .o_lock  (lock)
+  );
+
+  // WATCHDOG
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $fatal(1, "watchdog: %0d cycles", WATCHDOG);
+  end
+
+  // STIMULUS FILES
+  string dir;
+  int sample_re[MAX_SAMPLES];
+  int sample_im[MAX_SAMPLES];
+  int num_samples;
+
+  typedef struct {
+    int length;
+    int on;
+    int off;
+    int window;
+    int gaps;  // percentage of idle clocks
+    int event_code;  // 1 reset, 2 clear, before sample offset event_at
+    int event_at;
+    int lock;
+  } segment_t;
+
+  segment_t segments[MAX_SEGMENTS];
+  int num_segments;
+
+  function automatic int open_file(input string name);
+    int fd;
+    fd = $fopen({dir, "/", name}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", name);
+    return fd;
+  endfunction
+
+  task automatic load();
+    int fd;
+    int a;
+    int b;
+    segment_t s;
+    fd = open_file("samples.txt");
+    num_samples = 0;
+    while ($fscanf(
+        fd, "%d %d", a, b
+    ) == 2) begin
+      if (num_samples == MAX_SAMPLES) $fatal(1, "too many samples");
+      sample_re[num_samples] = a;
+      sample_im[num_samples] = b;
+      num_samples++;
+    end
+    $fclose(fd);
+    fd = open_file("segments.txt");
+    num_segments = 0;
+    while ($fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d",
+        s.length,
+        s.on,
+        s.off,
+        s.window,
+        s.gaps,
+        s.event_code,
+        s.event_at,
+        s.lock
+    ) == 8) begin
+      if (num_segments == MAX_SEGMENTS) $fatal(1, "too many segments");
+      segments[num_segments] = s;
+      num_segments++;
+    end
+    $fclose(fd);
+  endtask
+
+  // DRIVER
+  task automatic idle(input int clocks);
+    valid  <= 1'b0;
+    strobe <= 1'b0;
+    repeat (clocks) @(posedge clk);
+  endtask
+
+  task automatic drive(input int index, input int gaps);
+    while ($urandom_range(99) < gaps) idle(1);
+    valid  <= 1'b1;
+    strobe <= (index % 4 == 0);
+    re     <= 16'(sample_re[index]);
+    im     <= 16'(sample_im[index]);
+    @(posedge clk);
+  endtask
+
+  // A reset or clear in mid-traffic drops the lock at once.
+  task automatic interrupt(input int code, input int index);
+    idle(1);
+    if (code == 1) begin
+      rst_n <= 1'b0;
+      idle(3);
+      rst_n <= 1'b1;
+    end else begin
+      clear <= 1'b1;
+      idle(1);
+      clear <= 1'b0;
+    end
+    idle(1);
+    if (lock !== 1'b0)
+      $fatal(1, "sample %0d: lock held through %s", index, code == 1 ? "reset" : "clear");
+  endtask
+
+  // SEQUENCE
+  initial begin
+    int index;
+    if (!$value$plusargs("dir=%s", dir)) dir = ".";
+    load();
+    void'($urandom(20261220));
+    rst_n  = 1'b0;
+    clear  = 1'b0;
+    valid  = 1'b0;
+    strobe = 1'b0;
+    re     = '0;
+    im     = '0;
+    cfg    = '0;
+    idle(4);
+    rst_n <= 1'b1;
+    idle(2);
+    if (lock !== 1'b0) $fatal(1, "lock set after reset");
+
+    index = 0;
+    for (int k = 0; k < num_segments; k++) begin
+      cfg <= '{on: 8'(segments[k].on), off: 8'(segments[k].off), window: 4'(segments[k].window)};
+      for (int n = 0; n < segments[k].length; n++) begin
+        if (segments[k].event_code != 0 && n == segments[k].event_at) begin
+          interrupt(segments[k].event_code, index);
+        end
+        drive(index, segments[k].gaps);
+        index++;
+      end
+      idle(SETTLE);
+      if (lock !== segments[k].lock[0]) begin
+        $fatal(1, "segment %0d (on %0d, off %0d): lock %b, expected %0d", k, segments[k].on,
+               segments[k].off, lock, segments[k].lock);
+      end
+      $display("segment %2d: on %3d off %3d gaps %2d%%: lock %b", k, segments[k].on,
+               segments[k].off, segments[k].gaps, lock);
+    end
+    if (index != num_samples) $fatal(1, "%0d samples driven, %0d in the file", index, num_samples);
+
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
