@@ -82,7 +82,7 @@ test:
 	@$(MAKE) --no-print-directory $(TOP_TB) > $(BUILD)/suite/top-build.log 2>&1 || \
 	  { tail -20 $(BUILD)/suite/top-build.log; echo "top-level bench does not build"; exit 1; }
 	@printf '%s\n' $(SUITE) | xargs -P $(JOBS) -I{} sh -c \
-	  '$(MAKE) --no-print-directory {} > $(BUILD)/suite/{}.log 2>&1; echo $$? > $(BUILD)/suite/{}.rc'
+	  '$(MAKE) --no-print-directory SUITE_RUN=1 {} > $(BUILD)/suite/{}.log 2>&1; echo $$? > $(BUILD)/suite/{}.rc'
 	@pass=0; fail=0; known=0; \
 	for t in $(SUITE); do \
 	  rc=$$(cat $(BUILD)/suite/$$t.rc 2>/dev/null || echo 1); \
@@ -124,7 +124,11 @@ $(TOP_TB): $(TOP_F) $(TOP_SRCS) $(TOP_TB_F) $(filter %.sv,$(shell cat $(TOP_TB_F
 	  -f $(TOP_F) -f $(TOP_TB_F) -o Vtb_bgm_top > $(BUILD)/top/build.log 2>&1 || \
 	  (tail -40 $(BUILD)/top/build.log; exit 1)
 
-top-%: $(TOP_TB)
+# Inside the suite the bench is built once beforehand, so a case only orders after it and never
+# rebuilds it while other cases run.
+TOP_DEP = $(if $(SUITE_RUN),| $(TOP_TB),$(TOP_TB))
+
+top-%: $(TOP_DEP)
 	$(PYTHON) dv/model/case.py dv/tests/cases/$*.json $(BUILD)/top/$*
 	cd $(BUILD)/top/$* && $(TOP_RUN) > run.log 2>&1; \
 	  status=$$?; tail -8 run.log; grep -q "TEST PASSED" run.log && [ $$status -eq 0 ]

@@ -47,7 +47,7 @@ module bgm_nco
 
   bgm_timing_fifo #(
       .WIDTH($bits(bgm_car_corr_t)),
-      .DEPTH(2 * LOOP_DELAY),
+      .DEPTH(LOOP_DELAY),
       .PRIME(LOOP_DELAY)
   ) u_fifo (
       .i_clk  (i_clk),

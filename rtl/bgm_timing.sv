@@ -26,7 +26,7 @@ module bgm_timing
     output logic                 o_epoch
 );
 
-  localparam int FIFO_DEPTH = 2 * TIM_LOOP_DELAY;
+  localparam int FIFO_DEPTH = TIM_LOOP_DELAY;  // stored entries never exceed the primed count
 
   typedef struct packed {
     logic signed [31:0] step;
