@@ -56,8 +56,9 @@ elab:
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "read_slang -D SYNTHESIS $(TOP_SRCS) --top bgm_top; \
 	  hierarchy -check -top bgm_top; proc; opt_clean; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
+	  select -assert-none t:\$$div t:\$$mod t:\$$divfloor t:\$$modfloor; \
 	  check -assert"
-	@echo "elab: no latch, no combinational loop, no undriven or multiply driven net"
+	@echo "elab: no latch, no divider, no combinational loop, no undriven or multiply driven net"
 
 # UNIT TESTS
 # A unit test lives in dv/unit/<name>/: files.f lists its sources, tb_<name>.sv is the

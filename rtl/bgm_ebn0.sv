@@ -38,11 +38,18 @@ module bgm_ebn0
   typedef logic [MAG_W-1:0] mag_t;
 
   // 1/(1 + f/64) at the middle of each interval, UQ1.15
-  function automatic logic [15:0] recip(input logic [RECIP_BITS-1:0] f);
+  // The table is built at elaboration so that no divider is synthesized.
+  localparam int RECIP_SIZE = 2 ** RECIP_BITS;
+
+  function automatic logic [RECIP_SIZE-1:0][15:0] recip_table();
     int unsigned den;
-    den = 129 + 2 * int'(f);
-    return 16'((2 * (32'd1 << 22) + den) / (2 * den));
+    for (int f = 0; f < RECIP_SIZE; f++) begin
+      den = 129 + 2 * f;
+      recip_table[f] = 16'((2 * (32'd1 << 22) + den) / (2 * den));
+    end
   endfunction
+
+  localparam logic [RECIP_SIZE-1:0][15:0] RECIP_TABLE = recip_table();
 
   // STATISTICS
   logic [4:0] valid_r;  // magnitude, partial, accumulate, threshold, decision
@@ -171,7 +178,7 @@ module bgm_ebn0
       lead_4_r <= lead_nxt;
       frac_4_r <= var_norm[RECIP_BITS-1:0];
       mean_4_r <= mean_3_r;
-      recip_5_r <= recip(frac_4_r);
+      recip_5_r <= RECIP_TABLE[frac_4_r];
       lead_5_r <= lead_4_r;
       mean_5_r <= mean_4_r;
       scale_6_r <= SCALE_W'(scale_prod >> 16);
