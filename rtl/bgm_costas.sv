@@ -3,7 +3,8 @@ module bgm_costas
   import bgm_pkg::*;
 #(
     parameter int ERR_W = BB_W + 2,
-    parameter int PAR_SHIFT = 5,  // arm energy average, 2^PAR_SHIFT bits
+    parameter int PAR_SHIFT = 7,  // arm energy average, 2^PAR_SHIFT bits
+    parameter int PAR_THRESH = 4,  // contrast of 2^-PAR_THRESH of the level moves the parity
     parameter int PAR_FLAG_BITS = 16  // bits flagged after a parity change
 ) (
     input  logic                    i_clk,
@@ -86,8 +87,8 @@ module bgm_costas
     if (diff_valid_r) begin
       stat_acc_nxt = stat_acc_r + acc_t'(diff_r) - (stat_acc_r >>> PAR_SHIFT);
       mag_acc_nxt  = mag_acc_r + acc_t'(sum_r) - (mag_acc_r >>> PAR_SHIFT);
-      if (warm && !parity_r && stat_acc_r < -(mag_acc_r >>> 2)) parity_nxt = 1'b1;
-      if (warm && parity_r && stat_acc_r > (mag_acc_r >>> 2)) parity_nxt = 1'b0;
+      if (warm && !parity_r && stat_acc_r < -(mag_acc_r >>> PAR_THRESH)) parity_nxt = 1'b1;
+      if (warm && parity_r && stat_acc_r > (mag_acc_r >>> PAR_THRESH)) parity_nxt = 1'b0;
       parity_change = parity_nxt != parity_r;
     end
   end

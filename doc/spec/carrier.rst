@@ -177,12 +177,21 @@ says which bit phase carries the I arm (p = 0 for b = 0). On every strobe sample
 ``flags.arm`` = 1 when b = p, else 0. Other samples have ``flags.arm`` = 0.
 
 At each strobe the unit forms d = abs(Ic) − abs(Qc) (negated when b = 1) and s = abs(Ic) + abs(Qc) and updates
-two averages over 32 bits: S += d − S/32 and M += s − M/32 (arithmetic shifts). Before the update, and
-only after the first 32 strobes, p changes to 1 when S < −M/4 and back to 0 when S > M/4. The new parity
-applies from the next strobe.
+two averages over 128 bits: S += d − S/128 and M += s − M/128 (arithmetic shifts). Before the update,
+and only after the first 128 strobes, p changes to 1 when S < −M/16 and back to 0 when S > M/16. The new
+parity applies from the next strobe.
 
 After a change, ``flags.parity`` is set on the next 16 strobe samples and on every sample between them.
-A phase step is seen within about 20 bits, well inside FLAG_LAG.
+
+The threshold must lie well below the contrast S/M of a locked signal at the lowest Eb/N0. That contrast
+is 0.28 on a clean signal and only 0.13 to 0.17 at 5 dB, because noise adds to M and not to S. An
+earlier threshold of M/4 was reached only on noise peaks at 5 dB, so a pull-in that settled with the
+arms swapped (half of them, since the every-sample detector has four stable points) kept a negative lock
+contrast and never declared carrier lock. We estimate the spread of S/M over the 128-bit average at
+about 0.03, which puts M/16 some six standard deviations from the locked value at 5 dB. From the
+averaging time constant, a 90° phase step moves the parity about 120 bits later on a clean signal and
+about 160 bits later at 5 dB, inside FLAG_LAG.
+
 
 Phase detector
 ^^^^^^^^^^^^^^
@@ -330,6 +339,27 @@ and s = abs(Ic) + abs(Qc), and averages both over 2^window bits: C += c − C/2^
 Lock is then set when 256·C > on·L and cleared when 256·C < off·L. A clean locked signal gives
 C/L = 0.28 (71/256) and noise alone gives 0. Defaults are window 6, on 32 and off 16. ``o_lock`` changes
 six clocks after the strobe sample leaves ``o_c0``, and drops in the clock after ``i_clear``.
+
+The thresholds are set from the lowest Eb/N0 the link must hold and from noise alone:
+
+- ``on`` at about three quarters of the locked contrast at 5 dB, and ``off`` at half of ``on``.
+- The noise spread at the chosen window must stay well below ``on``.
+
+Measured at the top level with the defaults, 256·C/L read every 64 bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - 256·C/L
+   * - locked, 4 Mbit/s, 5 dB
+     - 35 to 44
+   * - noise alone, 2 ms at 4 Mbit/s (125 readings)
+     - −23 to +21
+
+On 32 and off 16 therefore hold lock at 5 dB and keep noise out. Carrier lock is the detector that
+rejects noise. The timing metric on noise is spread over nearly its whole range (we saw −250 to +241),
+since the two spectral lines are then independent, and a longer window does not narrow it.
 
 Phase excursion
 ^^^^^^^^^^^^^^^
@@ -501,6 +531,15 @@ bit-true NumPy model in ``carrier_model.py``, written from this section.
      - 16,000
      - pull-in gains and mode 0 for 150 bits, then B_L·T = 0.005 in track
      - no flag anywhere. Peak deviation 35°.
+   * - 5 dB, 100 Hz residual at 1 Mbit/s, channel phase 0.3 rad plus 90° so that the loop settles with
+       the arms swapped, default lock settings
+     - 9,600
+     - pull-in at B_L·T = 0.002 in mode 0 for 800 bits, then B_L·T = 0.005 in track, gains for
+       K_D = 5,430
+     - the parity moves at bit 132 and lock holds from bit 247 to the end. The bench fails without a
+       parity change or without lock at the end, and the generator fails unless lock is declared
+       before bit 400 and held. With the earlier M/4 rule and 32-bit average the model first locks at
+       bit 445 and drops lock later.
 
 Before the growing shift was added, a copy of the unit that left the frequency term out of w[m]
 failed the closed-loop flag check. That copy has not been run since. The model with a fixed τ of 2^12

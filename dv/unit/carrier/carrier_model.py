@@ -2,7 +2,8 @@ import numpy as np
 
 C0_TAPS = 21
 CENTRE = 10
-PAR_SHIFT = 5
+PAR_SHIFT = 7
+PAR_THRESH = 4  # parity changes when the contrast passes 2^-PAR_THRESH of the level
 PAR_FLAG_BITS = 16
 EXC_HOLD = 256
 EXC_LAG = 16
@@ -161,10 +162,10 @@ class Carrier:
             ai, aq = abs(ci), abs(cq)
             diff = (aq - ai) if self.bit_phase else (ai - aq)
             warm = self.warm >= 1 << PAR_SHIFT
-            if warm and not self.parity and self.stat_acc < -(self.mag_acc >> 2):
+            if warm and not self.parity and self.stat_acc < -(self.mag_acc >> PAR_THRESH):
                 self.parity = 1
                 self.flag_pending = 1
-            elif warm and self.parity and self.stat_acc > (self.mag_acc >> 2):
+            elif warm and self.parity and self.stat_acc > (self.mag_acc >> PAR_THRESH):
                 self.parity = 0
                 self.flag_pending = 1
             if not warm:

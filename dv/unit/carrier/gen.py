@@ -247,6 +247,7 @@ def closed_loop(out, rng):
     ramp_loop(out, rng, cfg)
     drift_loops(out, np.random.default_rng(SEED + 2), cfg)
     doppler_loop(out, np.random.default_rng(SEED + 3), cfg)
+    parity_loop(out, np.random.default_rng(SEED + 4), cfg)
 
 
 RAMP_START = 500  # bits
@@ -372,6 +373,46 @@ def doppler_loop(out, rng, cfg_loop):
     print(f"loop_doppler: peak deviation {peak_degrees(devs, 0, DOPPLER_BITS):.1f} deg after the "
           f"switch to track at bit {DOPPLER_PULL_BITS}, {flagged} flagged samples")
     assert flagged == 0, "excursion detector flags the settling loop after pull-in"
+
+
+PARITY_BITS = 2400
+PARITY_PULL_BITS = 800
+PARITY_EBN0 = 5.0
+PARITY_ENVELOPE = 0.6  # share of the AGC level that is signal at 5 dB and 5.625 samples per bit
+PARITY_LOCK_BY = 400  # bits
+
+
+def parity_loop(out, rng, cfg_loop):
+    """Pull-in at 5 dB with the every-sample detector, settling with the arms swapped. The
+    locked contrast is then about 0.15, so the arm parity must move on a contrast that small
+    or carrier lock is never declared. Default lock settings, 100 Hz residual at 1 Mbit/s."""
+    kd = PARITY_ENVELOPE * KD_CLEAN
+    kp_pull, ki_pull = lg.design(0.002, 0.30 * kd, per_bit=False)
+    kp, ki = lg.design(0.005, kd)
+    cfg = cm.Config(cfg_loop.taps, lg.to_gain(kp_pull), lg.to_gain(ki_pull), lg.to_gain(kp),
+                    lg.to_gain(ki), (0, 0), 0, 6, 32, 16, EXC_THRESH, EXC_SHIFT)
+    write_cfg(os.path.join(out, "cfg_parity.txt"), cfg)
+    _, x = gm.gmsk(PARITY_BITS, rng, PARITY_EBN0)
+    n = x.size
+    smp = np.arange(n)
+    channel = 0.3 + np.pi / 2 + 2 * np.pi * 100 / 4e6 * smp
+    x = x * np.exp(1j * channel) * AMP_CLEAN * PARITY_ENVELOPE
+    xi = np.clip(np.round(x.real), -32768, 32767).astype(int)
+    xq = np.clip(np.round(x.imag), -32768, 32767).astype(int)
+    flags = strobes(n)
+    mode = np.ones(n, int)
+    mode[:PARITY_PULL_BITS * gm.SPS] = 0
+    gear = mode.copy()
+    locks = []
+    phases, out_flags, _, _ = lm.run_closed(cfg, xi, xq, flags, mode, gear, locks)
+    write_loop(os.path.join(out, "loop_parity.txt"), xi, xq, flags, phases, out_flags, mode, gear)
+    locks = np.array(locks)
+    first = int(np.argmax(locks)) if locks.any() else -1
+    flips = int(np.sum((out_flags >> cm.F_STROBE & 1) & (out_flags >> cm.F_PARITY & 1)))
+    print(f"loop_parity: arms swapped at 5 dB, {flips} parity-flagged bits, first lock at bit "
+          f"{first}, locked on {100 * locks[PARITY_LOCK_BY:].mean():.0f} % of the bits after")
+    assert 0 <= first < PARITY_LOCK_BY and locks[PARITY_LOCK_BY:].all(), \
+        "no carrier lock at 5 dB with the arms swapped"
 
 
 if __name__ == "__main__":

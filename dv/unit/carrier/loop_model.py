@@ -37,9 +37,10 @@ def derotate(xi, xq, phase):
     return int(math.floor(xi * c + xq * s + 0.5)), int(math.floor(-xi * s + xq * c + 0.5))
 
 
-def run_closed(cfg, xi, xq, flags, mode=None, gear=None):
+def run_closed(cfg, xi, xq, flags, mode=None, gear=None, locks=None):
     """Returns the NCO phase used for each sample, the model's C0 flags, the NCO and the
-    excursion deviation after each sample. mode and gear default to track."""
+    excursion deviation after each sample. mode and gear default to track. A list passed as
+    locks collects the lock level after every strobe."""
     n_smp = len(xi)
     mode = np.ones(n_smp, int) if mode is None else mode
     gear = np.ones(n_smp, int) if gear is None else gear
@@ -51,7 +52,9 @@ def run_closed(cfg, xi, xq, flags, mode=None, gear=None):
         ph = nco.advance()
         phases[n] = ph
         di, dq = derotate(int(xi[n]), int(xq[n]), ph)
-        (_, _, fl), _, corr, _ = car.step(di, dq, int(flags[n]), int(mode[n]), int(gear[n]), 0)
+        (_, _, fl), _, corr, lock = car.step(di, dq, int(flags[n]), int(mode[n]), int(gear[n]), 0)
+        if locks is not None and lock is not None:
+            locks.append(lock)
         nco.push(corr)
         out_flags[n] = fl
     return phases, out_flags, nco, np.array(car.exc.devs)

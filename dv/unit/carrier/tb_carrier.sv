@@ -520,6 +520,13 @@ module tb_carrier;
     read_cfg(3, "cfg_doppler.txt");
     run_loop("loop_doppler.txt");
     if (exc_samples != 0) $fatal(1, "excursion flagged on the loop settling after pull-in");
+
+    // 5 dB pull-in settling with the arms swapped, so the parity has to move
+    read_cfg(3, "cfg_parity.txt");
+    run_loop("loop_parity.txt");
+    if (parity_bits == 0 || !loop_lock) $fatal(1, "arm parity or lock not reached at 5 dB");
+    $display("5 dB with the arms swapped: %0d parity-flagged bits, lock %0d", parity_bits,
+             loop_lock);
     loop_done = 1'b1;
   end
 
