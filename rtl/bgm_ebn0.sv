@@ -65,6 +65,8 @@ module bgm_ebn0
   logic [MAG_W+8-1:0] fast_level_r;
   logic [MAG_W+8-1:0] slow_level_r;
   logic low_r;
+  logic [15:0] held_r;  // bits for which the slow averages have held
+  logic slow_take;
   /* verilator lint_off UNUSEDSIGNAL */  // y^2 is kept in units of 4096
   logic signed [2*Y_W-1:0] square;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -80,19 +82,27 @@ module bgm_ebn0
     else valid_r <= valid_nxt;
   end
 
+  // The slow averages hold while the previous bit was judged low quality, but for at most
+  // 2^shift bits, so that a lasting level step cannot latch the flag. Overrange bits never enter
+  // them, because a clipped burst would otherwise raise the reference for a whole time constant.
+  assign slow_take = (!low_r || held_r >= (16'(1) << i_shift)) && !flags_r[1].ovr;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       macc_r <= '0;
       qacc_r <= '0;
       facc_r <= '0;
       low_r  <= 1'b0;
+      held_r <= '0;
     end else begin
-      // The slow averages hold while the previous bit was judged low quality.
-      if (valid_r[1] && !low_r) begin
+      if (valid_r[1] && slow_take) begin
         macc_r <= MACC_W'($signed({1'b0, macc_r}) + part_m_r);
         qacc_r <= QACC_W'($signed({1'b0, qacc_r}) + part_q_r);
       end
-      if (valid_r[1]) facc_r <= FACC_W'($signed({1'b0, facc_r}) + part_f_r);
+      if (valid_r[1]) begin
+        facc_r <= FACC_W'($signed({1'b0, facc_r}) + part_f_r);
+        held_r <= !low_r ? '0 : (held_r == '1) ? held_r : held_r + 1'b1;
+      end
       if (valid_r[3]) low_r <= fast_level_r < slow_level_r;
     end
   end

@@ -2,15 +2,32 @@ export PLATFORM    = asap7
 export DESIGN_NAME ?= bgm_top
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
-export VERILOG_FILES = $(addprefix $(BGM_ROOT)/,$(shell cat $(BGM_ROOT)/rtl/bgm_top.f))
-export VERILOG_DEFINES = -D SYNTHESIS -D BGM_ASAP7
+BGM_ROOT ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
+
+# SOURCES
+# Package first, then the other packages, then the units, then the top. A unit run picks its own
+# module with DESIGN_NAME and slang elaborates only what that module reaches.
+BGM_PKGS  = $(filter-out %/bgm_pkg.sv,$(sort $(wildcard $(BGM_ROOT)/rtl/*_pkg.sv)))
+BGM_UNITS = $(filter-out %_pkg.sv %/bgm_top.sv,$(sort $(wildcard $(BGM_ROOT)/rtl/bgm_*.sv)))
+export VERILOG_FILES = $(BGM_ROOT)/rtl/bgm_pkg.sv $(BGM_PKGS) $(BGM_UNITS) $(BGM_ROOT)/rtl/bgm_top.sv
+export VERILOG_DEFINES = -D BGM_ASAP7
 export SDC_FILE = $(BGM_ROOT)/syn/constraints.sdc
 
+# SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 export SYNTH_HIERARCHICAL ?= 1
 
+# The speed script spends over a quarter of an hour in ABC on the C0 filter alone, so the lighter
+# area script is used. It still maps for delay and sizes against the clock period.
+export ABC_AREA ?= 1
+
+# The sine and twiddle tables are inferred as ROMs of up to 2048 x 15 bits and map to logic. Writable
+# arrays over 4,096 bits are still refused by syn/arrays.py.
+export SYNTH_MEMORY_MAX_BITS = 32768
+
+# LIBRARIES AND CORNERS
 export ADDITIONAL_LEFS = $(wildcard $(PLATFORM_DIR)/lef/fakeram7_*.lef)
 export ADDITIONAL_LIBS = $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram7_*.lib)
 export CORNER  = WC
@@ -18,7 +35,12 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# Hold is repaired on global-route estimates, and extracted wires shift it by a few picoseconds at
+# BC, so the repair aims 20 ps above zero.
+export HOLD_SLACK_MARGIN ?= 20
 export GDS_ALLOW_EMPTY = fake.*

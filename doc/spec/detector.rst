@@ -96,7 +96,7 @@ Per bit, with s = ``ebn0_shift`` and all shifts arithmetic:
 
    M += |y| - M/2^s,   Q += floor(y^2/2^12) - Q/2^s,   F += |y| - F/8
 
-M and Q hold while the previous bit was judged low quality, F never does. From these the estimate is
+M and Q hold while the previous bit was judged low quality, but for at most 2^s bits in a row, so a lasting level step cannot latch the flag. Bits flagged ``ovr`` never enter M and Q, because a clipped burst would otherwise raise the reference for a whole time constant. F never holds. From these the estimate is
 formed in a chain that advances one stage per bit:
 
 1. m = M/2^s, q = Q/2^s

@@ -38,6 +38,7 @@ class Detector:
         self.line = [(0, 0, 0)] * SPAN
         self.macc = self.qacc = self.facc = 0
         self.low = 0
+        self.held = 0
         # scale chain: mean1, msq1, mean2, msq2, m2, var3, mean3, lead4, frac4, mean4,
         # recip5, lead5, mean5, scale6, lead6, mean6, est7, lead7, ebn0
         self.ch = dict(mean1=0, msq1=0, mean2=0, msq2=0, m2=0, var3=1, mean3=0, lead4=0, frac4=0,
@@ -103,9 +104,11 @@ class Detector:
         # statistics
         mag = abs(y)
         sq = (y * y) >> SQ_DROP
-        if not self.low:
+        release = self.low and self.held >= (1 << s)
+        if (not self.low or release) and not flags & 1:
             self.macc += mag - (self.macc >> s)
             self.qacc += sq - (self.qacc >> s)
+        self.held = min(self.held + 1, 0xFFFF) if self.low else 0
         self.facc += mag - (self.facc >> FAST_SHIFT)
         self.low = int(((self.facc >> FAST_SHIFT) << 8) < (self.macc >> s) * c.q_thresh)
 
