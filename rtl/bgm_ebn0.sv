@@ -66,6 +66,7 @@ module bgm_ebn0
   logic [MAG_W+8-1:0] slow_level_r;
   logic low_r;
   logic [15:0] held_r;  // bits for which the slow averages have held
+  bgm_flags_t [4:0] flags_r;
   logic slow_take;
   /* verilator lint_off UNUSEDSIGNAL */  // y^2 is kept in units of 4096
   logic signed [2*Y_W-1:0] square;
@@ -209,7 +210,6 @@ module bgm_ebn0
   logic signed [PROD_W-1:0] soft_level_r;
   logic signed [SOFT_W-1:0] soft_r;
   logic signed [SOFT_W-1:0] soft_out_r;
-  bgm_flags_t [4:0] flags_r;
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
