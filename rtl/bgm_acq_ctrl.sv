@@ -176,7 +176,8 @@ module bgm_acq_ctrl
   end
 
   // IN-TRACK ESTIMATE CHECK
-  logic false_lock;
+  logic               false_lock;
+  logic signed [31:0] est_word;
 
   bgm_acq_ctrl_check u_check (
       .i_clk          (i_clk),
@@ -193,10 +194,39 @@ module bgm_acq_ctrl
       .i_ramp_preload (i_cfg.ramp_preload),
       .i_est_period   (i_cfg.est_period),
       .o_false_lock   (false_lock),
+      .o_est_word     (est_word),
       .o_doppler_rate (o_doppler_rate),
       .o_nco_ramp     (o_nco_ramp),
       .o_nco_ramp_load(o_nco_ramp_load)
   );
+
+  // VERIFY FREQUENCY COMPARE
+  // One 32-bit add per stage: difference, magnitude, threshold.
+  logic        ref_use_r;
+  logic        ref_ready_r;
+  logic [31:0] ref_r;
+  logic [31:0] freq_diff_r;
+  logic [31:0] freq_mag_r;
+  logic        freq_far_r;
+  logic [ 1:0] cmp_fill_r;
+  logic [ 1:0] cmp_fill_nxt;
+  logic        freq_checked;
+
+  always_ff @(posedge i_clk) begin
+    freq_diff_r <= i_nco_freq - ref_r;
+    freq_mag_r  <= freq_diff_r[31] ? -freq_diff_r : freq_diff_r;
+    freq_far_r  <= freq_mag_r > i_cfg.false_lock_thresh;
+  end
+
+  always_comb begin
+    if (state_change || state_r != ST_VERIFY || !ref_ready_r) begin
+      cmp_fill_nxt = '0;
+    end else begin
+      cmp_fill_nxt = (cmp_fill_r == 2'd3) ? cmp_fill_r : cmp_fill_r + 1'b1;
+    end
+  end
+
+  assign freq_checked = !ref_use_r || cmp_fill_r == 2'd3;
 
   // STATE MACHINE
   logic mark_valid_r;
@@ -279,7 +309,10 @@ module bgm_acq_ctrl
             state_nxt       = ST_REACQUIRE;
           end else if (!lock) begin
             state_nxt = ST_ESTIMATE;
-          end else if (window_done) begin
+          end else if (window_done && freq_checked && ref_use_r && freq_far_r) begin
+            ev_false_lock_nxt = 1'b1;
+            state_nxt         = ST_ESTIMATE;
+          end else if (window_done && freq_checked) begin
             ev_lock_nxt    = 1'b1;
             rewind_req_nxt = 1'b1;
             state_nxt      = ST_TRACK;
@@ -328,6 +361,69 @@ module bgm_acq_ctrl
 
         default: state_nxt = ST_IDLE;
       endcase
+    end
+  end
+
+  // VERIFY FREQUENCY REFERENCE
+  // The word the NCO was loaded with. A rate change rescales the NCO after REACQUIRE entry, so
+  // no reference is kept then and VERIFY passes on lock alone.
+  logic               ref_load;
+  logic               ref_take;
+  logic               ref_mul_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [63:0] ref_mul_p;  // only the integer word is kept
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [ 1:0] ref_inflight_r;
+  logic        [ 1:0] ref_inflight_nxt;
+  logic               ref_pend_r;
+  logic               ref_pend_nxt;
+  logic               ref_use_nxt;
+  logic               ref_ready_nxt;
+  logic        [31:0] ref_nxt;
+
+  assign ref_load = state_r == ST_ESTIMATE && state_nxt == ST_PULLIN;
+
+  bgm_acq_ctrl_mul u_ref_mul (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(ref_load),
+      .i_a    (i_est_freq),
+      .i_b    (i_nco_scale),
+      .o_valid(ref_mul_valid),
+      .o_p    (ref_mul_p)
+  );
+
+  // Results arrive in order, so only the last of overlapping loads is taken.
+  assign ref_take = ref_mul_valid && ref_pend_r && ref_inflight_r == 2'd1;
+
+  always_comb begin
+    ref_inflight_nxt = ref_inflight_r + {1'b0, ref_load} - {1'b0, ref_mul_valid};
+    ref_pend_nxt     = ref_pend_r;
+    ref_use_nxt      = ref_use_r;
+    ref_ready_nxt    = ref_ready_r;
+    ref_nxt          = ref_r;
+
+    if (ref_take) begin
+      ref_pend_nxt  = 1'b0;
+      ref_ready_nxt = 1'b1;
+      ref_nxt       = ref_mul_p[55:24];
+    end
+
+    if (ref_load) begin
+      ref_pend_nxt  = 1'b1;
+      ref_use_nxt   = 1'b1;
+      ref_ready_nxt = 1'b0;
+    end else if (state_nxt == ST_REACQUIRE && (state_change || nco_rescale_nxt)) begin
+      ref_pend_nxt  = 1'b0;
+      ref_use_nxt   = !nco_rescale_nxt;
+      ref_ready_nxt = 1'b1;
+      ref_nxt       = nco_est_load_nxt ? est_word : i_nco_freq;
+    end
+
+    if (i_clear || !i_enable) begin
+      ref_pend_nxt  = 1'b0;
+      ref_use_nxt   = 1'b0;
+      ref_ready_nxt = 1'b0;
     end
   end
 
@@ -417,6 +513,11 @@ module bgm_acq_ctrl
       est_start_r     <= 1'b0;
       job_periodic_r  <= 1'b0;
       period_count_r  <= '0;
+      ref_inflight_r  <= '0;
+      ref_pend_r      <= 1'b0;
+      ref_use_r       <= 1'b0;
+      ref_ready_r     <= 1'b0;
+      cmp_fill_r      <= '0;
     end else begin
       state_r         <= state_nxt;
       tick_count_r    <= tick_count_nxt;
@@ -439,7 +540,16 @@ module bgm_acq_ctrl
       est_start_r     <= est_start_nxt;
       job_periodic_r  <= job_periodic_nxt;
       period_count_r  <= period_count_nxt;
+      ref_inflight_r  <= ref_inflight_nxt;
+      ref_pend_r      <= ref_pend_nxt;
+      ref_use_r       <= ref_use_nxt;
+      ref_ready_r     <= ref_ready_nxt;
+      cmp_fill_r      <= cmp_fill_nxt;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ref_r <= ref_nxt;
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -537,6 +647,9 @@ module bgm_acq_ctrl
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_timeout |-> $past(timeout))
   else $error("timeout event without a timeout");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ref_inflight_r != 2'd3)
+  else $error("more verify reference loads in flight than the multiplier holds");
 `endif
 `endif
 

@@ -14,6 +14,7 @@ module bgm_acq_ctrl_check (
     input  logic               i_ramp_preload,
     input  logic        [31:0] i_est_period,
     output logic               o_false_lock,
+    output logic signed [31:0] o_est_word,
     output logic signed [31:0] o_doppler_rate,
     output logic signed [31:0] o_nco_ramp,
     output logic               o_nco_ramp_load
@@ -233,6 +234,7 @@ module bgm_acq_ctrl_check (
     end
   end
 
+  assign o_est_word      = est_word_r;
   assign o_doppler_rate  = doppler_r;
   assign o_nco_ramp      = ramp_r;
   assign o_nco_ramp_load = ramp_load_r;

@@ -3,7 +3,8 @@ Acquisition controller
 
 The controller steps the demodulator through presence, estimate, pull-in, verify, track, hold and
 reacquire. It is ``bgm_acq_ctrl``, with the in-track estimate check in ``bgm_acq_ctrl_check`` and a
-pipelined 32 by 32 multiply in ``bgm_acq_ctrl_mul``. It is event driven: its inputs are levels and
+pipelined 32 by 32 multiply in ``bgm_acq_ctrl_mul``. Two multipliers are placed, one in the check and
+one for the verify reference. It is event driven: its inputs are levels and
 pulses from the presence detector, the estimator, the two lock detectors, the Farrow and the ring, and
 its outputs are mode levels and one-cycle pulses to those units. Every state has a bound on the time it
 can hold, and a clear or a disable returns it to IDLE at once.
@@ -186,9 +187,13 @@ assumed. When ``i_clear`` is high or ``i_enable`` is low the next state is IDLE,
      - ESTIMATE
      - ``o_est_start``
    * -
-     - timer at ``VERIFY_WINDOW``
+     - timer at ``VERIFY_WINDOW``, frequency check passes
      - TRACK
      - ``o_ev_lock``, ``o_rewind_req``
+   * -
+     - timer at ``VERIFY_WINDOW``, frequency check fails
+     - ESTIMATE
+     - ``o_ev_false_lock``, ``o_est_start``
    * -
      - timeout
      - ESTIMATE
@@ -237,8 +242,6 @@ Further rules:
   clear or disable from those states. ``o_mark_clear`` never meets ``o_mark_set`` or ``o_mark_oldest``.
 - A rate epoch in REACQUIRE pulses ``o_nco_rescale`` and stays in REACQUIRE without restarting its
   timer. A rate epoch in IDLE, PRESENCE or ESTIMATE is ignored, since no frequency is held there.
-- VERIFY has no frequency check of its own. A false lock that passes VERIFY is caught by the first
-  in-track estimate.
 - ``o_rewind_req`` goes out at every VERIFY to TRACK step. The ring decides whether a fresh mark makes
   it rewind. A loss of lock in TRACK is not acted on while the loops run on replayed samples, which is
   while ``i_rewind_busy`` is high and afterwards until ``i_rd_index`` reaches the value ``i_wr_index``
@@ -248,8 +251,42 @@ Further rules:
 - ``o_deliver`` is low in the first cycle of TRACK after VERIFY, the cycle of ``o_rewind_req``. A
   sample taken with delivery on in that cycle would move the ring's first undelivered sample to the
   live point, and the rewind would then start there instead of at the mark.
-- When VERIFY reaches its window in the same cycle as its timeout, the window wins. When an estimate
+- When VERIFY reaches its window with the frequency check ready in the same cycle as its timeout, the
+  window wins. When an estimate
   result meets the ESTIMATE timeout, the result wins.
+
+Verify frequency check
+^^^^^^^^^^^^^^^^^^^^^^
+
+VERIFY goes to TRACK only when the NCO is still near the frequency it was started from. This catches a
+Costas loop that has locked to a wrong frequency (for example a quarter of the bit rate away) before
+any data is delivered. We keep a reference word R, in the same units as ``i_nco_freq``:
+
+- On the ESTIMATE to PULLIN step, R = (EST_FREQ · NCO_SCALE)[55:24], with ``i_est_freq`` and
+  ``i_nco_scale`` taken in the cycle of the decision. R is ready five cycles after that cycle. A new
+  load before then replaces the pending one.
+- On entry to REACQUIRE after an in-track false lock, R is the converted estimate that the NCO is
+  loaded with.
+- On entry to REACQUIRE from HOLD by its timeout, R is ``i_nco_freq`` in the cycle of the decision.
+- On entry to REACQUIRE by a rate epoch, and on a rate epoch in REACQUIRE, no reference is kept and
+  the next VERIFY passes on lock and window alone. The NCO rescales its frequency after that cycle, so
+  a word taken there would be stale.
+- A clear or a disable drops the reference.
+
+The compare is a three-stage pipeline, with one 32-bit add in each stage: D = ``i_nco_freq`` − R (32-bit
+wrap), then |D|, then |D| > ``FALSE_LOCK_THRESH``. It is valid once VERIFY has held for three cycles with
+R ready, and it then judges ``i_nco_freq`` of three cycles earlier. At the window, VERIFY waits for a
+valid compare. If |D| is at most ``FALSE_LOCK_THRESH`` it goes to TRACK as before. Otherwise it goes to
+ESTIMATE and pulses ``o_ev_false_lock``. When the reference was ready at entry, VERIFY therefore lasts
+at least four cycles, which every window of one microsecond or more already gives.
+
+A verify failure counts as a false lock. It moves ``CNT_FALSE_LOCK``, like the in-track check, and no
+other counter. It is not a timeout and it does not load the NCO, because the estimate is rerun in
+ESTIMATE.
+
+``FALSE_LOCK_THRESH`` is in frequency-word units for both checks, so it scales with the bit rate. The
+reset value, 2,147,484, is 20 kHz at 10 Mbps and 0.2 % of the bit rate at any rate. It must cover the
+estimator error plus the pull of the carrier loop during PULLIN and VERIFY.
 
 Estimator starts
 ^^^^^^^^^^^^^^^^
@@ -310,7 +347,8 @@ Bounds
    * - PRESENCE, ESTIMATE, PULLIN, VERIFY, HOLD, REACQUIRE
      - Left within T · max(``TICK_DIV``, 1) + 1 cycles of entry, T the state's timeout. With the
        register widths this is at most 65,535 · 65,535 + 1 cycles, whatever the inputs and even if the
-       registers change during the state.
+       registers change during the state. The frequency check does not change the VERIFY bound,
+       because a VERIFY that waits for its compare is still left by its timeout.
    * - TRACK
      - Left in the cycle after lock is seen missing outside the replay hold-off, after a rate epoch, or
        after a false-lock decision.
@@ -322,7 +360,8 @@ cycles-in-state counter, so that both Verilator and the formal flow read it. ``f
 all of them with ``abc pdr`` (an unbounded proof) on the controller with 3-bit timeouts and a 2-bit tick
 divider, where the timed bound is 7 · 3 = 21 cycles. The proof takes a few seconds, and lowering the
 stated bound by one cycle makes it fail. Run it with
-``cd formal/acq_ctrl && sby -f -d ../../build/formal_acq acq_ctrl.sby``.
+``cd formal/acq_ctrl && sby -f -d ../../build/formal_acq2 acq_ctrl.sby``. The bound was proved
+again, unchanged, with the verify frequency check in place.
 
 Verification
 ^^^^^^^^^^^^
@@ -332,7 +371,17 @@ output in every cycle. A directed walk covers each transition with its pulses, t
 and hold-timeout lengths, a loss of lock held off during a rewind and during the replay that follows
 it (up to one sample before the live index), a false lock from a 40 kHz estimate
 error at 10 Mbps, a rate epoch in TRACK and a periodic run with ramp preload, checked against
-Δ · NCO_SCALE · 5/3 / 2^P. Then 150,000 cycles of random inputs and 50,000 cycles of steady lock with
+Δ · NCO_SCALE · 5/3 / 2^P. The verify frequency check has its own directed cases:
+
+- NCO exactly ``FALSE_LOCK_THRESH`` from the loaded estimate, which passes to TRACK.
+- NCO one word beyond it (below the estimate), which goes to ESTIMATE with ``o_ev_false_lock`` after
+  the normal window and is counted once.
+- Lock in PULLIN before the reference is ready with a zero window, where VERIFY waits for the compare.
+- VERIFY from REACQUIRE after a hold timeout, with the NCO moved by one word over the threshold (fails)
+  and by exactly the threshold (passes).
+- VERIFY after a rate epoch, with the NCO far from the old word, which passes.
+
+The bench fails on the controller without the check. Then 150,000 cycles of random inputs and 50,000 cycles of steady lock with
 periodic estimates run with resets in mid-traffic. The bench fails if any arc of the state table, any
 clear arc, a false lock or ten ramp preloads is missing.
 

@@ -6,6 +6,8 @@ module tb_acq_ctrl;
   localparam int RANDOM_CYCLES = 150000;
   localparam int CHECK_AT = 7;  // cycles from i_est_done to the false-lock decision
   localparam int RAMP_AT = 18;  // cycles from i_est_done to the ramp result
+  localparam int REF_AT = 5;  // cycles from the NCO load decision to the verify reference
+  localparam int CMP_DEPTH = 3;  // cycles in VERIFY before the first frequency compare
 
   // DUT
   logic                      clk = 1'b0;
@@ -145,6 +147,16 @@ module tb_acq_ctrl;
   logic signed [       31:0] m_est_freq_at_done;
   logic        [       31:0] m_scale_at_done;
   logic        [INDEX_W-1:0] m_live_index;
+  logic                      m_ref_use;  // VERIFY checks the NCO frequency
+  logic                      m_ref_ready;
+  logic        [       31:0] m_ref;
+  logic        [       31:0] m_ref_next;
+  int                        m_ref_wait;
+  int                        m_fill;
+  logic        [       31:0] m_nco_d1;  // i_nco_freq one, two and three cycles back
+  logic        [       31:0] m_nco_d2;
+  logic        [       31:0] m_nco_d3;
+  logic        [       31:0] m_thresh_prev;
 
   function automatic logic signed [31:0] sat(longint value);
     if (value > 64'sd2147483647) return 32'sh7FFF_FFFF;
@@ -176,6 +188,10 @@ module tb_acq_ctrl;
     m_doppler      = '0;
     m_ramp         = '0;
     m_live_index   = '0;
+    m_ref_use      = 1'b0;
+    m_ref_ready    = 1'b0;
+    m_ref_wait     = 0;
+    m_fill         = 0;
   endtask
 
   task automatic m_step();
@@ -199,11 +215,31 @@ module tb_acq_ctrl;
     logic       leave_track;
     logic       hold_off;
     longint     product;
+    logic       checked;
+    logic       far;
+
+    // compare history runs through reset
+    far = $unsigned(m_nco_d3 - m_ref) > m_thresh_prev &&
+        $unsigned(m_ref - m_nco_d3) > m_thresh_prev;
+    m_nco_d3 = m_nco_d2;
+    m_nco_d2 = m_nco_d1;
+    m_nco_d1 = nco_freq;
+    m_thresh_prev = cfg.false_lock_thresh;
 
     if (!rst_n) begin
       m_reset();
       return;
     end
+
+    // verify reference from the NCO load
+    if (m_ref_wait > 0) begin
+      m_ref_wait--;
+      if (m_ref_wait == 0) begin
+        m_ref_ready = 1'b1;
+        m_ref       = m_ref_next;
+      end
+    end
+    checked  = !m_ref_use || m_fill == CMP_DEPTH;
 
     p        = '0;
     next     = m_state;
@@ -271,7 +307,10 @@ module tb_acq_ctrl;
             next = ST_REACQUIRE;
           end else if (!lock_now) begin
             next = ST_ESTIMATE;
-          end else if (m_timer >= cfg.verify_window) begin
+          end else if (m_timer >= cfg.verify_window && checked && m_ref_use && far) begin
+            p.ev_false_lock = 1'b1;
+            next = ST_ESTIMATE;
+          end else if (m_timer >= cfg.verify_window && checked) begin
             p.ev_lock = 1'b1;
             p.rewind_req = 1'b1;
             m_live_index = wr_index;
@@ -319,6 +358,27 @@ module tb_acq_ctrl;
       endcase
     end
     changed = next != m_state;
+
+    // reference capture and compare fill
+    if (m_state == ST_ESTIMATE && next == ST_PULLIN) begin
+      m_ref_next  = to_word(est_freq, nco_scale);
+      m_ref_wait  = REF_AT;
+      m_ref_use   = 1'b1;
+      m_ref_ready = 1'b0;
+    end else if (next == ST_REACQUIRE && (changed || p.nco_rescale)) begin
+      m_ref_wait  = 0;
+      m_ref_use   = !p.nco_rescale;
+      m_ref_ready = 1'b1;
+      m_ref       = p.nco_est_load ? m_word : nco_freq;
+    end
+    if (clear || !enable) begin
+      m_ref_wait  = 0;
+      m_ref_use   = 1'b0;
+      m_ref_ready = 1'b0;
+    end
+    if (changed || m_state != ST_VERIFY || !m_ref_ready) m_fill = 0;
+    else if (m_fill < CMP_DEPTH) m_fill++;
+
     leave_track = (m_state == ST_TRACK || m_state == ST_HOLD) && next != ST_TRACK &&
         next != ST_HOLD;
     p.mark_clear = leave_track;
@@ -636,6 +696,7 @@ module tb_acq_ctrl;
     expect_pulse("ev_false_lock", ev_false_lock);
     expect_pulse("nco_est_load", nco_est_load);
     expect_pulse("mark_clear", mark_clear);
+    nco_freq = to_word(32'sd715_827_883 + 32'sd286_331_153, nco_scale);
 
     // reacquire with lock still held goes to VERIFY, then TRACK
     wait_state(ST_VERIFY, 3);
@@ -783,6 +844,100 @@ module tb_acq_ctrl;
     wait_state(ST_PRESENCE, 3);
   endtask
 
+  // VERIFY FREQUENCY CHECK
+  // Reach VERIFY with the NCO a given distance from the loaded estimate.
+  task automatic reach_verify(input logic signed [31:0] freq, input logic [31:0] offset);
+    presence = 1'b0;
+    set_lock(1'b0);
+    enable = 1'b1;
+    wait_state(ST_PRESENCE, 5);
+    step(3);
+    presence = 1'b1;
+    wait_state(ST_ESTIMATE, 3);
+    run_estimate(1'b1, freq);
+    wait_state(ST_PULLIN, 3);
+    nco_freq = to_word(freq, nco_scale) + offset;
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+  endtask
+
+  task automatic verify_check();
+    int t0;
+    int count;
+    logic [31:0] thresh = cfg.false_lock_thresh;
+
+    // exactly at the threshold: TRACK
+    reach_verify(32'sd715_827_883, thresh);
+    wait_state(ST_TRACK, 40);
+    expect_pulse("ev_lock", ev_lock);
+    enable = 1'b0;
+    step(2);
+
+    // one word over, below the loaded word: ESTIMATE with a false lock, not a timeout
+    count = false_locks;
+    reach_verify(-32'sd715_827_883, -(thresh + 1));
+    t0 = cycle;
+    wait_state(ST_ESTIMATE, 40);
+    expect_pulse("ev_false_lock", ev_false_lock);
+    if (ev_timeout || ev_lock) $fatal(1, "verify failure reported as timeout or lock");
+    if (cycle - t0 != 4 * 3 + 1) $fatal(1, "verify failure took %0d cycles", cycle - t0);
+    step();
+    if (false_locks != count + 1) $fatal(1, "verify failure not counted as a false lock");
+
+    // lock in PULLIN before the reference is ready, zero window: VERIFY waits for the compare
+    cfg.verify_window = 16'd0;
+    run_estimate(1'b1, 32'sd1_000_000);
+    wait_state(ST_PULLIN, 3);
+    nco_freq = to_word(32'sd1_000_000, nco_scale) + thresh + 1;
+    wait_state(ST_VERIFY, 3);
+    step();
+    if (state != ST_VERIFY) $fatal(1, "VERIFY left before the frequency compare");
+    wait_state(ST_ESTIMATE, 12);
+    expect_pulse("ev_false_lock", ev_false_lock);
+    cfg.verify_window = 16'd4;
+    enable = 1'b0;
+    step(2);
+
+    // VERIFY from REACQUIRE after a hold timeout, NCO moved by one word over: ESTIMATE
+    acquire(32'sd400_000_000);
+    set_lock(1'b0);
+    wait_state(ST_HOLD, 2);
+    wait_state(ST_REACQUIRE, 40);
+    nco_freq = nco_freq + thresh + 1;
+    step(2);
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    wait_state(ST_ESTIMATE, 40);
+    expect_pulse("ev_false_lock", ev_false_lock);
+    enable = 1'b0;
+    step(2);
+
+    // the same with the NCO moved by exactly the threshold: TRACK
+    acquire(32'sd400_000_000);
+    set_lock(1'b0);
+    wait_state(ST_HOLD, 2);
+    wait_state(ST_REACQUIRE, 40);
+    nco_freq = nco_freq - thresh;
+    step(2);
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    wait_state(ST_TRACK, 40);
+    expect_pulse("ev_lock", ev_lock);
+
+    // VERIFY after a rate change is not checked against the old word
+    rate_change = 1'b1;
+    tim_epoch   = 1'b1;
+    step();
+    tim_epoch   = 1'b0;
+    rate_change = 1'b0;
+    if (state != ST_REACQUIRE) $fatal(1, "rate change");
+    nco_freq = nco_freq + 32'd100_000_000;
+    wait_state(ST_TRACK, 40);
+    enable = 1'b0;
+    step(2);
+    nco_freq = '0;
+  endtask
+
   // RANDOM INPUTS
   // A steady run keeps lock for long stretches so that periodic estimates chain up.
   task automatic random_inputs(input int cycles, input logic steady);
@@ -837,6 +992,7 @@ module tb_acq_ctrl;
     if (state != ST_IDLE) $fatal(1, "not idle after reset");
 
     directed();
+    verify_check();
 
     rst_n = 1'b0;
     step(2);
