@@ -263,11 +263,11 @@ The rewind runs when TRACK is entered and has two passes:
   N·F + N(N-1)/2·R for the N samples it saw in the settle pass, and the Farrow restarts at its settle-pass
   start position plus the net timing correction of that pass. Bits are delivered from here.
 
-The target is the latest of the mark, the oldest sample still in the ring, the first sample written since
-the clear, and the first sample not yet delivered. Delivered sample indices therefore strictly increase.
-If the ring overwrote the mark, the head is lost, counted and flagged. The reader then drains at up to
-one sample per clock after the Farrow and reaches the writer, from where it is live. The handover has no
-gap and no duplicate by construction.
+The target is the latest of the mark, the oldest sample that stays in the ring through the settle pass,
+the first sample written since the clear, and the first sample not yet delivered. Delivered sample indices
+therefore strictly increase. If the ring overwrote the mark, the head is lost, counted and flagged. The
+reader then drains at up to one sample per clock after the Farrow and reaches the writer, from where it is
+live. The handover has no gap and no duplicate by construction.
 
 At 4 Mbps the ring holds 2.91 ms, which covers the onset, a 2,048-point estimate (1.71 ms), pull-in,
 verify and the settle pass. A 4,096-point estimate (3.41 ms) overruns the ring at that rate, and the lost

@@ -42,6 +42,7 @@ module bgm_replay
   localparam int QCOUNT_W = 3;
   localparam int SLACK_WORDS = (WORDS >= 64) ? WORDS / 16 : 1;  // room left after an overrun
   localparam int MARGIN_WORDS = 2;  // room left below a clamped rewind target
+  localparam int LIFT_LIMIT = DEPTH / 2;  // longest settle pass kept above the floor
   localparam int EPOCH_SLOTS = 2;
   localparam int LEVEL_LIMIT = DEPTH + (QUEUE_DEPTH + 2) * SAMPLES_PER_WORD;
 
@@ -70,7 +71,7 @@ module bgm_replay
   logic [WORD_INDEX_W-1:0] lap_nxt;
   logic [WORD_INDEX_W-1:0] restart_r;  // reader restart word after an overrun
   logic [WORD_INDEX_W-1:0] restart_nxt;
-  logic [WORD_INDEX_W-1:0] floor_r;  // lowest safe rewind target word
+  logic [WORD_INDEX_W-1:0] floor_r;  // oldest word plus the margin
   logic [WORD_INDEX_W-1:0] floor_nxt;
   logic filled_r;
   logic filled_nxt;
@@ -110,6 +111,12 @@ module bgm_replay
   logic [15:0] settle_len_nxt;
   logic [15:0] settle_left_r;
   logic [15:0] settle_left_nxt;
+  logic [15:0] lift_r;  // settle pass length in words, capped
+  logic [15:0] lift_nxt;
+  logic [WORD_INDEX_W-1:0] clamp_r;  // lowest target word that survives the settle pass
+  logic [WORD_INDEX_W-1:0] clamp_nxt;
+  logic clamp_near_r;
+  logic clamp_near_nxt;
   logic lost_r;
   logic lost_nxt;
   logic done_r;
@@ -152,6 +159,7 @@ module bgm_replay
   logic [INDEX_W-1:0] rd_adv;
   logic [INDEX_W-1:0] oldest_index;
   logic [INDEX_W-1:0] floor_index;
+  logic [WORD_INDEX_W-1:0] clamp_sum;
   logic [INDEX_W-1:0] backdated;
   bgm_ring_slot_t slot0;
   bgm_ring_slot_t slot1;
@@ -272,7 +280,7 @@ module bgm_replay
   // MARK AND REWIND CONTROL
   always_comb begin
     oldest_index = filled_r ? {lap_r, 2'b00} : '0;
-    floor_index  = near_r ? {floor_r, 2'b00} : '0;
+    floor_index  = clamp_near_r ? {clamp_r, 2'b00} : '0;
     if ((wr_index_r[INDEX_W-1:16] == '0) && (wr_index_r[15:0] < i_mark_backdate)) begin
       backdated = '0;
     end else begin
@@ -285,6 +293,7 @@ module bgm_replay
     target_nxt = target_r;
     settle_len_nxt = settle_len_r;
     settle_left_nxt = settle_left_r;
+    lift_nxt = lift_r;
     lost_nxt = lost_r;
     done_nxt = 1'b0;
     head_lost_nxt = 1'b0;
@@ -301,6 +310,11 @@ module bgm_replay
             state_nxt = RW_MERGE;
             target_nxt = mark_r;
             settle_len_nxt = i_settle_len;
+            if (32'(i_settle_len) > LIFT_LIMIT) begin
+              lift_nxt = 16'(LIFT_LIMIT / SAMPLES_PER_WORD);
+            end else begin
+              lift_nxt = {2'b00, i_settle_len[15:2]};
+            end
           end else begin
             done_nxt = 1'b1;
           end
@@ -367,6 +381,21 @@ module bgm_replay
     end
     if (i_mark_clear) begin
       mark_valid_nxt = 1'b0;
+    end
+  end
+
+  // CLAMP FLOOR
+  // The floor is raised by the settle pass length, one clock ahead of the clamp, so that the
+  // writer cannot reach a clamped target before pass 1 ends. It then follows the commits like
+  // floor_r, which covers a retried clamp.
+  always_comb begin
+    clamp_sum = floor_r + WORD_INDEX_W'(lift_r) + WORD_INDEX_W'(wpend_r);
+    if (state_r == RW_MERGE) begin
+      clamp_nxt = clamp_sum;
+      clamp_near_nxt = near_nxt || !clamp_sum[WORD_INDEX_W-1];
+    end else begin
+      clamp_nxt = clamp_r + WORD_INDEX_W'(wpend_r);
+      clamp_near_nxt = clamp_near_r || (wpend_r && (clamp_r == '1));
     end
   end
 
@@ -449,6 +478,9 @@ module bgm_replay
       target_r <= '0;
       settle_len_r <= '0;
       settle_left_r <= '0;
+      lift_r <= '0;
+      clamp_r <= '0;
+      clamp_near_r <= 1'b0;
       lost_r <= 1'b0;
       done_r <= 1'b0;
       overrun_r <= 1'b0;
@@ -481,6 +513,9 @@ module bgm_replay
       target_r <= target_nxt;
       settle_len_r <= settle_len_nxt;
       settle_left_r <= settle_left_nxt;
+      lift_r <= lift_nxt;
+      clamp_r <= clamp_nxt;
+      clamp_near_r <= clamp_near_nxt;
       lost_r <= lost_nxt;
       done_r <= done_nxt;
       overrun_r <= overrun;
@@ -584,6 +619,12 @@ module bgm_replay
   a_rewind_at_undelivered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (jump && !overrun) |-> !index_before(
       jump_index, undel_r
+  ));
+
+  a_clamp_not_past_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((state_r == RW_CLAMP) && !overrun && lost_nxt) |-> !word_before(
+      commit_r, clamp_r
   ));
 
   a_level_bound :

@@ -164,11 +164,12 @@ With the request in clock *t*, the sequence is as follows:
 #. Clock *t*\ +1: the target becomes the later of the mark and the first undelivered sample.
    ``o_rewind_busy`` is high from here until pass 2 starts, and ``o_rd_count`` is 0 in this
    clock and the next.
-#. Clock *t*\ +2: the target is clamped to the floor. The floor is sample 4(*c* − 16,384 + 2)
-   once *c* has reached 16,382 committed words, and 0 before that, so it lies two words above
-   the oldest word in the RAM. If the target is below the floor it is raised to the floor, the
-   head is lost, and ``o_head_lost`` pulses in clock *t*\ +3. The reader jumps to the target.
-   If an overrun moves the reader in this clock, the clamp is retried in the next clock.
+#. Clock *t*\ +2: the target is clamped to the floor. The floor is sample
+   4(*c* − 16,384 + 2 + *L*), or 0 while that is negative, where *L* is ``i_settle_len``/4
+   rounded down and limited to 8,192 words (half the ring). It lies two words plus the settle
+   pass above the oldest word in the RAM. If the target is below the floor it is raised to the
+   floor, the head is lost, and ``o_head_lost`` pulses in clock *t*\ +3. The reader jumps to the
+   target. If an overrun moves the reader in this clock, the clamp is retried in the next clock.
 #. Pass 1 (settle): the reader presents ``i_settle_len`` samples from the target, all with settle
    set and dlv clear, the first with rewind set. ``o_rd_count`` never runs past the end of the
    pass.
@@ -190,7 +191,15 @@ indices of samples read with dlv set strictly increase across rewinds.
 During pass 1 the target word is protected as if the reader were still on it. If the writer
 reaches it, the overrun ends the rewind: ``o_rewind_done`` pulses together with ``o_overrun``,
 the reader continues live from the restart point, and the next sample carries gap but not
-rewind. This can only happen when the consumer holds the reader back for most of a ring.
+rewind. The floor keeps the settle pass clear of the writer after a lost head. With D of 2 or
+more and ``i_settle_len`` up to 32,768, a consumer that takes one sample per clock ends pass 1
+before the writer has used half of the room above the floor, so an abort needs a consumer that
+holds the reader back.
+
+The floor is added up in clock *t*\ +1 and then advanced with every commit, so the clamp
+compare in clock *t*\ +2 has no adder in front of it. At the minimum depth of 16 samples the
+limit of half the ring puts the floor on the word being filled, and pass 1 then waits for the
+writer.
 
 Overrun
 -------
@@ -300,7 +309,12 @@ drops, random takes, marks of all three kinds, rewinds at random times, long sta
 overruns, rewinds with the mark overwritten, D = 1 drains of a half-ring backlog with two samples
 taken per clock, and clears and resets in mid-traffic.
 
-.. list-table:: Unit test result (seeds 11 and 5, about 1.1 million clocks, 5 s of run time)
+One phase rewinds to an overwritten mark with a reader that is never held back, at D of 2 to 16
+(2 or 4 at 256 samples) and a settle length of 1,600 samples (128 at 256 samples). It fails
+unless the head is lost and pass 2 is reached with no overrun. A floor only two words above the
+oldest word fails this phase, because the writer reaches it long before pass 1 ends.
+
+.. list-table:: Unit test result (seeds 11 and 5, about 1 million clocks, 6 s of run time)
    :header-rows: 1
 
    * - Instance
@@ -311,25 +325,26 @@ taken per clock, and clears and resets in mid-traffic.
      - Epoch carries
      - Clears, resets
    * - 65,536 samples
-     - 3
-     - 179
+     - 7
+     - 183
      - 2
-     - 3
-     - 1
-     - 2, 0
+     - 7
+     - 0
+     - 3, 0
    * - 256 samples
-     - 1,287
-     - 293
-     - 113
-     - 104
-     - 90
-     - 48, 9
+     - 1,671
+     - 299
+     - 153
+     - 100
+     - 112
+     - 31, 11
 
 The test fails unless every instance sees at least one overrun, lost head, pass-2 start, D = 1
-drain and two-sample take. Four more seed pairs were run once by hand and passed. We also checked
-by hand that the test fails on five one-line faults in the RTL (a wrong margin, a missed word
-commit, an overrun one word late, epoch carried onto the second sample, and the rewind target not
-clamped to the first undelivered sample).
+drain, two-sample take and lost-head rewind with a free reader. Two more seed pairs were run once
+by hand and passed. We also checked by hand that the test fails on five one-line faults in the
+RTL (a wrong margin, a missed word commit, an overrun one word late, epoch carried onto the
+second sample, and the rewind target not clamped to the first undelivered sample), and that the
+lost-head phase fails on a floor that is not raised by the settle length.
 
 The RTL carries concurrent assertions that run in this test: take within count, queue bound,
 commit order, no RAM read of a destroyed or uncommitted word, no presentation beyond the committed
@@ -379,7 +394,7 @@ The proofs are bounded. Each task is run with
      - all reached
      - 1 min
 
-The cover task reaches a delivered pass-2 start at step 9, a lost head at step 16, an overrun at
+The cover task reaches a delivered pass-2 start at step 9, a lost head at step 8, an overrun at
 step 23 and a delivered pass-2 start after an overrun at step 25. The order task was also run once
 to 40 clocks, which passed in 16 minutes. The data task slows steeply past 24 clocks (more than
 four minutes for step 26 alone), which is why its depth is the smaller one. With the rewind target not clamped to the first

@@ -159,6 +159,7 @@ module tb_replay_env
   int n_clear;
   int n_reset;
   int n_drain;
+  int n_lost_clean;  // lost-head rewinds with a free-running reader
 
   task automatic fail(input string msg);
     $fatal(1, "[replay %0d] cycle %0t: %s (rd %0d wr %0d state %0d)", DEPTH, $time, msg, r_rd,
@@ -202,6 +203,7 @@ module tb_replay_env
     longint undel0;
     longint wr0;
     longint lost_word;
+    longint floor_word;
     longint floor_index;
     longint lo;
     longint hi;
@@ -277,7 +279,9 @@ module tb_replay_env
       end
       M_CLAMP: begin
         if (!overrun_seen) begin
-          floor_index = (commit0 >= WORDS - MARGIN) ? (commit0 - WORDS + MARGIN) * 4 : 0;
+          floor_word = commit0 - WORDS + MARGIN + ((r_settle_len < DEPTH / 2) ?
+                                                    r_settle_len : DEPTH / 2) / 4;
+          floor_index = (floor_word >= 0) ? floor_word * 4 : 0;
           r_lost = r_target < floor_index;
           if (r_lost) begin
             r_target = floor_index;
@@ -416,6 +420,7 @@ module tb_replay_env
   bit force_mark;
   bit force_rewind;
   int deliver_request;  // level applied in the next cycle, -1 for none
+  int settle_force;  // settle length of the next cycle, -1 for random
 
   // ONE CLOCK OF STIMULUS
   task automatic drive_cycle(input bit allow_events);
@@ -458,6 +463,7 @@ module tb_replay_env
     cfg.replay_en = !chance(30);
     cfg.dlog2 = chance(30) ? 3'd0 : 3'(1 + rand_below(6));
     settle_len = 16'(rand_below(4) == 0 ? 0 : rand_below(settle_pick + 1));
+    if (settle_force >= 0) settle_len = 16'(settle_force);
     if (force_rewind) begin
       cfg.replay_en = 1'b1;
       cfg.dlog2 = 3'd2;
@@ -517,6 +523,10 @@ module tb_replay_env
   task automatic run_phase(input int kind);
     int cycles;
     int backlog;
+    int overruns;
+    int aborts;
+    int lost;
+    int passes;
     starve = 0;
     hold_credit_low = 0;
     take_greedy = 0;
@@ -564,6 +574,46 @@ module tb_replay_env
         repeat (cycles) drive_cycle(1'b0);
       end
 
+      // Lost head with a reader that is never held back must reach pass 2 without an overrun.
+      // The settle pass is long enough to outlast a floor only two words above the oldest word.
+      4: begin
+        spacing = 1;
+        credit_on_pct = 100;
+        credit = 1;
+        take_greedy = 1;
+        deliver_request = 0;
+        repeat (400) drive_cycle(1'b0);
+        force_mark = 1;
+        drive_cycle(1'b0);
+        force_mark = 0;
+        repeat (DEPTH + 64 + rand_below(DEPTH)) drive_cycle(1'b0);
+        spacing = 2 << rand_below((DEPTH >= 4096) ? 4 : 2);
+        repeat (64) drive_cycle(1'b0);
+        overruns = n_overrun;
+        aborts = n_abort;
+        lost = n_head_lost;
+        passes = n_pass2;
+        settle_force = (DEPTH >= 4096) ? 1600 : DEPTH / 2;
+        force_rewind = 1;
+        drive_cycle(1'b0);
+        force_rewind = 0;
+        settle_force = -1;
+        deliver_request = 1;
+        repeat (cycles) drive_cycle(1'b0);
+        if ((n_head_lost != lost + 1) || (n_pass2 != passes + 1) || (n_abort != aborts) ||
+            (n_overrun != overruns)) begin
+          fail($sformatf(
+               "lost-head rewind at D = %0d: head lost %0d, pass 2 %0d, aborted %0d, overruns %0d",
+               spacing,
+               n_head_lost - lost,
+               n_pass2 - passes,
+               n_abort - aborts,
+               n_overrun - overruns
+               ));
+        end
+        n_lost_clean++;
+      end
+
       // Two samples per clock draining a backlog at one written sample per clock
       default: begin
         drive_reset(1'b1);
@@ -595,6 +645,7 @@ module tb_replay_env
     force_mark = 0;
     force_rewind = 0;
     deliver_request = -1;
+    settle_force = -1;
     rst_n = 1'b0;
     clear = 1'b0;
     cfg = '0;
@@ -616,16 +667,17 @@ module tb_replay_env
     @(negedge i_clk);
 
     for (int p = 0; p < PHASES; p++) begin
-      run_phase((p < 4) ? p : int'(rand_below(4)));
+      run_phase((p < 5) ? p : int'(rand_below(5)));
     end
 
     $display("[replay %0d] overruns %0d, rewinds %0d, head lost %0d, no rewind %0d, aborted %0d",
              DEPTH, n_overrun, n_rewind, n_head_lost, n_no_rewind, n_abort);
     $display("[replay %0d] pass 2 %0d, epoch carries %0d, two-sample takes %0d, delivered %0d",
              DEPTH, n_pass2, n_epoch_carry, n_take2, n_dlv);
-    $display("[replay %0d] clears %0d, resets %0d, drains %0d", DEPTH, n_clear, n_reset, n_drain);
+    $display("[replay %0d] clears %0d, resets %0d, drains %0d, clean lost heads %0d", DEPTH,
+             n_clear, n_reset, n_drain, n_lost_clean);
     if ((n_overrun == 0) || (n_pass2 == 0) || (n_head_lost == 0) || (n_drain == 0) ||
-        (n_take2 == 0)) begin
+        (n_take2 == 0) || (n_lost_clean == 0)) begin
       fail("a required event was never reached");
     end
 
