@@ -274,9 +274,9 @@ any data is delivered. We keep a reference word R, in the same units as ``i_nco_
 - A clear or a disable drops the reference.
 
 The compare is a three-stage pipeline, with one 32-bit add in each stage: D = ``i_nco_freq`` − R (32-bit
-wrap), then |D|, then |D| > ``FALSE_LOCK_THRESH``. It is valid once VERIFY has held for three cycles with
+wrap), then abs(D), then abs(D) > ``FALSE_LOCK_THRESH``. It is valid once VERIFY has held for three cycles with
 R ready, and it then judges ``i_nco_freq`` of three cycles earlier. At the window, VERIFY waits for a
-valid compare. If |D| is at most ``FALSE_LOCK_THRESH`` it goes to TRACK as before. Otherwise it goes to
+valid compare. If abs(D) is at most ``FALSE_LOCK_THRESH`` it goes to TRACK as before. Otherwise it goes to
 ESTIMATE and pulses ``o_ev_false_lock``. When the reference was ready at entry, VERIFY therefore lasts
 at least four cycles, which every window of one microsecond or more already gives.
 
