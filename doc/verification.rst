@@ -169,6 +169,143 @@ Test plan
      - ``noise_2ms``
      - No TRACK and no ``IRQ_STATUS.LOCK`` in 2 ms, with blind retries every 300 µs
 
+Cover points
+------------
+
+The cover points of the plan are ``cover property`` statements in ``dv/tb/bgm_tb_cover.sv``, which
+the bench instantiates. They watch the ports, the STATUS and ``IRQ_STATUS`` reads the bench already
+makes and the probe ``probe_ring_rd_index``. A controller state is seen only at the 5 µs poll, so a
+state shorter than the poll interval can be missed, and a path between states is counted within one
+hardware reset. The second word of each name is its plan row.
+
+``make coverage`` builds the bench with coverage, runs every default case and reads each point's hit
+count from the merged coverage data. The target fails when a point stays at zero, unless the point is
+listed in ``dv/coverage/unhit.txt`` with its reason. A case that fails still adds its data, because the
+coverage build writes the data file when a run ends in ``$fatal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 38 18
+
+   * - Cover point
+     - Plan row
+     - Hit when
+     - Case
+   * - ``c_clean_state_presence``
+     - Clean signal
+     - A STATUS read shows PRESENCE
+     - ``clean_10m``
+   * - ``c_clean_state_estimate``
+     - Clean signal
+     - A STATUS read shows ESTIMATE
+     - ``clean_10m``
+   * - ``c_clean_state_pullin``
+     - Clean signal
+     - A STATUS read shows PULLIN
+     - ``clean_10m``
+   * - ``c_clean_state_verify``
+     - Clean signal
+     - A STATUS read shows VERIFY
+     - ``clean_10m``
+   * - ``c_clean_state_track``
+     - Clean signal
+     - A STATUS read shows TRACK
+     - ``clean_10m``
+   * - ``c_clean_rewind_status``
+     - Clean signal
+     - A STATUS read shows ``REWIND`` set
+     - ``clean_4m``
+   * - ``c_clean_rewind_frame``
+     - Clean signal
+     - A good frame ends while the ring reader is still behind the index from which it jumped back
+       in VERIFY or TRACK, that is a frame sent before the lock
+     - ``clean_4m``
+   * - ``c_clean_rotation_0`` to ``c_clean_rotation_3``
+     - Clean signal
+     - A frame ends with ``TUSER.ROT`` 0, 1, 2 or 3
+     - all cases together
+   * - ``c_backpressure_tvalid_held``
+     - Backpressure
+     - ``TVALID`` stays high over two cycles of ``TREADY`` low
+     - ``backpressure_10m``
+   * - ``c_backpressure_user_gap``
+     - Backpressure
+     - A frame ends with ``TUSER.GAP``
+     - none, see ``dv/coverage/unhit.txt``
+   * - ``c_hw_reset_first_cycle_access``
+     - Hardware reset
+     - ``PSEL`` is high in the first cycle after reset
+     - every case
+   * - ``c_soft_reset_state_idle``
+     - Soft reset
+     - A STATUS read shows IDLE
+     - ``soft_reset_10m``
+   * - ``c_soft_reset_user_abort``
+     - Soft reset
+     - A frame ends with ``TUSER.ABORT``
+     - ``soft_reset_10m``
+   * - ``c_soft_reset_close``
+     - Soft reset
+     - The first frame to end after a soft reset is written carries ``ABORT``
+     - ``soft_reset_10m``
+   * - ``c_phase_jump_user_slip``
+     - Phase jump
+     - A frame ends with ``TUSER.SLIP``
+     - ``corner_phase_jump_10m``
+   * - ``c_phase_jump_user_parity``
+     - Phase jump
+     - A frame ends with ``TUSER.PARITY``
+     - ``corner_phase_jump_10m``
+   * - ``c_phase_jump_user_excursion``
+     - Phase jump
+     - A frame ends with ``TUSER.EXCURSION``
+     - none, see ``dv/coverage/unhit.txt``
+   * - ``c_agc_burst_user_ovr``
+     - AGC burst
+     - A frame ends with ``TUSER.OVR``
+     - ``corner_agc_burst_10m``
+   * - ``c_rate_change_commit_applied``
+     - Rate change
+     - A commit written after the first status poll is followed by a STATUS read with
+       ``COMMIT_BUSY`` clear
+     - ``corner_rate_change_4m``
+   * - ``c_dropout_state_hold``
+     - Dropout
+     - A STATUS read shows HOLD
+     - ``dropout_4m``
+   * - ``c_dropout_track_hold_track``
+     - Dropout
+     - STATUS reads show TRACK, then HOLD, then TRACK
+     - ``dropout_4m``
+   * - ``c_dropout_user_missed``
+     - Dropout
+     - A frame ends with ``TUSER.MISSED``
+     - ``dropout_4m``
+   * - ``c_dropout_user_lowq``
+     - Dropout
+     - A frame ends with ``TUSER.LOWQ``
+     - ``dropout_4m``
+   * - ``c_dropout_user_notrack``
+     - Dropout
+     - A frame ends with ``TUSER.NOTRACK``
+     - ``dropout_4m``
+   * - ``c_quarter_rate_state_reacquire``
+     - Quarter rate
+     - A STATUS read shows REACQUIRE
+     - ``corner_quarter_rate_1m``
+   * - ``c_quarter_rate_hold_reacquire``
+     - Quarter rate
+     - STATUS reads show HOLD, then REACQUIRE
+     - ``corner_quarter_rate_1m``
+   * - ``c_noise_blind_retry``
+     - Noise alone
+     - An ``IRQ_STATUS`` read shows ``TIMEOUT`` (a blind retry)
+     - ``noise_2ms``
+   * - ``c_apb_pslverr``
+     - (none)
+     - An APB access ends with ``PSLVERR``
+     - none, see ``dv/coverage/unhit.txt``
+
 Measured targets
 ----------------
 

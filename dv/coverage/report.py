@@ -62,6 +62,53 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+# Plan rows of doc/verification.rst, named by the second word of a bench cover point (c_<row>_<event>)
+PLAN_ROWS = [
+    "clean",
+    "doppler",
+    "backpressure",
+    "hw_reset",
+    "soft_reset",
+    "bin_edge",
+    "quarter_rate",
+    "phase_jump",
+    "agc_burst",
+    "rate_change",
+    "dropout",
+    "noise",
+    "apb",
+]
+
+
+def plan_row(name):
+    for row in PLAN_ROWS:
+        if name.startswith(f"c_{row}_"):
+            return row
+    return "?"
+
+
+def cover_name(page, comment):
+    # Verilator puts the label of a cover property in the comment and the scope in the page
+    return comment or page.split("/", 1)[-1]
+
+
+def read_unhit(path):
+    allowed = {}
+    problems = []
+    if path is None or not path.exists():
+        return allowed, problems
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        parts = line.split(None, 1)
+        if len(parts) < 2:
+            problems.append(f"{path}:{number}: needs a cover point and a reason")
+            continue
+        allowed[parts[0]] = parts[1]
+    return allowed, problems
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("data")
@@ -69,6 +116,8 @@ def main():
     parser.add_argument("--filelist", type=pathlib.Path)
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--label", help="print only the total, under this name")
+    parser.add_argument("--unhit", type=pathlib.Path, help="cover points allowed to stay unhit")
+    parser.add_argument("--bench", help="source prefix whose cover points must all be hit")
     args = parser.parse_args()
 
     points = read_points(args.data)
@@ -144,14 +193,43 @@ def main():
             print("not measured (no run compiles them or they hold no code): " + " ".join(absent))
 
     # Cover points of the benches
-    print(f"cover points: {len(user_hits)}")
-    for (source, line, page, comment), count in sorted(user_hits.items()):
-        name = comment or page.split("/", 1)[-1]
-        print(f"  {count:10}  {source}:{line}  {name}")
+    allowed, unhit_problems = read_unhit(args.unhit)
+    problems += unhit_problems
+    for problem in unhit_problems:
+        print(problem)
+    names = collections.defaultdict(int)
+    rows = {}
+    for (source, line, page, comment), count in user_hits.items():
+        name = cover_name(page, comment)
+        names[(source, name)] += count
+        rows[(source, name)] = line
+    print(f"cover points: {len(names)}")
+    print(f"  {'hits':>10}  {'plan row':14} {'cover point':34} source")
+    missed = []
+    for (source, name), count in sorted(names.items()):
+        gated = args.bench is not None and source.startswith(args.bench)
+        note = ""
+        if gated and count == 0:
+            if name in allowed:
+                note = f"  unhit, listed: {allowed[name]}"
+            else:
+                note = "  UNHIT"
+                missed.append(name)
+        elif gated and name in allowed:
+            note = "  hit but listed in the unhit file"
+        row = plan_row(name) if gated else "-"
+        print(f"  {count:10}  {row:14} {name:34} {source}:{rows[(source, name)]}{note}")
+    if args.bench is not None:
+        bench_names = {name for source, name in names if source.startswith(args.bench)}
+        for name in sorted(set(allowed) - bench_names):
+            problems.append(f"{args.unhit}: {name} is not a cover point of {args.bench}")
+            print(problems[-1])
+    if missed:
+        print(f"cover points unhit and not listed in {args.unhit}: {' '.join(missed)}")
 
-    ok = not problems and line_total >= args.minimum and branch_total >= args.minimum
+    ok = not problems and not missed and line_total >= args.minimum and branch_total >= args.minimum
     print(f"coverage {'PASS' if ok else 'FAIL'}: lines {line_total:.1f}%, branches {branch_total:.1f}%, "
-          f"required {args.minimum:.0f}% each")
+          f"required {args.minimum:.0f}% each, {len(missed)} cover points unhit")
     return 0 if ok else 1
 
 

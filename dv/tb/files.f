@@ -1,4 +1,5 @@
 --timescale 1ps/1ps
 dv/tb/bgm_tb_if.sv
 dv/tb/bgm_tb_pkg.sv
+dv/tb/bgm_tb_cover.sv
 dv/tb/tb_bgm_top.sv

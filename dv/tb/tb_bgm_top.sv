@@ -42,6 +42,13 @@ module tb_bgm_top;
       .o_irq      (tb_if.irq)
   );
 
+  // COVER POINTS
+  bgm_tb_cover cover_points (
+      .clk          (clk),
+      .tb_if        (tb_if),
+      .ring_rd_index(dut.probe_ring_rd_index)
+  );
+
   // TEST
   bgm_env env;
   longint cycles;
