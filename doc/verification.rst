@@ -388,59 +388,34 @@ register reset value of 0.02.
 Status
 ------
 
-What has been run:
-
-- The model yardsticks above, with both timing detectors.
-- The bench on a behavioural stand-in of ``bgm_top`` kept under ``build/``: clean, backpressure,
-  hardware reset, rate change and noise cases pass, and injected faults (a flipped bit, a duplicated
-  frame, a dropped frame) are each caught.
-- Every default case once on the RTL in the tree at the time of writing, built from all of ``rtl/``
-  (``make top-all``, six at a time, 3 minutes 11 seconds of wall time). The top ran at about 84,000
-  clocks per second with ``-O2``, so 1 ms of signal takes about 4.3 s.
+Every default case in ``dv/tests/cases`` passes on the RTL as committed (``make test``, which also runs
+every unit test). The measured targets were run once each on the RTL before the last two controller and
+ring changes (the VERIFY frequency check and the raised rewind floor):
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 10 60
+   :widths: 22 38 40
 
-   * - Case
+   * - Target run
+     - Requirement
      - Result
-     - Failure seen
-   * - ``clean_4m``, ``clean_10m``, ``clean_90m``, ``doppler_10m``, ``doppler_90m``,
-       ``backpressure_10m``, ``corner_phase_jump_10m``, ``noise_2ms``
-     - pass
-     -
-   * - ``doppler_4m``, ``dropout_4m``, ``corner_rate_change_4m``
-     - fail
-     - Frames sent between the onset and the lock are not delivered and no frame is flagged for them
-       (``CNT_HEAD_LOST`` 0). ``clean_4m``, at 0 Hz, is delivered from the onset.
-   * - ``clean_1m``
-     - fail
-     - Lock is lost in VERIFY at 30 dB, TRACK comes 1.68 ms after the onset, 1 good frame of 3 needed
-   * - ``doppler_1m``
-     - fail
-     - Every frame has the right bits but is flagged EXCURSION
-   * - ``corner_agc_burst_10m``
-     - fail
-     - After the burst the block goes to HOLD and no good frame follows in the remaining 0.9 ms
-   * - ``corner_bin_edge_4m``
-     - fail
-     - Estimate within 5 Hz, then VERIFY falls back to ESTIMATE, no TRACK within 2.5 ms
-   * - ``corner_quarter_rate_1m``
-     - fail
-     - No TRACK before the dropout (VERIFY falls back to ESTIMATE)
-   * - ``hw_reset_10m``
-     - fail
-     - RTL assertion ``a_mu_window`` in ``bgm_farrow`` just after TRACK, before the reset
-   * - ``soft_reset_10m``
-     - fail
-     - RTL assertion ``a_lock_changes_after_compare`` in ``bgm_phase_lock`` at the soft reset
+   * - ``make top-acq``
+     - 15 of 16 seeds lock within 2.5 ms at 5 dB from any offset within 200 kHz, no bit lost at 4 Mbps
+     - 14 of 16. Seeds 0 and 15 lose lock in VERIFY after a pull-in at 5 dB, fall back to ESTIMATE and
+       miss 2.5 ms. Every seed that reached TRACK delivered from the first frame after the onset. Not met.
+   * - ``make top-falselock``
+     - No lock in 2 ms of noise on 16 seeds
+     - 16 of 16. Met.
+   * - ``make top-ber``
+     - BER 1e-3 within 0.5 dB of the float model at 10 and 90 Mbps, 200,000 bits per point
+     - At 1e-3 the RTL needs 7.49 dB at 10 Mbps and 7.45 dB at 90 Mbps against the model's 7.30 and
+       7.22 dB. The run reports the target not met because two 5 dB points fall short: at 90 Mbps the
+       5 dB run delivered no bits, and at 10 Mbps it counted 195,552 bits.
+   * - ``make top-jitter``
+     - Phase-error variance within twice the bound from 5 to 10 dB
+     - 1.71 times at 7 dB and 1.58 times at 10 dB. At 5 dB 17.2 times, dominated by timing slips of the
+       squared-signal detector. Not met.
 
-Two measured targets ran on the same RTL:
-
-- ``make top-falselock``: 16 of 16 seeds stayed out of TRACK. Target met.
-- ``make top-acq``: 0 of 16 seeds passed. Seven reached TRACK, six of them within 2.5 ms of the onset
-  (1.93 to 2.36 ms) and one at 2.66 ms, and none delivered the frames sent before the lock. Target not
-  met.
-
-Not run yet: the default cases on the integrated file list ``rtl/bgm_top.f``, ``make top-ber`` and
-``make top-jitter`` on the RTL, and coverage collection.
+The float model (``make model-yardstick``) reaches BER 1e-3 at 7.30 dB at 10 Mbps and 7.22 dB at 90 Mbps,
+and a phase-error variance of 4.65, 1.55 and 1.42 times the bound at 5, 7 and 10 dB with the timing
+detector of the timing section.

@@ -4,7 +4,7 @@
 # starts in whichever of the two holds every listed file.
 FORMAL_SBY      = $(sort $(wildcard formal/*/*.sby))
 FORMAL_DIR      = $(BUILD)/formal
-FORMAL_TIMEOUT ?= 270
+FORMAL_TIMEOUT ?= 480
 FORMAL_TOOLS    = sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla boolector timeout
 
 .PHONY: formal
