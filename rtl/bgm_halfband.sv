@@ -23,99 +23,32 @@ module bgm_halfband
   localparam int NSUM1 = (NPROD + 1) / 2;
   localparam int NSUM2 = (NSUM1 + 1) / 2;
   localparam int SUM_W = PROD_W + 3;
-  localparam int FILL_W = $clog2(TAPS + 1);
-  localparam bgm_flags_t OR_MASK = '{
-      ovr: 1'b1,
-      gap: 1'b1,
-      lowq: 1'b1,
-      parity: 1'b1,
-      excursion: 1'b1,
-      default: 1'b0
-  };
 
   typedef logic signed [PRE_W-1:0] pre_t;
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  // DELAY LINE
-  logic signed [  FE_W-1:0] line_i_r    [TAPS];
-  logic signed [  FE_W-1:0] line_q_r    [TAPS];
-  bgm_flags_t               line_flags_r[TAPS];
-  logic        [FILL_W-1:0] fill_r;
-  logic        [FILL_W-1:0] fill_nxt;
-  logic                     phase_r;
-  logic                     phase_nxt;
-  logic                     fire_r;
-  logic                     fire_nxt;
-
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      line_i_r[0] <= i_smp.i;
-      line_q_r[0] <= i_smp.q;
-      line_flags_r[0] <= i_smp.flags & OR_MASK;
-      for (int k = 1; k < TAPS; k++) begin
-        line_i_r[k] <= line_i_r[k-1];
-        line_q_r[k] <= line_q_r[k-1];
-        line_flags_r[k] <= line_flags_r[k-1];
-      end
-    end
-  end
-
-  // Outputs start once the line holds TAPS samples taken after the flush.
-  always_comb begin
-    fill_nxt  = fill_r;
-    phase_nxt = phase_r;
-    fire_nxt  = 1'b0;
-    if (i_valid) begin
-      phase_nxt = ~phase_r;
-      if (fill_r != FILL_W'(TAPS)) begin
-        fill_nxt = fill_r + 1'b1;
-      end
-      fire_nxt = phase_r && (fill_nxt == FILL_W'(TAPS));
-    end
-    if (i_flush) begin
-      fill_nxt  = '0;
-      phase_nxt = 1'b0;
-      fire_nxt  = 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fill_r  <= '0;
-      phase_r <= 1'b0;
-      fire_r  <= 1'b0;
-    end else begin
-      fill_r  <= fill_nxt;
-      phase_r <= phase_nxt;
-      fire_r  <= fire_nxt;
-    end
-  end
-
-  // PRE-ADD SYMMETRIC PAIRS
+  // DELAY LINE AND PRE-ADD
+  logic fire_r;
   pre_t pre_i_r[NPROD];
   pre_t pre_q_r[NPROD];
   bgm_flags_t flags_p1_r;
-  bgm_flags_t span_flags;
 
-  always_comb begin
-    span_flags = '0;
-    for (int k = 0; k < TAPS; k++) begin
-      span_flags = span_flags | line_flags_r[k];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (fire_r) begin
-      pre_i_r[0] <= PRE_W'(line_i_r[HALF]);
-      pre_q_r[0] <= PRE_W'(line_q_r[HALF]);
-      for (int k = 1; k <= HALF; k++) begin
-        pre_i_r[k] <= PRE_W'(line_i_r[HALF-k]) + PRE_W'(line_i_r[HALF+k]);
-        pre_q_r[k] <= PRE_W'(line_q_r[HALF-k]) + PRE_W'(line_q_r[HALF+k]);
-      end
-      flags_p1_r <= span_flags;
-    end
-  end
+  bgm_fir_front #(
+      .TAPS (TAPS),
+      .NPRE (NPROD),
+      .PRE_W(PRE_W)
+  ) u_front (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_valid     (i_valid),
+      .i_smp       (i_smp),
+      .o_fire      (fire_r),
+      .o_pre_i     (pre_i_r),
+      .o_pre_q     (pre_q_r),
+      .o_span_flags(flags_p1_r)
+  );
 
   // MULTIPLY
   prod_t prod_i_r[NPROD];
@@ -219,8 +152,6 @@ module bgm_halfband
     else $fatal(1, "adder tree holds at most eight products");
   end
 
-  // A decimate-by-two filter never fires on consecutive clocks.
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fire_r |=> !fire_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(o_smp));
 `endif
 

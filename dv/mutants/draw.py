@@ -49,6 +49,7 @@ TEST_OF = [
     ("bgm_cic", "decim"),
     ("bgm_halfband", "decim"),
     ("bgm_decim", "decim"),
+    ("bgm_fir", "decim"),
     ("bgm_agc", "agc"),
     ("bgm_presence", "presence"),
     ("bgm_est", "estimator"),

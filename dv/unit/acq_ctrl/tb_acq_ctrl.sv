@@ -933,6 +933,15 @@ module tb_acq_ctrl;
     if (state != ST_REACQUIRE) $fatal(1, "rate change");
     nco_freq = nco_freq + 32'd100_000_000;
     wait_state(ST_TRACK, 40);
+
+    // clear from HOLD, so that the clear arc of every state is taken whatever the random run does
+    set_lock(1'b0);
+    wait_state(ST_HOLD, 2);
+    clear = 1'b1;
+    step();
+    if (state != ST_IDLE || !mark_clear) $fatal(1, "clear from HOLD");
+    step(3);
+    clear = 1'b0;
     enable = 1'b0;
     step(2);
     nco_freq = '0;

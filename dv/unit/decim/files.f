@@ -1,5 +1,6 @@
 rtl/bgm_pkg.sv
 rtl/bgm_cic.sv
+rtl/bgm_fir_front.sv
 rtl/bgm_halfband.sv
 rtl/bgm_decim_comp.sv
 rtl/bgm_decim.sv

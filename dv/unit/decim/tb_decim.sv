@@ -123,13 +123,13 @@ module tb_decim;
   always @(posedge clk) begin
     if (comp_fill >= COMP_TAPS) begin
       for (int k = 0; k < COMP_TAPS; k++) begin
-        if (u_dut.u_comp.line_i_r[k] != comp_history[k].i ||
-            u_dut.u_comp.line_q_r[k] != comp_history[k].q ||
-            u_dut.u_comp.line_flags_r[k] != comp_history[k].flags) begin
+        if (u_dut.u_comp.u_front.line_i_r[k] != comp_history[k].i ||
+            u_dut.u_comp.u_front.line_q_r[k] != comp_history[k].q ||
+            u_dut.u_comp.u_front.line_flags_r[k] != comp_history[k].flags) begin
           $fatal(1, "cycle %0d: compensation filter tap %0d holds %0d %0d %h, expected %0d %0d %h",
-                 cycle, k, int'(u_dut.u_comp.line_i_r[k]), int'(u_dut.u_comp.line_q_r[k]),
-                 u_dut.u_comp.line_flags_r[k], int'(comp_history[k].i), int'(comp_history[k].q),
-                 comp_history[k].flags);
+                 cycle, k, int'(u_dut.u_comp.u_front.line_i_r[k]),
+                 int'(u_dut.u_comp.u_front.line_q_r[k]), u_dut.u_comp.u_front.line_flags_r[k],
+                 int'(comp_history[k].i), int'(comp_history[k].q), comp_history[k].flags);
         end
       end
     end
