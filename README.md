@@ -52,12 +52,15 @@ make ci
 ```
 
 Individual targets: `make lint`, `make elab`, `make test`, `make unit-<name>`, `make top-<case>`,
-`make formal`, `make coverage`, `make mutants`, `make synth`, `make pnr`.
+`make formal`, `make coverage`, `make mutants`, `make synth`, `make pnr`. The target runs `make top-acq`,
+`make top-falselock`, `make top-ber` and `make top-jitter` sit outside `make ci`. `make synth` takes the
+full-size design, while `make pnr` lays out sub-units one by one from the same configuration and SDC in
+`syn/`, because the full design is far past 40,000 cells (see `syn/README.rst`).
 
 ## Measured results
 
 Each figure names the make target that measured it. The target runs were made once on the RTL before
-the last two controller and ring changes, and the synthesis run on the RTL before the last timing fixes.
+the last controller, ring and decimator changes, and the synthesis run on the RTL before the last timing fixes.
 
 | Measure | Requirement | Result | Target |
 | --- | --- | --- | --- |
