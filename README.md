@@ -71,7 +71,7 @@ the last controller, ring and decimator changes, and the synthesis run on the RT
 | Phase-error variance over the bound, 5 / 7 / 10 dB | at most 2 | 17.2 / 1.71 / 1.58 (5 dB not met) | `make top-jitter` |
 | Float model BER 1e-3, 10 / 90 Mbps | yardstick | 7.30 / 7.22 dB | `make model-yardstick` |
 | Default test suite | all pass | 34 of 34 (16 unit tests, 18 top-level cases) | `make test` |
-| RTL line and branch coverage, unit and top-level runs | 90 % | 98.4 % of lines, 97.9 % of branches; 26 of 31 cover points hit, 5 listed in `dv/coverage/unhit.txt` | `make coverage` |
+| RTL line and branch coverage, unit and top-level runs | 90 % | 99.3 % of lines, 98.7 % of branches; 26 of 31 cover points hit, 5 listed in `dv/coverage/unhit.txt` | `make coverage` |
 | Formal proofs | all proved | 5 of 5: controller bounds unbounded, NCO phase continuity by induction at depth 4, ring order and data bounded at depths 32 and 24, ring covers reached | `make formal` |
 | Mutants | 30, at most two waived | 28 killed, 2 waived (`dv/mutants/waivers.tsv`) | `make mutants` |
 | Worst setup slack at the slow corner, 2.777 ns | no negative slack | -415 ps in the Eb/N0 reciprocal, since replaced by a constant table and not rerun | `make synth` |
@@ -107,6 +107,9 @@ built. Failing test cases, if any, are listed with their reasons in `dv/known_is
 - Two cover points of the top bench never fire although their cases pass (`c_rate_change_commit_applied`
   and `c_clean_rewind_frame`). Both are bench faults not yet found and are listed in
   `dv/coverage/unhit.txt`.
+- The coverage totals count the three generated constant tables (sine, twiddle and droop), which make up
+  about half of the counted lines. Without them an earlier unit-only run gave 98.6 % of lines and 96.1 %
+  of branches.
 - Synthesis and timing were not rerun after the Eb/N0 reciprocal became a constant table and the loop
   correction FIFOs were cut to their primed depth.
 - Area: the full design synthesizes to about 606,000 cells (`make synth`, RTL before the last timing
