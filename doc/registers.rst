@@ -36,7 +36,8 @@ read has no side effect. A write takes effect at the end of its access cycle. ``
 
 The ``CTRL`` bits all sit in byte 0, so a ``CTRL`` write with ``PSTRB[0]`` low does nothing. A write to a
 counter clears it whatever the data and strobes. ``C0_DATA`` reads and writes the shadow C0 tap selected
-by ``C0_ADDR``. With ``C0_ADDR`` at 21 or above it reads 0 and a write is ignored without an error.
+by ``C0_ADDR``. The filter is symmetric, so only taps 0 to 10 are held and tap 20 − k repeats tap k.
+With ``C0_ADDR`` at 11 or above ``C0_DATA`` reads 0 and a write is ignored without an error.
 ``C0_ADDR`` is an ordinary RW register and does not advance on its own.
 
 Register map
@@ -742,7 +743,7 @@ together, so ``FREQ`` and ``FREQ_FRAC`` read in two transfers may come from diff
      - INDEX
      - RW
      - 0
-     - Tap index for ``C0_DATA`` (not shadowed)
+     - Tap index for ``C0_DATA``, 0 to 10 (not shadowed)
    * - 0x170
      - ``C0_DATA``
      - 15:0
@@ -983,7 +984,7 @@ The reset values follow from R = 10 Mbps and D = 8, with the formulas of the uni
   128·2^-22) are provisional until the timing section gives design values.
 - The C0 taps are the carrier section's table, the Laurent C0 pulse for BT = 0.25 at four samples per
   bit with a centre tap of 0.5 in Q1.15: 0, 5, 49, 265, 978, 2639, 5476, 9155, 12807, 15438, 16384 for
-  taps 0 to 10, mirrored for taps 11 to 20. The Wiener taps are w0 = w2 = -0.0859984 (0xFA7F) and
+  taps 0 to 10. The filter mirrors them onto taps 20 to 11. The Wiener taps are w0 = w2 = -0.0859984 (0xFA7F) and
   w1 = 1.0116342 (0x40BF) in Q2.14.
 - The front end uses the settings recommended in its section: ``AGC_TARGET`` 512, attack 2, decay 4,
   presence window 2^10, floor 2^4, on ratio 22/16 and hysteresis 3/16. ``DC_SHIFT`` of 14 gives a time
@@ -1102,7 +1103,7 @@ Requests in the same cycle
      - The close runs with the datapath held clear, and the clear is released after the clear step
    * - ``EST_REQUEST`` while the estimator is busy or the controller is not in TRACK
      - Ignored by the controller
-   * - ``C0_DATA`` write with ``C0_ADDR`` of 21 or more
+   * - ``C0_DATA`` write with ``C0_ADDR`` of 11 or more
      - Dropped without an error
    * - Access in reset or in the first cycle after it
      - Waits with ``PREADY`` low

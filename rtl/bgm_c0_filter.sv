@@ -1,29 +1,31 @@
-// Programmable C0 matched filter on both arms at four samples per bit.
+// Programmable symmetric C0 matched filter on both arms at four samples per bit.
 module bgm_c0_filter
   import bgm_pkg::*;
 (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic                            i_clear,
-    input  logic        [C0_TAPS-1:0][15:0] i_taps,
-    input  logic                            i_valid,
-    input  bgm_bb_smp_t                     i_smp,
-    output logic                            o_valid,
-    output bgm_bb_smp_t                     o_smp
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_clear,
+    input  logic        [C0_COEFS-1:0][15:0] i_taps,
+    input  logic                             i_valid,
+    input  bgm_bb_smp_t                      i_smp,
+    output logic                             o_valid,
+    output bgm_bb_smp_t                      o_smp
 );
 
   localparam int CENTRE = C0_TAPS / 2;
-  localparam int PROD_W = 2 * BB_W;
-  localparam int N1 = (C0_TAPS + 1) / 2;
+  localparam int PRE_W = BB_W + 1;
+  localparam int PROD_W = PRE_W + 16;
+  localparam int N1 = (C0_COEFS + 1) / 2;
   localparam int N2 = (N1 + 1) / 2;
   localparam int N3 = (N2 + 1) / 2;
   localparam int N4 = (N3 + 1) / 2;
-  localparam int N5 = (N4 + 1) / 2;
-  localparam int SUM_W = PROD_W + 5;
+  localparam int SUM_W = PROD_W + 4;
   localparam int OUT_SHIFT = 15;
-  localparam int STAGES = 7;  // product, five adder levels, round
+  localparam int ROUND_W = SUM_W - OUT_SHIFT;
+  localparam int STAGES = 7;  // product, four adder levels, round, saturate
 
   typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [ROUND_W-1:0] round_t;
 
   // Sticky flags are ORed over the span, the others come from the centre tap.
   function automatic bgm_flags_t span_flags(input bgm_flags_t centre,
@@ -40,28 +42,53 @@ module bgm_c0_filter
     return f;
   endfunction
 
-  function automatic logic signed [BB_W-1:0] round_sat(input sum_t sum);
-    sum_t rounded;
-    rounded = (sum + (sum_t'(1) <<< (OUT_SHIFT - 1))) >>> OUT_SHIFT;
-    if (rounded > sum_t'(2 ** (BB_W - 1) - 1)) return {1'b0, {(BB_W - 1) {1'b1}}};
-    if (rounded < -sum_t'(2 ** (BB_W - 1))) return {1'b1, {(BB_W - 1) {1'b0}}};
-    return rounded[BB_W-1:0];
+  function automatic logic [BB_W-1:0] saturate(input round_t value);
+    if (value > round_t'(2 ** (BB_W - 1) - 1)) return {1'b0, {(BB_W - 1) {1'b1}}};
+    if (value < -round_t'(2 ** (BB_W - 1))) return {1'b1, {(BB_W - 1) {1'b0}}};
+    return value[BB_W-1:0];
   endfunction
 
-  // DELAY LINE
-  logic signed [C0_TAPS-1:0][BB_W-1:0] line_i_r;
-  logic signed [C0_TAPS-1:0][BB_W-1:0] line_q_r;
+  // DELAY LINE AND PRE-ADDER
+  // The pre-adder reads the line as it stands after the shift and is registered with it, so a
+  // sample meets the taps in the cycle after it enters, as it did before folding. The oldest sample
+  // is never stored, it is folded while it shifts out of line_i_r[C0_TAPS-2].
+  logic [C0_TAPS-2:0][BB_W-1:0] line_i_r;
+  logic [C0_TAPS-2:0][BB_W-1:0] line_q_r;
   bgm_flags_t [C0_TAPS-1:0] line_flags_r;
+  logic [C0_TAPS-1:0][BB_W-1:0] window_i;
+  logic [C0_TAPS-1:0][BB_W-1:0] window_q;
+  logic [C0_COEFS-1:0][PRE_W-1:0] pre_i_nxt;
+  logic [C0_COEFS-1:0][PRE_W-1:0] pre_q_nxt;
+  logic [C0_COEFS-1:0][PRE_W-1:0] pre_i_r;
+  logic [C0_COEFS-1:0][PRE_W-1:0] pre_q_r;
+
+  assign window_i = {line_i_r, i_smp.i};
+  assign window_q = {line_q_r, i_smp.q};
+
+  always_comb begin
+    for (int k = 0; k < CENTRE; k++) begin
+      pre_i_nxt[k] = {window_i[k][BB_W-1], window_i[k]} +
+          {window_i[C0_TAPS-1-k][BB_W-1], window_i[C0_TAPS-1-k]};
+      pre_q_nxt[k] = {window_q[k][BB_W-1], window_q[k]} +
+          {window_q[C0_TAPS-1-k][BB_W-1], window_q[C0_TAPS-1-k]};
+    end
+    pre_i_nxt[CENTRE] = {window_i[CENTRE][BB_W-1], window_i[CENTRE]};
+    pre_q_nxt[CENTRE] = {window_q[CENTRE][BB_W-1], window_q[CENTRE]};
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       line_i_r <= '0;
       line_q_r <= '0;
       line_flags_r <= '0;
+      pre_i_r <= '0;
+      pre_q_r <= '0;
     end else if (i_valid) begin
-      line_i_r <= {line_i_r[C0_TAPS-2:0], i_smp.i};
-      line_q_r <= {line_q_r[C0_TAPS-2:0], i_smp.q};
+      line_i_r <= window_i[C0_TAPS-2:0];
+      line_q_r <= window_q[C0_TAPS-2:0];
       line_flags_r <= {line_flags_r[C0_TAPS-2:0], i_smp.flags};
+      pre_i_r <= pre_i_nxt;
+      pre_q_r <= pre_q_nxt;
     end
   end
 
@@ -80,17 +107,15 @@ module bgm_c0_filter
   end
 
   // PRODUCTS
-  logic signed [C0_TAPS-1:0][PROD_W-1:0] prod_i_nxt;
-  logic signed [C0_TAPS-1:0][PROD_W-1:0] prod_q_nxt;
-  logic signed [C0_TAPS-1:0][PROD_W-1:0] prod_i_r;
-  logic signed [C0_TAPS-1:0][PROD_W-1:0] prod_q_r;
-  bgm_flags_t [STAGES-1:0] flags_r;
-  bgm_flags_t [STAGES-1:0] flags_nxt;
+  logic signed [C0_COEFS-1:0][PROD_W-1:0] prod_i_nxt;
+  logic signed [C0_COEFS-1:0][PROD_W-1:0] prod_q_nxt;
+  logic signed [C0_COEFS-1:0][PROD_W-1:0] prod_i_r;
+  logic signed [C0_COEFS-1:0][PROD_W-1:0] prod_q_r;
 
   always_comb begin
-    for (int k = 0; k < C0_TAPS; k++) begin
-      prod_i_nxt[k] = $signed(line_i_r[k]) * $signed(i_taps[k]);
-      prod_q_nxt[k] = $signed(line_q_r[k]) * $signed(i_taps[k]);
+    for (int k = 0; k < C0_COEFS; k++) begin
+      prod_i_nxt[k] = $signed(pre_i_r[k]) * $signed(i_taps[k]);
+      prod_q_nxt[k] = $signed(pre_q_r[k]) * $signed(i_taps[k]);
     end
   end
 
@@ -99,13 +124,12 @@ module bgm_c0_filter
   sum_t [N2-1:0] sum2_i_r, sum2_q_r, sum2_i_nxt, sum2_q_nxt;
   sum_t [N3-1:0] sum3_i_r, sum3_q_r, sum3_i_nxt, sum3_q_nxt;
   sum_t [N4-1:0] sum4_i_r, sum4_q_r, sum4_i_nxt, sum4_q_nxt;
-  sum_t [N5-1:0] sum5_i_r, sum5_q_r, sum5_i_nxt, sum5_q_nxt;
 
   always_comb begin
     for (int k = 0; k < N1; k++) begin
       sum1_i_nxt[k] = sum_t'($signed(prod_i_r[2*k]));
       sum1_q_nxt[k] = sum_t'($signed(prod_q_r[2*k]));
-      if (2 * k + 1 < C0_TAPS) begin
+      if (2 * k + 1 < C0_COEFS) begin
         sum1_i_nxt[k] = sum1_i_nxt[k] + sum_t'($signed(prod_i_r[2*k+1]));
         sum1_q_nxt[k] = sum1_q_nxt[k] + sum_t'($signed(prod_q_r[2*k+1]));
       end
@@ -134,19 +158,27 @@ module bgm_c0_filter
         sum4_q_nxt[k] = sum4_q_nxt[k] + sum3_q_r[2*k+1];
       end
     end
-    for (int k = 0; k < N5; k++) begin
-      sum5_i_nxt[k] = sum4_i_r[2*k];
-      sum5_q_nxt[k] = sum4_q_r[2*k];
-      if (2 * k + 1 < N4) begin
-        sum5_i_nxt[k] = sum5_i_nxt[k] + sum4_i_r[2*k+1];
-        sum5_q_nxt[k] = sum5_q_nxt[k] + sum4_q_r[2*k+1];
-      end
-    end
+  end
+
+  // ROUNDING
+  localparam sum_t HALF = sum_t'(1) <<< (OUT_SHIFT - 1);
+
+  round_t round_i_nxt;
+  round_t round_q_nxt;
+  round_t round_i_r;
+  round_t round_q_r;
+
+  always_comb begin
+    round_i_nxt = round_t'((sum4_i_r[0] + HALF) >>> OUT_SHIFT);
+    round_q_nxt = round_t'((sum4_q_r[0] + HALF) >>> OUT_SHIFT);
   end
 
   // FLAG PIPELINE
+  bgm_flags_t [STAGES-2:0] flags_r;
+  bgm_flags_t [STAGES-2:0] flags_nxt;
+
   always_comb begin
-    flags_nxt = {flags_r[STAGES-2:0], span_flags(line_flags_r[CENTRE], line_flags_r)};
+    flags_nxt = {flags_r[STAGES-3:0], span_flags(line_flags_r[CENTRE], line_flags_r)};
   end
 
   // DATAPATH REGISTERS
@@ -154,8 +186,8 @@ module bgm_c0_filter
   bgm_bb_smp_t out_r;
 
   always_comb begin
-    out_nxt.i = round_sat(sum5_i_r[0]);
-    out_nxt.q = round_sat(sum5_q_r[0]);
+    out_nxt.i = saturate(round_i_r);
+    out_nxt.q = saturate(round_q_r);
     out_nxt.flags = flags_r[STAGES-2];
   end
 
@@ -170,8 +202,8 @@ module bgm_c0_filter
     sum3_q_r <= sum3_q_nxt;
     sum4_i_r <= sum4_i_nxt;
     sum4_q_r <= sum4_q_nxt;
-    sum5_i_r <= sum5_i_nxt;
-    sum5_q_r <= sum5_q_nxt;
+    round_i_r <= round_i_nxt;
+    round_q_r <= round_q_nxt;
     flags_r <= flags_nxt;
     out_r <= out_nxt;
   end
@@ -181,6 +213,11 @@ module bgm_c0_filter
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  initial begin
+    a_coefs_fold :
+    assert (C0_TAPS % 2 == 1 && C0_COEFS == CENTRE + 1)
+    else $fatal(1, "C0_COEFS must be C0_TAPS / 2 + 1 for an odd C0_TAPS");
+  end
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));
   a_out_known :

@@ -23,6 +23,7 @@ package bgm_pkg;
   localparam int TIM_LOOP_DELAY = 64;
   localparam int FLAG_LAG = 256;  // bits by which a late flag may trail the bit it marks
   localparam int C0_TAPS = 21;  // C0 filter length at 4 samples per bit
+  localparam int C0_COEFS = 11;  // programmable taps of the symmetric filter, centre last
   localparam int PHASE_W = 32;  // NCO phase, one turn = 2^32
   localparam int FREQ_FRAC_W = 24;  // fractional bits below the 32-bit frequency word
   localparam int FREQ_EXT_W = PHASE_W + FREQ_FRAC_W;
@@ -178,7 +179,7 @@ package bgm_pkg;
     bgm_lock_cfg_t tim_lock;
     logic [15:0] exc_thresh;
     logic [3:0] exc_shift;
-    logic [C0_TAPS-1:0][15:0] c0_taps;
+    logic [C0_COEFS-1:0][15:0] c0_taps;
     logic [15:0] wiener_w0;
     logic [15:0] wiener_w1;
     logic [15:0] wiener_w2;

@@ -235,9 +235,9 @@ module bgm_regs
       end
     end
 
-    // A tap index past the last tap drops the write.
+    // A tap index past the centre tap drops the write.
     tap_nxt = tap_r;
-    for (int n = 0; n < C0_TAPS; n++) begin
+    for (int n = 0; n < C0_COEFS; n++) begin
       if (tap_write && tap_index == 5'(n)) begin
         tap_nxt[n] = (tap_r[n] & ~strobe_mask[15:0]) | (wdata[15:0] & strobe_mask[15:0]);
       end
@@ -361,7 +361,7 @@ module bgm_regs
       REG_EST_MEAN:     rdata = i_status.est_mean;
       REG_DOPPLER_RATE: rdata = i_status.doppler_rate;
       REG_RING_LEVEL:   rdata = 32'(i_status.ring_level);
-      REG_C0_DATA:      rdata = (tap_index < 5'(C0_TAPS)) ? 32'(tap_r[tap_index]) : '0;
+      REG_C0_DATA:      rdata = (tap_index < 5'(C0_COEFS)) ? 32'(tap_r[tap_index]) : '0;
       default:          ;
     endcase
   end

@@ -53,7 +53,7 @@ package bgm_regs_pkg;
 
   typedef logic [NUM_WORDS-1:0][31:0] words_t;
   typedef logic [NUM_WORDS-1:0][APB_AW-1:0] addrs_t;
-  typedef logic [C0_TAPS-1:0][15:0] taps_t;
+  typedef logic [C0_COEFS-1:0][15:0] taps_t;
 
   localparam addrs_t WORD_ADDR = {
     REG_ACQ_CFG,
@@ -197,18 +197,9 @@ package bgm_regs_pkg;
     32'h0000_0000  // IRQ_ENABLE
   };
 
-  // Laurent C0 pulse for BT = 0.25 at 4 samples per bit, Q1.15 with a centre tap of 0.5
+  // Laurent C0 pulse for BT = 0.25 at 4 samples per bit, Q1.15 with a centre tap of 0.5. The
+  // filter mirrors taps 0 to 9 onto taps 20 to 11.
   localparam taps_t C0_RESET = {
-    16'h0000,
-    16'h0005,
-    16'h0031,
-    16'h0109,
-    16'h03D2,
-    16'h0A4F,
-    16'h1564,
-    16'h23C3,
-    16'h3207,
-    16'h3C4E,
     16'h4000,
     16'h3C4E,
     16'h3207,

@@ -3,6 +3,7 @@
 
 #define BGM_BLOCK_ID 0x42474D4Bu
 #define BGM_C0_TAPS 21u
+#define BGM_C0_COEFS 11u
 #define BGM_NUM_COUNTERS 10u
 
 /* Offsets */

@@ -73,9 +73,9 @@ Epochs must be at least 32 samples apart. The loop and lock copies follow ``i_cf
    * - field
      - format
      - use
-   * - ``c0_taps[0..20]``
+   * - ``c0_taps[0..10]``
      - Q1.15 signed
-     - C0 filter, tap k multiplies the sample k samples before the newest
+     - C0 filter, tap k multiplies the samples k and 20 − k samples before the newest
    * - ``car_kp_pull``, ``car_ki_pull``
      - mant, shift
      - proportional and integral gains with ``i_gear`` = 0
@@ -102,9 +102,15 @@ settings depend on the track bandwidth and are given by the rule under Phase exc
 C0 filter
 ^^^^^^^^^
 
-The filter is a 21-tap FIR on each arm. With x[n] the input and c[k] the taps as integers,
+The filter is a symmetric 21-tap FIR on each arm with 11 programmable taps. With x[n] the input and
+c[k] the taps as integers, and c[20−k] = c[k],
 
    o_c0[n] = sat16(floor((Σ c[k]·x[n−k] + 2^14) / 2^15))
+
+A pre-adder forms x[n−k] + x[n−20+k] for k = 0 to 9 in 17 bits and is registered with the delay line.
+Each arm then has 11 products (17 × 16 bits) and a four-level adder tree. Every sum is exact, and the
+output equals that of the direct form. Seven stages follow the delay line: product, four adder levels,
+rounding and saturation.
 
 The delay line is zeroed by reset and by ``i_clear``. The group delay is 10 samples. The output carries
 ``ovr``, ``gap``, ``lowq``, ``parity`` and ``excursion`` ORed over the 21 input samples, and the other
@@ -112,7 +118,7 @@ flags of sample n−10.
 
 The default taps are the Laurent C0 pulse for BT = 0.25 (phase pulse truncated to 4T) sampled at T/4
 and scaled to a centre tap of 0.5. ``dv/unit/carrier/gen_c0.py`` prints them. The register file uses
-this table as reset values.
+taps 0 to 10 of this table as reset values.
 
 .. list-table::
    :header-rows: 1
@@ -161,13 +167,9 @@ strobe value is about 9,050 LSB and the largest output is about 12,300 LSB. At 5
 to about 2,700 LSB and noise takes the place of the rest, which leaves more than 6σ of headroom. Full-
 scale input saturates the output, which is then flagged ``ovr`` by the stage before.
 
-Area. The filter keeps one 16×16 multiplier per tap and arm, 42 in all, and takes most of the unit's
-area (93,700 cells on its own in generic Yosys synthesis without ABC). The C0 pulse is symmetric, so a folded filter would add x[n−k] and x[n−20+k] first and share
-one multiplier between taps k and 20−k. That needs c[k] = c[20−k]. The register map holds 21
-independent taps and software may load an asymmetric table (the unit test does, with a reversed and a
-random table), so we keep the full filter. In a trial, a folded filter came to 52,900 cells in the
-same synthesis, 44 % fewer. Folding is worth doing only if the register map is changed so that
-taps 11 to 20 mirror taps 9 to 0.
+Area. The pre-adder halves the multipliers to 11 per arm, 22 in all, at the cost of 22 adders of
+17 bits. The table must be symmetric for this, so the register map holds taps 0 to 10 only and an
+asymmetric table cannot be loaded.
 
 Arm parity
 ^^^^^^^^^^
@@ -489,7 +491,9 @@ bit-true NumPy model in ``carrier_model.py``, written from this section.
   ``o_c0`` with all its flags, every correction, every ``o_err`` and the lock level after every strobe
   match the model exactly. Modes, gears, freeze, settle, the ramp path, saturation, an epoch with new
   taps, gains and excursion settings, ``i_cfg_load``, a reset in mid-traffic and two ``i_clear``
-  pulses are covered, one of them while lock is held. Random idle gaps between samples. The three
+  pulses are covered, one of them while lock is held. The second and third tap tables are a modified
+  and a random table, each mirrored about tap 10. The model filters with all 21 taps, so the fold is
+  checked against the direct form. Random idle gaps between samples. The three
   configurations use random gains, so about 2,700 samples carry the excursion flag.
 * Closed loop: a second instance runs behind a behavioural NCO with its K-deep correction FIFO. On every
   sample of every run the NCO phase and the C0 flags match the closed-loop model exactly. The runs are

@@ -23,7 +23,10 @@ def decimation(rate):
 
 
 def c0_taps():
+    """Taps 0 to 10 of the C0 pulse, mirrored onto taps 20 to 11 as the filter folds them."""
     c0 = gmsk.c0_pulse(SPS)
+    centre = c0.size // 2
+    c0 = np.concatenate([c0[:centre + 1], c0[centre - 1::-1]])
     return c0 / c0.sum()
 
 

@@ -22,6 +22,13 @@ def lock_levels(taps):
     return int(ratio * 0.5 * 256), int(ratio * 0.25 * 256)
 
 
+def mirrored(taps):
+    """The filter programs taps 0 to 10 and mirrors them onto taps 20 to 11."""
+    taps = np.array(taps).copy()
+    taps[cm.C0_TAPS // 2 + 1:] = taps[cm.C0_TAPS // 2 - 1::-1]
+    return taps
+
+
 def config(taps, seed, exc_thresh, exc_shift):
     rng = np.random.default_rng(seed)
     on, off = lock_levels(taps)
@@ -31,6 +38,7 @@ def config(taps, seed, exc_thresh, exc_shift):
 
 
 def write_cfg(path, c):
+    assert list(c.taps) == list(c.taps)[::-1], "C0 table not symmetric"
     vals = list(c.taps) + [*c.kp_pull, *c.ki_pull, *c.kp_track, *c.ki_track, *c.k3,
                            c.ramp_en, c.lock_window, c.lock_on, c.lock_off,
                            c.exc_thresh, c.exc_shift]
@@ -47,7 +55,8 @@ def main():
     taps1 = np.array(taps0)[::-1].copy()
     taps1[10] = -20000
     taps1[3] = 32767
-    taps2 = rng.integers(-32768, 32768, 21)
+    taps1 = mirrored(taps1)
+    taps2 = mirrored(rng.integers(-32768, 32768, 21))
     cfgs = [config(taps0, 1, 0x2000, 10), config(taps1, 2, 0x0800, 4), config(taps2, 3, 0x5000, 7)]
     cfgs[0].kp_track = (139, 21)
     cfgs[0].ki_track = (200, 8)

@@ -99,7 +99,7 @@ module tb_carrier;
     foreach (v[k]) if ($fscanf(fd, "%d", v[k]) != 1) $fatal(1, "short %s", name);
     $fclose(fd);
     cfgs[index] = '0;
-    for (int k = 0; k < C0_TAPS; k++) cfgs[index].c0_taps[k] = 16'(v[k]);
+    for (int k = 0; k < C0_COEFS; k++) cfgs[index].c0_taps[k] = 16'(v[k]);
     cfgs[index].car_kp_pull = '{mant: 8'(v[21]), shift: 5'(v[22])};
     cfgs[index].car_ki_pull = '{mant: 8'(v[23]), shift: 5'(v[24])};
     cfgs[index].car_kp_track = '{mant: 8'(v[25]), shift: 5'(v[26])};

@@ -128,12 +128,15 @@ def reset_of(fields):
 
 
 def c0_taps():
-    """Reset taps: the carrier unit's C0 table, Q1.15 with a centre tap of 0.5."""
+    """Reset taps 0 to 10 of the carrier unit's C0 table, Q1.15 with a centre tap of 0.5."""
     import os
     import sys
     sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "carrier"))
     import gmsk_model
-    return [int(t) & 0xFFFF for t in gmsk_model.c0_q15()]
+    table = [int(t) & 0xFFFF for t in gmsk_model.c0_q15()]
+    if table != table[::-1]:
+        raise ValueError("the C0 table is not symmetric")
+    return table[:len(table) // 2 + 1]
 
 
 def package_offsets(path):

@@ -85,7 +85,7 @@ module tb_regs;
   int          kind       [   1024];
   logic [31:0] mask       [   1024];
   logic [31:0] reset_value[   1024];
-  logic [15:0] c0_reset   [C0_TAPS];
+  logic [15:0] c0_reset   [C0_COEFS];
   int          mapped     [      $];
 
   task automatic load_map();
@@ -115,7 +115,7 @@ module tb_regs;
     $fclose(fd);
     fd = $fopen({dir, "/c0.txt"}, "r");
     if (fd == 0) $fatal(1, "c0.txt missing");
-    for (int n = 0; n < C0_TAPS; n++) begin
+    for (int n = 0; n < C0_COEFS; n++) begin
       if ($fscanf(fd, "%h", tap) != 1) $fatal(1, "c0.txt short");
       c0_reset[n] = 16'(tap);
     end
@@ -127,8 +127,8 @@ module tb_regs;
   logic [31:0] m_word[1024];  // RW words, shadow view
   logic [31:0] m_pend_word[1024];  // snapshot at the last accepted COMMIT
   logic [31:0] m_active_word[1024];  // writer side in force
-  logic [15:0] m_tap[C0_TAPS];
-  logic [15:0] m_pend_tap[C0_TAPS];
+  logic [15:0] m_tap[C0_COEFS];
+  logic [15:0] m_pend_tap[C0_COEFS];
   logic m_pend_rate;
   logic m_ready;
   logic m_enable;
@@ -162,7 +162,7 @@ module tb_regs;
       K_RW: value = m_word[addr/4];
       K_CNT: value = m_count[(addr-REG_CNT_SLIP)/4];
       K_W1C: value = 32'(m_irq_status);
-      K_C0DATA: value = (word_at(REG_C0_ADDR) < C0_TAPS) ? 32'(m_tap[word_at(REG_C0_ADDR)]) : '0;
+      K_C0DATA: value = (word_at(REG_C0_ADDR) < C0_COEFS) ? 32'(m_tap[word_at(REG_C0_ADDR)]) : '0;
       K_CTRL: value = {29'd0, m_commit, m_closing || m_clearing, m_enable};
       K_RO: begin
         case (addr)
@@ -218,7 +218,7 @@ module tb_regs;
       m_pend_word[n] = m_word[n];
       m_active_word[n] = m_word[n];
     end
-    for (int n = 0; n < C0_TAPS; n++) begin
+    for (int n = 0; n < C0_COEFS; n++) begin
       m_tap[n] = c0_reset[n];
       m_pend_tap[n] = c0_reset[n];
     end
@@ -336,7 +336,7 @@ module tb_regs;
       rate = (m_word[REG_DECIM/4][2:0] != m_pend_word[REG_DECIM/4][2:0]) ||
           (m_word[REG_FARROW_RATIO/4] != m_pend_word[REG_FARROW_RATIO/4]);
       for (int n = 0; n < 1024; n++) m_pend_word[n] = m_word[n];
-      for (int n = 0; n < C0_TAPS; n++) m_pend_tap[n] = m_tap[n];
+      for (int n = 0; n < C0_COEFS; n++) m_pend_tap[n] = m_tap[n];
       m_pend_rate = rate;
       m_commit    = 1'b1;
       m_applied   = 1'b0;
@@ -359,7 +359,7 @@ module tb_regs;
     end
     if (good_write && k == K_C0DATA) begin
       index = int'(m_word[REG_C0_ADDR/4]);
-      if (index < C0_TAPS) m_tap[index] = (m_tap[index] & ~bm[15:0]) | (pwdata[15:0] & bm[15:0]);
+      if (index < C0_COEFS) m_tap[index] = (m_tap[index] & ~bm[15:0]) | (pwdata[15:0] & bm[15:0]);
     end
 
     m_irq   = irq_next;
@@ -427,7 +427,7 @@ module tb_regs;
     c.tim_lock     = lk(m_pend_word[REG_TIM_LOCK_CFG/4]);
     c.exc_thresh   = m_pend_word[REG_EXCURSION_CFG/4][15:0];
     c.exc_shift    = m_pend_word[REG_EXCURSION_CFG/4][19:16];
-    for (int n = 0; n < C0_TAPS; n++) c.c0_taps[n] = m_pend_tap[n];
+    for (int n = 0; n < C0_COEFS; n++) c.c0_taps[n] = m_pend_tap[n];
     c.wiener_w0  = m_pend_word[REG_WIENER_W0/4][15:0];
     c.wiener_w1  = m_pend_word[REG_WIENER_W1/4][15:0];
     c.wiener_w2  = m_pend_word[REG_WIENER_W2/4][15:0];
@@ -645,7 +645,7 @@ module tb_regs;
           );
       end
     end
-    for (int n = 0; n < C0_TAPS; n++) begin
+    for (int n = 0; n < C0_COEFS; n++) begin
       write(REG_C0_ADDR, n);
       expect_read(REG_C0_DATA, 32'(c0_reset[n]));
     end
@@ -668,14 +668,22 @@ module tb_regs;
         write(addr, reset_value[addr/4]);
       end
     end
-    // C0 taps, with an index past the last tap dropping the write
+    // C0 taps, with an index past the centre tap dropping the write
     write(REG_C0_ADDR, 5);
     write(REG_C0_DATA, 32'h1234_ABCD, 4'b0001);
     expect_read(REG_C0_DATA, 32'(c0_reset[5] & 16'hFF00) | 32'h0000_00CD);
     write(REG_C0_DATA, 32'(c0_reset[5]));
+    write(REG_C0_ADDR, C0_COEFS);
+    write(REG_C0_DATA, 32'h0000_7777);
+    if (last_err) $fatal(1, "pslverr on a tap write past the centre tap");
+    expect_read(REG_C0_DATA, '0);
     write(REG_C0_ADDR, 25);
     write(REG_C0_DATA, 32'h0000_7777);
     expect_read(REG_C0_DATA, '0);
+    for (int n = 0; n < C0_COEFS; n++) begin
+      write(REG_C0_ADDR, n);
+      expect_read(REG_C0_DATA, 32'(c0_reset[n]));
+    end
     write(REG_C0_ADDR, 0);
   endtask
 

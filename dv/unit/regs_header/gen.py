@@ -24,7 +24,7 @@ def parse_header(text):
 def expected(pkg_text):
     offsets, ints, block_id = regmap.package_offsets_from_text(pkg_text)
     want = {"BGM_BLOCK_ID": block_id, "BGM_C0_TAPS": ints["C0_TAPS"],
-            "BGM_NUM_COUNTERS": ints["NUM_COUNTERS"]}
+            "BGM_C0_COEFS": ints["C0_COEFS"], "BGM_NUM_COUNTERS": ints["NUM_COUNTERS"]}
     for name, value in offsets.items():
         want["BGM_REG_" + name] = value
     for name, kind, fields in regmap.REGISTERS:
