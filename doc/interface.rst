@@ -128,13 +128,36 @@ APB4 register port
 ------------------
 
 The port follows AMBA APB4. A transfer takes the setup cycle and one access cycle. ``o_pready`` is high in
-every access cycle once reset has finished, so there are no wait states. Read data is valid in the access
-cycle. ``o_pslverr`` is raised in the access cycle in these cases, and the write then has no effect:
+every access cycle once reset has finished, so there are no wait states.
+
+The register file decodes ``i_paddr`` in the setup cycle and registers the read data and the error
+response at the clock edge that ends it. In the access cycle ``o_prdata`` and ``o_pslverr`` come from
+these registers, and no path runs from ``i_paddr`` to either port. ``i_paddr``, ``i_pwrite``,
+``i_pwdata`` and ``i_pstrb`` must stay stable from the setup cycle to the end of the access cycle, as
+APB4 requires. ``o_prdata`` is valid in the access cycle and is sampled with ``o_pready``.
+
+A read returns the value that the register held in the setup cycle, which is the value sampled at the
+clock edge that ends the setup phase. A change made at that edge or during the access cycle is not in
+the value read and shows in the next read:
+
+- A counter event at the edge that ends the setup phase, or in the access cycle, is not counted in the
+  value read. The next read includes it.
+- An ``IRQ_STATUS`` bit set by an event at that edge or later reads as before in this transfer and as
+  set in the next.
+- A W1C write and a read are always separate transfers. The clear takes effect at the end of the
+  write's access cycle, before the setup cycle of any later read, so that read returns the bit cleared
+  unless a new event has set it again.
+- Readbacks such as ``FREQ`` and ``STATUS`` give the datapath value of the setup cycle.
+
+When an access waits through reset, the read data and the error come from the cycle before the access
+completes, which is the first cycle after reset.
+
+``o_pslverr`` is raised in the access cycle in these cases, and the write then has no effect:
 
 - the address is not in the register map,
 - a write to a read-only register (a counter is the exception, see below),
-- a write of 1 to ``CTRL.COMMIT`` while a commit is still pending. The whole write is dropped, including
-  the other ``CTRL`` bits.
+- a write of 1 to ``CTRL.COMMIT`` while a commit is pending in the setup cycle. The whole write is
+  dropped, including the other ``CTRL`` bits.
 
 A read never has side effects. Writes take effect at the end of the access cycle, so a read in the next
 transfer returns the new value.

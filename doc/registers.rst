@@ -24,15 +24,17 @@ Bus behaviour
 ``o_pready`` is high in every access cycle once reset has finished, so every transfer takes exactly the
 setup and one access cycle. It is low while ``i_rst_n`` is low and in the first cycle after it rises, so
 an access presented then waits and completes in the first cycle with ``o_pready`` high. A transfer whose
-access cycle meets a reset does not complete. Read data is the value held during the access cycle, and a
-read has no side effect. A write takes effect at the end of its access cycle. ``PPROT`` is ignored.
+access cycle meets a reset does not complete. A read returns the value held in its setup cycle (see the
+APB section of the interface) and has no side effect. A write takes effect at the end of its access
+cycle. ``PPROT`` is ignored.
 
 ``o_pslverr`` is raised in the access cycle, and the write is then dropped, for:
 
 - an address that is not in the map, including any address with ``PADDR[1:0]`` not zero,
 - a write to an RO register,
-- a write with ``PSTRB[0]`` set and ``CTRL.COMMIT`` = 1 while a commit is pending. The whole write is
-  dropped, including ``ENABLE``, ``SOFT_RESET``, ``EST_REQUEST`` and ``CLEAR_COUNTERS``.
+- a write with ``PSTRB[0]`` set and ``CTRL.COMMIT`` = 1 while a commit is pending in the setup cycle.
+  The whole write is dropped, including ``ENABLE``, ``SOFT_RESET``, ``EST_REQUEST`` and
+  ``CLEAR_COUNTERS``.
 
 The ``CTRL`` bits all sit in byte 0, so a ``CTRL`` write with ``PSTRB[0]`` low does nothing. A write to a
 counter clears it whatever the data and strobes. ``C0_DATA`` reads and writes the shadow C0 tap selected
@@ -234,8 +236,8 @@ the Farrow) and are explained after the tables.
      - ``CLOSE_DONE``
      - Close sequence completed
 
-The readbacks pass the datapath value of the access cycle straight through. They are not captured
-together, so ``FREQ`` and ``FREQ_FRAC`` read in two transfers may come from different samples.
+A readback returns the datapath value of the setup cycle. The readbacks are not captured together, so
+``FREQ`` and ``FREQ_FRAC`` read in two transfers may come from different samples.
 
 .. list-table:: Readbacks
    :header-rows: 1
@@ -1051,8 +1053,8 @@ datapath held clear throughout.
 Counters and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Each event input pulse adds 1 to its counter. Counters are 32 bits and stop at 2^32 − 1. A read in the
-access cycle returns the count before that cycle's event. Event pulses also set their ``IRQ_STATUS`` bit,
+Each event input pulse adds 1 to its counter. Counters are 32 bits and stop at 2^32 − 1. A read returns
+the count of its setup cycle. Event pulses also set their ``IRQ_STATUS`` bit,
 and the commit and close sequences set ``COMMIT_DONE`` and ``CLOSE_DONE``. ``o_irq`` is a register
 holding the OR of ``IRQ_STATUS & IRQ_ENABLE`` of the cycle before, so it follows both registers one cycle
 later, and it is low during reset.
@@ -1075,13 +1077,17 @@ Requests in the same cycle
      - The counter stays at 2^32 − 1
    * - ``IRQ_STATUS`` W1C of a bit and a new event on that bit
      - The bit stays set
+   * - Read of a counter or ``IRQ_STATUS`` and an event, at the end of the setup cycle or in the access
+       cycle
+     - The read returns the value without the event, and the next read includes it
    * - ``IRQ_ENABLE`` write and a new event
      - Both take effect, and ``o_irq`` shows the result one cycle later
    * - ``COMMIT`` access and ``i_boundary``
      - The boundary is not used. The apply waits for the next boundary, or happens in the next cycle if
        the frame synchronizer is unlocked.
-   * - ``COMMIT`` while a commit is pending
-     - ``PSLVERR``. The whole ``CTRL`` write is dropped.
+   * - ``COMMIT`` while a commit is pending in the setup cycle
+     - ``PSLVERR``. The whole ``CTRL`` write is dropped, even if the pending commit completes at the end
+       of the setup cycle.
    * - Shadow write and ``COMMIT``
      - Cannot meet, as they are separate transfers. A shadow write after the ``COMMIT`` transfer is not in
        the pending set.

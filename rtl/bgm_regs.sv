@@ -46,14 +46,19 @@ module bgm_regs
   // APB ACCESS
   // PREADY is gated with the reset so that no transfer completes in the cycle the reset is
   // asserted. It stays low in the first cycle after reset.
+  // The address is decoded in every cycle of a transfer that does not complete, which is the setup
+  // cycle unless the access waited through reset. The completing access cycle then works from the
+  // registered decode and read data, so no path runs from i_paddr to o_prdata or o_pslverr.
   logic        pready_r;
   logic        access;
   logic        wr_access;
+  logic        decode;
   logic [31:0] strobe_mask;
   logic [31:0] wdata;
 
   assign access    = i_psel && i_penable && pready_r && i_rst_n;
   assign wr_access = access && i_pwrite;
+  assign decode    = i_psel && !access;
   assign wdata     = i_pwdata;
 
   always_comb begin
@@ -131,6 +136,7 @@ module bgm_regs
 
   logic commit_refused;
   logic bus_error;
+  logic good_write;
   logic ctrl_write;
   logic commit_write;
   logic start_close;
@@ -144,7 +150,40 @@ module bgm_regs
     commit_refused = hit_ctrl && i_pstrb[0] && wdata[CTRL_COMMIT] && commit_pend_r;
     bus_error = !(hit_word || hit_count || hit_ctrl || hit_irq_status || hit_c0_data ||
                   hit_readonly) || (i_pwrite && (hit_readonly || commit_refused));
-    ctrl_write = wr_access && !bus_error && hit_ctrl && i_pstrb[0];
+  end
+
+  // DECODE REGISTERS
+  logic [   NUM_WORDS-1:0] word_hit_r;
+  logic [NUM_COUNTERS-1:0] count_hit_r;
+  logic                    hit_word_r;
+  logic                    hit_ctrl_r;
+  logic                    hit_irq_status_r;
+  logic                    hit_c0_data_r;
+  logic                    error_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      word_hit_r       <= '0;
+      count_hit_r      <= '0;
+      hit_word_r       <= 1'b0;
+      hit_ctrl_r       <= 1'b0;
+      hit_irq_status_r <= 1'b0;
+      hit_c0_data_r    <= 1'b0;
+      error_r          <= 1'b0;
+    end else if (decode) begin
+      word_hit_r       <= word_hit;
+      count_hit_r      <= count_hit;
+      hit_word_r       <= hit_word;
+      hit_ctrl_r       <= hit_ctrl;
+      hit_irq_status_r <= hit_irq_status;
+      hit_c0_data_r    <= hit_c0_data;
+      error_r          <= bus_error;
+    end
+  end
+
+  always_comb begin
+    good_write   = wr_access && !error_r;
+    ctrl_write   = good_write && hit_ctrl_r && i_pstrb[0];
     commit_write = ctrl_write && wdata[CTRL_COMMIT];
   end
 
@@ -222,14 +261,14 @@ module bgm_regs
   logic tap_write;
   logic [4:0] tap_index;
 
-  assign word_write = wr_access && !bus_error && hit_word;
-  assign tap_write  = wr_access && !bus_error && hit_c0_data;
+  assign word_write = good_write && hit_word_r;
+  assign tap_write  = good_write && hit_c0_data_r;
   assign tap_index  = word_r[W_C0_ADDR][4:0];
 
   always_comb begin
     for (int n = 0; n < NUM_WORDS; n++) begin
       word_nxt[n] = word_r[n];
-      if (word_write && word_hit[n]) begin
+      if (word_write && word_hit_r[n]) begin
         word_nxt[n] = (word_r[n] & ~(strobe_mask & WORD_MASK[n])) |
             (wdata & strobe_mask & WORD_MASK[n]);
       end
@@ -289,10 +328,9 @@ module bgm_regs
   logic [     NUM_IRQ-1:0]       irq_status;
   logic                          clear_all;
 
-  assign count_clear = (wr_access && !bus_error) ? count_hit : '0;
-  assign clear_all = ctrl_write && wdata[CTRL_CLEAR_COUNTERS];
-  assign irq_clear   = (wr_access && !bus_error && hit_irq_status) ?
-      NUM_IRQ'(wdata & strobe_mask) : '0;
+  assign count_clear = good_write ? count_hit_r : '0;
+  assign clear_all   = ctrl_write && wdata[CTRL_CLEAR_COUNTERS];
+  assign irq_clear   = (good_write && hit_irq_status_r) ? NUM_IRQ'(wdata & strobe_mask) : '0;
 
   bgm_regs_counters u_counters (
       .i_clk        (i_clk),
@@ -313,6 +351,7 @@ module bgm_regs
   logic [31:0] ctrl_word;
   logic [31:0] status_word;
   logic [31:0] rdata;
+  logic [31:0] rdata_r;
 
   always_comb begin
     ctrl_word                        = '0;
@@ -366,10 +405,15 @@ module bgm_regs
     endcase
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rdata_r <= '0;
+    else if (decode) rdata_r <= rdata;
+  end
+
   // OUTPUTS
   assign o_pready      = pready_r && i_rst_n;
-  assign o_prdata      = rdata;
-  assign o_pslverr     = access && bus_error;
+  assign o_prdata      = rdata_r;
+  assign o_pslverr     = access && error_r;
   assign o_wcfg        = wcfg_r;
   assign o_rcfg_pend   = rcfg_pend_r;
   assign o_fcfg_pend   = fcfg_pend_r;
@@ -410,12 +454,19 @@ module bgm_regs
                    !clear_step_r |-> o_dp_clear)
   else $error("datapath running while disabled");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_refused && wr_access |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_access && error_r |=> $stable(
       rcfg_pend_r
   ) && $stable(
       enable_r
+  ) && $stable(
+      word_r
+  ) && $stable(
+      tap_r
   ))
-  else $error("refused commit changed state");
+  else $error("refused write changed state");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $past(decode))
+  else $error("access without a decoded cycle before it");
 `endif
 
 endmodule

@@ -82,11 +82,11 @@ module tb_regs;
   );
 
   // REGISTER MAP FROM THE GENERATOR
-  int          kind       [   1024];
-  logic [31:0] mask       [   1024];
-  logic [31:0] reset_value[   1024];
+  int          kind       [    1024];
+  logic [31:0] mask       [    1024];
+  logic [31:0] reset_value[    1024];
   logic [15:0] c0_reset   [C0_COEFS];
-  int          mapped     [      $];
+  int          mapped     [       $];
 
   task automatic load_map();
     string dir;
@@ -142,6 +142,8 @@ module tb_regs;
   logic [31:0] m_count[NUM_COUNTERS];
   logic [NUM_IRQ-1:0] m_irq_status;
   logic m_irq;
+  logic [31:0] m_rdata;  // read data captured in the cycle before the access completes
+  logic m_err;
 
   function automatic int addr_kind(logic [APB_AW-1:0] addr);
     if (addr[1:0] != 2'b00) return K_NONE;
@@ -235,6 +237,8 @@ module tb_regs;
     m_est_request = 1'b0;
     m_irq_status = '0;
     m_irq = 1'b0;
+    m_rdata = '0;
+    m_err = 1'b0;
   endtask
 
   function automatic logic [NUM_COUNTERS-1:0] count_events();
@@ -288,20 +292,27 @@ module tb_regs;
     logic                    irq_next;
     logic                    rate;
     int                      index;
+    logic                    capture;
+    logic [            31:0] capture_rdata;
+    logic                    capture_err;
 
     if (!rst_n) begin
       m_reset();
       return;
     end
 
-    access     = psel && penable && m_ready;
-    good_write = access && pwrite && !m_error(pwrite, paddr, pwdata, pstrb);
-    k          = addr_kind(paddr);
-    bm         = byte_mask(pstrb);
-    ctrl_write = good_write && k == K_CTRL && pstrb[0];
-    clear_now  = m_parked || m_clearing;
-    w1c        = (good_write && k == K_W1C) ? NUM_IRQ'(pwdata & bm) : '0;
-    clear_one  = '0;
+    // read data and the error come from the state of the cycle before the access completes
+    access        = psel && penable && m_ready;
+    capture       = psel && !access;
+    capture_rdata = m_read(paddr);
+    capture_err   = m_error(pwrite, paddr, pwdata, pstrb);
+    good_write    = access && pwrite && !m_err;
+    k             = addr_kind(paddr);
+    bm            = byte_mask(pstrb);
+    ctrl_write    = good_write && k == K_CTRL && pstrb[0];
+    clear_now     = m_parked || m_clearing;
+    w1c           = (good_write && k == K_W1C) ? NUM_IRQ'(pwdata & bm) : '0;
+    clear_one     = '0;
     if (good_write && k == K_CNT) clear_one[(paddr-REG_CNT_SLIP)/4] = 1'b1;
     clear_all = ctrl_write && pwdata[CTRL_CLEAR_COUNTERS];
 
@@ -364,6 +375,10 @@ module tb_regs;
 
     m_irq   = irq_next;
     m_ready = 1'b1;
+    if (capture) begin
+      m_rdata = capture_rdata;
+      m_err   = capture_err;
+    end
   endtask
 
   // EXPECTED CONFIGURATION STRUCTS
@@ -484,12 +499,12 @@ module tb_regs;
     if (rst_n) begin
       if (pready !== m_ready) fail($sformatf("pready %b, model %b", pready, m_ready));
       if (psel && penable && pready) begin
-        if (pslverr !== m_error(pwrite, paddr, pwdata, pstrb))
+        if (pslverr !== m_err)
           fail($sformatf("pslverr %b at %03h write %b", pslverr, paddr, pwrite));
-        if (!pwrite && !m_error(pwrite, paddr, pwdata, pstrb)) begin
+        if (!pwrite && !m_err) begin
           checked_reads++;
-          if (prdata !== m_read(paddr))
-            fail($sformatf("read %03h = %08h, model %08h", paddr, prdata, m_read(paddr)));
+          if (prdata !== m_rdata)
+            fail($sformatf("read %03h = %08h, model %08h", paddr, prdata, m_rdata));
         end
       end else if (pslverr !== 1'b0) begin
         fail("pslverr outside an access");
@@ -633,6 +648,32 @@ module tb_regs;
     events  = '0;
   endtask
 
+  // Read with one-cycle pulses in the setup and in the access cycle.
+  task automatic read_with(input logic [APB_AW-1:0] addr, input bgm_events_t setup_pulse,
+                           input bgm_events_t access_pulse, output logic [31:0] data);
+    @(posedge clk);
+    #2;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = addr;
+    pwdata  = '0;
+    pstrb   = 4'h0;
+    events  = setup_pulse;
+    @(posedge clk);
+    #2;
+    penable = 1'b1;
+    events  = access_pulse;
+    @(negedge clk);
+    if (!pready) $fatal(1, "read of %03h waited", addr);
+    data = prdata;
+    @(posedge clk);
+    #2;
+    psel    = 1'b0;
+    penable = 1'b0;
+    events  = '0;
+  endtask
+
   // DIRECTED CASES
   task automatic check_reset_values();
     logic [31:0] data;
@@ -740,6 +781,27 @@ module tb_regs;
     expect_read(REG_CNT_FRAME_GOOD, 32'd1);
     write(REG_CNT_FRAME_GOOD, '0);
     expect_read(REG_CNT_FRAME_GOOD, 32'd0);
+
+    // read meeting an increment: the value of the setup cycle, the increment in the next read
+    pulse = '0;
+    pulse.frame_good = 1'b1;
+    write_with(REG_ID, '0, pulse);
+    read_with(REG_CNT_FRAME_GOOD, pulse, '0, data);
+    if (data !== 32'd1) $fatal(1, "counter read with an increment in setup = %0d", data);
+    read_with(REG_CNT_FRAME_GOOD, '0, pulse, data);
+    if (data !== 32'd2) $fatal(1, "counter read with an increment in access = %0d", data);
+    expect_read(REG_CNT_FRAME_GOOD, 32'd3);
+    write(REG_CNT_FRAME_GOOD, '0);
+
+    // status bit raised during a read, and a read straight after a W1C
+    pulse = '0;
+    pulse.slip = 1'b1;
+    read_with(REG_IRQ_STATUS, pulse, '0, data);
+    if (data !== '0) $fatal(1, "IRQ_STATUS read with an event in setup = %08h", data);
+    expect_read(REG_IRQ_STATUS, 32'(1) << IRQ_SLIP);
+    write(REG_IRQ_STATUS, 32'(1) << IRQ_SLIP);
+    expect_read(REG_IRQ_STATUS, '0);
+    write(REG_CNT_SLIP, '0);
 
     // CLEAR_COUNTERS with an increment: that counter reads 1, the others 0
     pulse = '0;
@@ -864,6 +926,39 @@ module tb_regs;
     #2;
     fcfg_done = 1'b0;
     expect_read(REG_CTRL, 32'(1) << CTRL_ENABLE);
+
+    // COMMIT decoded while the pending commit completes: refused all the same
+    frame_locked = 1'b1;
+    write(REG_AGC_TARGET, 32'h0000_0300);
+    write(REG_CTRL, (32'(1) << CTRL_ENABLE) | (32'(1) << CTRL_COMMIT));
+    @(posedge clk);
+    #2;
+    boundary = 1'b1;
+    @(posedge clk);
+    #2;
+    boundary = 1'b0;
+    @(posedge clk);
+    #2;
+    psel      = 1'b1;
+    penable   = 1'b0;
+    pwrite    = 1'b1;
+    paddr     = REG_CTRL;
+    pwdata    = (32'(1) << CTRL_ENABLE) | (32'(1) << CTRL_COMMIT);
+    pstrb     = 4'hF;
+    fcfg_done = 1'b1;
+    @(posedge clk);
+    #2;
+    penable   = 1'b1;
+    fcfg_done = 1'b0;
+    @(negedge clk);
+    if (!pready || !pslverr) $fatal(1, "COMMIT met by the completion was not refused");
+    @(posedge clk);
+    #2;
+    psel    = 1'b0;
+    penable = 1'b0;
+    expect_read(REG_CTRL, 32'(1) << CTRL_ENABLE);
+    write(REG_IRQ_STATUS, '1);
+    frame_locked = 1'b0;
   endtask
 
   task automatic check_close();
