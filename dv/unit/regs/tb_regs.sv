@@ -82,11 +82,11 @@ module tb_regs;
   );
 
   // REGISTER MAP FROM THE GENERATOR
-  int          kind       [   1024];
-  logic [31:0] mask       [   1024];
-  logic [31:0] reset_value[   1024];
-  logic [15:0] c0_reset   [C0_TAPS];
-  int          mapped     [      $];
+  int          kind       [    1024];
+  logic [31:0] mask       [    1024];
+  logic [31:0] reset_value[    1024];
+  logic [15:0] c0_reset   [C0_COEFS];
+  int          mapped     [       $];
 
   task automatic load_map();
     string dir;
@@ -115,7 +115,7 @@ module tb_regs;
     $fclose(fd);
     fd = $fopen({dir, "/c0.txt"}, "r");
     if (fd == 0) $fatal(1, "c0.txt missing");
-    for (int n = 0; n < C0_TAPS; n++) begin
+    for (int n = 0; n < C0_COEFS; n++) begin
       if ($fscanf(fd, "%h", tap) != 1) $fatal(1, "c0.txt short");
       c0_reset[n] = 16'(tap);
     end
@@ -127,8 +127,8 @@ module tb_regs;
   logic [31:0] m_word[1024];  // RW words, shadow view
   logic [31:0] m_pend_word[1024];  // snapshot at the last accepted COMMIT
   logic [31:0] m_active_word[1024];  // writer side in force
-  logic [15:0] m_tap[C0_TAPS];
-  logic [15:0] m_pend_tap[C0_TAPS];
+  logic [15:0] m_tap[C0_COEFS];
+  logic [15:0] m_pend_tap[C0_COEFS];
   logic m_pend_rate;
   logic m_ready;
   logic m_enable;
@@ -142,6 +142,8 @@ module tb_regs;
   logic [31:0] m_count[NUM_COUNTERS];
   logic [NUM_IRQ-1:0] m_irq_status;
   logic m_irq;
+  logic [31:0] m_rdata;  // read data captured in the cycle before the access completes
+  logic m_err;
 
   function automatic int addr_kind(logic [APB_AW-1:0] addr);
     if (addr[1:0] != 2'b00) return K_NONE;
@@ -162,7 +164,7 @@ module tb_regs;
       K_RW: value = m_word[addr/4];
       K_CNT: value = m_count[(addr-REG_CNT_SLIP)/4];
       K_W1C: value = 32'(m_irq_status);
-      K_C0DATA: value = (word_at(REG_C0_ADDR) < C0_TAPS) ? 32'(m_tap[word_at(REG_C0_ADDR)]) : '0;
+      K_C0DATA: value = (word_at(REG_C0_ADDR) < C0_COEFS) ? 32'(m_tap[word_at(REG_C0_ADDR)]) : '0;
       K_CTRL: value = {29'd0, m_commit, m_closing || m_clearing, m_enable};
       K_RO: begin
         case (addr)
@@ -218,7 +220,7 @@ module tb_regs;
       m_pend_word[n] = m_word[n];
       m_active_word[n] = m_word[n];
     end
-    for (int n = 0; n < C0_TAPS; n++) begin
+    for (int n = 0; n < C0_COEFS; n++) begin
       m_tap[n] = c0_reset[n];
       m_pend_tap[n] = c0_reset[n];
     end
@@ -235,6 +237,8 @@ module tb_regs;
     m_est_request = 1'b0;
     m_irq_status = '0;
     m_irq = 1'b0;
+    m_rdata = '0;
+    m_err = 1'b0;
   endtask
 
   function automatic logic [NUM_COUNTERS-1:0] count_events();
@@ -288,20 +292,27 @@ module tb_regs;
     logic                    irq_next;
     logic                    rate;
     int                      index;
+    logic                    capture;
+    logic [            31:0] capture_rdata;
+    logic                    capture_err;
 
     if (!rst_n) begin
       m_reset();
       return;
     end
 
-    access     = psel && penable && m_ready;
-    good_write = access && pwrite && !m_error(pwrite, paddr, pwdata, pstrb);
-    k          = addr_kind(paddr);
-    bm         = byte_mask(pstrb);
-    ctrl_write = good_write && k == K_CTRL && pstrb[0];
-    clear_now  = m_parked || m_clearing;
-    w1c        = (good_write && k == K_W1C) ? NUM_IRQ'(pwdata & bm) : '0;
-    clear_one  = '0;
+    // read data and the error come from the state of the cycle before the access completes
+    access        = psel && penable && m_ready;
+    capture       = psel && !access;
+    capture_rdata = m_read(paddr);
+    capture_err   = m_error(pwrite, paddr, pwdata, pstrb);
+    good_write    = access && pwrite && !m_err;
+    k             = addr_kind(paddr);
+    bm            = byte_mask(pstrb);
+    ctrl_write    = good_write && k == K_CTRL && pstrb[0];
+    clear_now     = m_parked || m_clearing;
+    w1c           = (good_write && k == K_W1C) ? NUM_IRQ'(pwdata & bm) : '0;
+    clear_one     = '0;
     if (good_write && k == K_CNT) clear_one[(paddr-REG_CNT_SLIP)/4] = 1'b1;
     clear_all = ctrl_write && pwdata[CTRL_CLEAR_COUNTERS];
 
@@ -336,7 +347,7 @@ module tb_regs;
       rate = (m_word[REG_DECIM/4][2:0] != m_pend_word[REG_DECIM/4][2:0]) ||
           (m_word[REG_FARROW_RATIO/4] != m_pend_word[REG_FARROW_RATIO/4]);
       for (int n = 0; n < 1024; n++) m_pend_word[n] = m_word[n];
-      for (int n = 0; n < C0_TAPS; n++) m_pend_tap[n] = m_tap[n];
+      for (int n = 0; n < C0_COEFS; n++) m_pend_tap[n] = m_tap[n];
       m_pend_rate = rate;
       m_commit    = 1'b1;
       m_applied   = 1'b0;
@@ -359,11 +370,15 @@ module tb_regs;
     end
     if (good_write && k == K_C0DATA) begin
       index = int'(m_word[REG_C0_ADDR/4]);
-      if (index < C0_TAPS) m_tap[index] = (m_tap[index] & ~bm[15:0]) | (pwdata[15:0] & bm[15:0]);
+      if (index < C0_COEFS) m_tap[index] = (m_tap[index] & ~bm[15:0]) | (pwdata[15:0] & bm[15:0]);
     end
 
     m_irq   = irq_next;
     m_ready = 1'b1;
+    if (capture) begin
+      m_rdata = capture_rdata;
+      m_err   = capture_err;
+    end
   endtask
 
   // EXPECTED CONFIGURATION STRUCTS
@@ -427,7 +442,7 @@ module tb_regs;
     c.tim_lock     = lk(m_pend_word[REG_TIM_LOCK_CFG/4]);
     c.exc_thresh   = m_pend_word[REG_EXCURSION_CFG/4][15:0];
     c.exc_shift    = m_pend_word[REG_EXCURSION_CFG/4][19:16];
-    for (int n = 0; n < C0_TAPS; n++) c.c0_taps[n] = m_pend_tap[n];
+    for (int n = 0; n < C0_COEFS; n++) c.c0_taps[n] = m_pend_tap[n];
     c.wiener_w0  = m_pend_word[REG_WIENER_W0/4][15:0];
     c.wiener_w1  = m_pend_word[REG_WIENER_W1/4][15:0];
     c.wiener_w2  = m_pend_word[REG_WIENER_W2/4][15:0];
@@ -484,12 +499,12 @@ module tb_regs;
     if (rst_n) begin
       if (pready !== m_ready) fail($sformatf("pready %b, model %b", pready, m_ready));
       if (psel && penable && pready) begin
-        if (pslverr !== m_error(pwrite, paddr, pwdata, pstrb))
+        if (pslverr !== m_err)
           fail($sformatf("pslverr %b at %03h write %b", pslverr, paddr, pwrite));
-        if (!pwrite && !m_error(pwrite, paddr, pwdata, pstrb)) begin
+        if (!pwrite && !m_err) begin
           checked_reads++;
-          if (prdata !== m_read(paddr))
-            fail($sformatf("read %03h = %08h, model %08h", paddr, prdata, m_read(paddr)));
+          if (prdata !== m_rdata)
+            fail($sformatf("read %03h = %08h, model %08h", paddr, prdata, m_rdata));
         end
       end else if (pslverr !== 1'b0) begin
         fail("pslverr outside an access");
@@ -633,6 +648,32 @@ module tb_regs;
     events  = '0;
   endtask
 
+  // Read with one-cycle pulses in the setup and in the access cycle.
+  task automatic read_with(input logic [APB_AW-1:0] addr, input bgm_events_t setup_pulse,
+                           input bgm_events_t access_pulse, output logic [31:0] data);
+    @(posedge clk);
+    #2;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = addr;
+    pwdata  = '0;
+    pstrb   = 4'h0;
+    events  = setup_pulse;
+    @(posedge clk);
+    #2;
+    penable = 1'b1;
+    events  = access_pulse;
+    @(negedge clk);
+    if (!pready) $fatal(1, "read of %03h waited", addr);
+    data = prdata;
+    @(posedge clk);
+    #2;
+    psel    = 1'b0;
+    penable = 1'b0;
+    events  = '0;
+  endtask
+
   // DIRECTED CASES
   task automatic check_reset_values();
     logic [31:0] data;
@@ -645,7 +686,7 @@ module tb_regs;
           );
       end
     end
-    for (int n = 0; n < C0_TAPS; n++) begin
+    for (int n = 0; n < C0_COEFS; n++) begin
       write(REG_C0_ADDR, n);
       expect_read(REG_C0_DATA, 32'(c0_reset[n]));
     end
@@ -668,14 +709,22 @@ module tb_regs;
         write(addr, reset_value[addr/4]);
       end
     end
-    // C0 taps, with an index past the last tap dropping the write
+    // C0 taps, with an index past the centre tap dropping the write
     write(REG_C0_ADDR, 5);
     write(REG_C0_DATA, 32'h1234_ABCD, 4'b0001);
     expect_read(REG_C0_DATA, 32'(c0_reset[5] & 16'hFF00) | 32'h0000_00CD);
     write(REG_C0_DATA, 32'(c0_reset[5]));
+    write(REG_C0_ADDR, C0_COEFS);
+    write(REG_C0_DATA, 32'h0000_7777);
+    if (last_err) $fatal(1, "pslverr on a tap write past the centre tap");
+    expect_read(REG_C0_DATA, '0);
     write(REG_C0_ADDR, 25);
     write(REG_C0_DATA, 32'h0000_7777);
     expect_read(REG_C0_DATA, '0);
+    for (int n = 0; n < C0_COEFS; n++) begin
+      write(REG_C0_ADDR, n);
+      expect_read(REG_C0_DATA, 32'(c0_reset[n]));
+    end
     write(REG_C0_ADDR, 0);
   endtask
 
@@ -732,6 +781,27 @@ module tb_regs;
     expect_read(REG_CNT_FRAME_GOOD, 32'd1);
     write(REG_CNT_FRAME_GOOD, '0);
     expect_read(REG_CNT_FRAME_GOOD, 32'd0);
+
+    // read meeting an increment: the value of the setup cycle, the increment in the next read
+    pulse = '0;
+    pulse.frame_good = 1'b1;
+    write_with(REG_ID, '0, pulse);
+    read_with(REG_CNT_FRAME_GOOD, pulse, '0, data);
+    if (data !== 32'd1) $fatal(1, "counter read with an increment in setup = %0d", data);
+    read_with(REG_CNT_FRAME_GOOD, '0, pulse, data);
+    if (data !== 32'd2) $fatal(1, "counter read with an increment in access = %0d", data);
+    expect_read(REG_CNT_FRAME_GOOD, 32'd3);
+    write(REG_CNT_FRAME_GOOD, '0);
+
+    // status bit raised during a read, and a read straight after a W1C
+    pulse = '0;
+    pulse.slip = 1'b1;
+    read_with(REG_IRQ_STATUS, pulse, '0, data);
+    if (data !== '0) $fatal(1, "IRQ_STATUS read with an event in setup = %08h", data);
+    expect_read(REG_IRQ_STATUS, 32'(1) << IRQ_SLIP);
+    write(REG_IRQ_STATUS, 32'(1) << IRQ_SLIP);
+    expect_read(REG_IRQ_STATUS, '0);
+    write(REG_CNT_SLIP, '0);
 
     // CLEAR_COUNTERS with an increment: that counter reads 1, the others 0
     pulse = '0;
@@ -856,6 +926,39 @@ module tb_regs;
     #2;
     fcfg_done = 1'b0;
     expect_read(REG_CTRL, 32'(1) << CTRL_ENABLE);
+
+    // COMMIT decoded while the pending commit completes: refused all the same
+    frame_locked = 1'b1;
+    write(REG_AGC_TARGET, 32'h0000_0300);
+    write(REG_CTRL, (32'(1) << CTRL_ENABLE) | (32'(1) << CTRL_COMMIT));
+    @(posedge clk);
+    #2;
+    boundary = 1'b1;
+    @(posedge clk);
+    #2;
+    boundary = 1'b0;
+    @(posedge clk);
+    #2;
+    psel      = 1'b1;
+    penable   = 1'b0;
+    pwrite    = 1'b1;
+    paddr     = REG_CTRL;
+    pwdata    = (32'(1) << CTRL_ENABLE) | (32'(1) << CTRL_COMMIT);
+    pstrb     = 4'hF;
+    fcfg_done = 1'b1;
+    @(posedge clk);
+    #2;
+    penable   = 1'b1;
+    fcfg_done = 1'b0;
+    @(negedge clk);
+    if (!pready || !pslverr) $fatal(1, "COMMIT met by the completion was not refused");
+    @(posedge clk);
+    #2;
+    psel    = 1'b0;
+    penable = 1'b0;
+    expect_read(REG_CTRL, 32'(1) << CTRL_ENABLE);
+    write(REG_IRQ_STATUS, '1);
+    frame_locked = 1'b0;
   endtask
 
   task automatic check_close();
