@@ -148,6 +148,9 @@ the value read and shows in the next read:
   write's access cycle, before the setup cycle of any later read, so that read returns the bit cleared
   unless a new event has set it again.
 - Readbacks such as ``FREQ`` and ``STATUS`` give the datapath value of the setup cycle.
+- ``FREQ_FRAC`` returns the fraction latched in the setup cycle of the last ``FREQ`` read, so
+  reading ``FREQ`` and then ``FREQ_FRAC`` gives both halves of one F_ext sample. With no ``FREQ`` read
+  since hardware reset it returns 0. A soft reset or a disable keeps the latched value.
 
 When an access waits through reset, the read data and the error come from the cycle before the access
 completes, which is the first cycle after reset.
@@ -159,8 +162,8 @@ completes, which is the first cycle after reset.
 - a write of 1 to ``CTRL.COMMIT`` while a commit is pending in the setup cycle. The whole write is
   dropped, including the other ``CTRL`` bits.
 
-A read never has side effects. Writes take effect at the end of the access cycle, so a read in the next
-transfer returns the new value.
+A read of ``FREQ`` latches ``FREQ_FRAC``, and no other read has a side effect. Writes take effect at the
+end of the access cycle, so a read in the next transfer returns the new value.
 
 AXI4-Stream output
 ------------------

@@ -25,8 +25,9 @@ Bus behaviour
 setup and one access cycle. It is low while ``i_rst_n`` is low and in the first cycle after it rises, so
 an access presented then waits and completes in the first cycle with ``o_pready`` high. A transfer whose
 access cycle meets a reset does not complete. A read returns the value held in its setup cycle (see the
-APB section of the interface) and has no side effect. A write takes effect at the end of its access
-cycle. ``PPROT`` is ignored.
+APB section of the interface). The only read with a side effect is a read of ``FREQ``, which latches
+``FREQ_FRAC`` as described with the readbacks. A write takes effect at the end of its access cycle.
+``PPROT`` is ignored.
 
 ``o_pslverr`` is raised in the access cycle, and the write is then dropped, for:
 
@@ -236,8 +237,25 @@ the Farrow) and are explained after the tables.
      - ``CLOSE_DONE``
      - Close sequence completed
 
-A readback returns the datapath value of the setup cycle. The readbacks are not captured together, so
-``FREQ`` and ``FREQ_FRAC`` read in two transfers may come from different samples.
+A readback returns the datapath value of the setup cycle. The NCO frequency word F_ext is 56 bits wide
+and is read as two registers, ``FREQ`` (F_ext[55:24]) and ``FREQ_FRAC`` (F_ext[23:0]). The carrier loop
+can change F_ext in every cycle, so the two halves are captured together:
+
+- A read of ``FREQ`` returns the live value and, at the clock edge that ends its setup cycle, copies the
+  fraction of the same cycle into a snapshot register.
+- A read of ``FREQ_FRAC`` returns the snapshot, never the live fraction. Software that needs the whole
+  word must read ``FREQ`` first and ``FREQ_FRAC`` second. Other transfers may come between the two.
+- A ``FREQ_FRAC`` read without a ``FREQ`` read before it returns the fraction latched by the most recent
+  ``FREQ`` read, or 0 if there was none since hardware reset. Reading ``FREQ_FRAC`` again returns the
+  same value.
+- A write to either register gets ``PSLVERR`` and leaves the snapshot unchanged.
+- Hardware reset clears the snapshot to 0. ``CTRL.SOFT_RESET`` and clearing ``CTRL.ENABLE`` leave it
+  as it is, like the rest of the register file.
+- A ``FREQ`` read that waits through reset takes both the value and the snapshot in the first cycle after
+  reset.
+
+``FREQ`` is the only readback split over two registers (``RAMP`` carries R_ext[39:8] in one word).
+Different readbacks, for example ``FREQ`` and ``RAMP``, are sampled in their own transfers.
 
 .. list-table:: Readbacks
    :header-rows: 1
@@ -263,7 +281,7 @@ A readback returns the datapath value of the setup cycle. The readbacks are not 
      - VALUE
      - RO
      - 0
-     - Fraction bits of F_ext below ``FREQ``
+     - F_ext[23:0], latched by the last ``FREQ`` read
    * - 0x028
      - ``RAMP``
      - 31:0
@@ -1121,9 +1139,13 @@ Verification
 checked every cycle on ``PREADY``, ``PSLVERR``, read data, every configuration output, the enable, clear,
 close, epoch and interrupt lines. The bench reads every reset value from a table built from the
 documented fields and the carrier section's C0 table, writes every field with all byte strobes, checks
-each error case, each collision above, a commit at a boundary, unlocked and disabled, the close
-sequence, an access waiting through reset, and 120,000 cycles of random traffic with random events and
-resets in mid-traffic. ``make unit-regs_header`` checks ``sw/bgm_regs.h`` against the package and the
-documented fields, and rejects a header with one value changed. Counter saturation is tested by
-forcing a counter to 2^32 − 3 and sending four events, since no test counts to 2^32.
+each error case, each collision above, a commit at a boundary, unlocked and disabled, the close sequence,
+an access waiting through reset, and 120,000 cycles of random traffic with random events and resets in
+mid-traffic. The ``FREQ`` pair is read while F_ext steps every cycle by 0x123 in ``FREQ`` and 0x9E3779 in
+``FREQ_FRAC``, zero to five idle cycles apart and with other accesses between, and each pair is checked
+against the F_ext of the ``FREQ`` setup cycle. The same case checks the snapshot after hardware reset, a
+soft reset, a disable and a ``FREQ`` read waiting through reset. ``make unit-regs_header`` checks
+``sw/bgm_regs.h`` against the package and the documented fields, and rejects a header with one value
+changed. Counter saturation is tested by forcing a counter to 2^32 − 3 and sending four events, since no
+test counts to 2^32.
 

@@ -347,6 +347,22 @@ module bgm_regs
       .o_irq        (o_irq)
   );
 
+  // FREQUENCY SNAPSHOT
+  // A read of FREQ latches the fraction of the same cycle, so the FREQ_FRAC read that follows
+  // completes one F_ext sample while the carrier loop moves on.
+  logic [FREQ_FRAC_W-1:0] freq_frac_snap_r;
+  logic                   freq_capture;
+
+  assign freq_capture = decode && !i_pwrite && i_paddr == REG_FREQ;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      freq_frac_snap_r <= '0;
+    end else if (freq_capture) begin
+      freq_frac_snap_r <= i_status.freq_frac;
+    end
+  end
+
   // READ MUX
   logic [31:0] ctrl_word;
   logic [31:0] status_word;
@@ -390,7 +406,7 @@ module bgm_regs
       REG_STATUS:       rdata = status_word;
       REG_IRQ_STATUS:   rdata = 32'(irq_status);
       REG_FREQ:         rdata = i_status.freq;
-      REG_FREQ_FRAC:    rdata = 32'(i_status.freq_frac);
+      REG_FREQ_FRAC:    rdata = 32'(freq_frac_snap_r);
       REG_RAMP:         rdata = i_status.ramp;
       REG_TIM_RATE:     rdata = i_status.tim_rate;
       REG_AGC_GAIN:     rdata = 32'(i_status.agc_gain);
@@ -467,6 +483,17 @@ module bgm_regs
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $past(decode))
   else $error("access without a decoded cycle before it");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) freq_capture |=>
+                   {rdata_r, freq_frac_snap_r} == $past(
+      {i_status.freq, i_status.freq_frac}
+  ))
+  else $error("FREQ read and fraction snapshot from different cycles");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !freq_capture |=> $stable(
+      freq_frac_snap_r
+  ))
+  else $error("fraction snapshot changed without a FREQ read");
 `endif
 
 endmodule

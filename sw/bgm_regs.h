@@ -177,7 +177,7 @@
 #define BGM_FREQ_VALUE_SHIFT 0u
 #define BGM_FREQ_VALUE_MASK 0xFFFFFFFFu
 
-/* FREQ_FRAC */
+/* FREQ_FRAC, the fraction latched by the last FREQ read */
 #define BGM_FREQ_FRAC_VALUE_SHIFT 0u
 #define BGM_FREQ_FRAC_VALUE_MASK 0x00FFFFFFu
 

@@ -5,6 +5,9 @@ module tb_regs;
   localparam int WATCHDOG = 400000;
   localparam int RANDOM_CYCLES = 120000;
 
+  // The fraction carries into FREQ on about five steps in eight.
+  localparam logic [FREQ_EXT_W-1:0] FREQ_STEP = FREQ_EXT_W'(56'h0000_0123_9E37_79);
+
   localparam int K_NONE = 0;
   localparam int K_ID = 1;
   localparam int K_CTRL = 2;
@@ -143,6 +146,7 @@ module tb_regs;
   logic [NUM_IRQ-1:0] m_irq_status;
   logic m_irq;
   logic [31:0] m_rdata;  // read data captured in the cycle before the access completes
+  logic [FREQ_FRAC_W-1:0] m_freq_frac;  // fraction latched by the last FREQ read
   logic m_err;
 
   function automatic int addr_kind(logic [APB_AW-1:0] addr);
@@ -183,7 +187,7 @@ module tb_regs;
             status.state
           };
           REG_FREQ: value = status.freq;
-          REG_FREQ_FRAC: value = 32'(status.freq_frac);
+          REG_FREQ_FRAC: value = 32'(m_freq_frac);
           REG_RAMP: value = status.ramp;
           REG_TIM_RATE: value = status.tim_rate;
           REG_AGC_GAIN: value = 32'(status.agc_gain);
@@ -239,6 +243,7 @@ module tb_regs;
     m_irq = 1'b0;
     m_rdata = '0;
     m_err = 1'b0;
+    m_freq_frac = '0;
   endtask
 
   function automatic logic [NUM_COUNTERS-1:0] count_events();
@@ -378,6 +383,7 @@ module tb_regs;
     if (capture) begin
       m_rdata = capture_rdata;
       m_err   = capture_err;
+      if (!pwrite && paddr == REG_FREQ) m_freq_frac = status.freq_frac;
     end
   endtask
 
@@ -486,6 +492,8 @@ module tb_regs;
   int cycle = 0;
   int errors = 0;
   int checked_reads = 0;
+  logic [FREQ_EXT_W-1:0] freq_at_read;  // F_ext in the last decoded cycle of a FREQ read
+  logic [FREQ_FRAC_W-1:0] frac_at_read;  // live fraction at the last FREQ_FRAC read
 
   task automatic fail(string what);
     $display("cycle %0d: %s", cycle, what);
@@ -520,6 +528,10 @@ module tb_regs;
       if (rcfg_pend !== exp_rcfg()) fail("o_rcfg_pend");
       if (fcfg_pend !== exp_fcfg()) fail("o_fcfg_pend");
       if (acfg !== exp_acfg()) fail("o_acfg");
+      if (psel && !pwrite && !(penable && m_ready)) begin
+        if (paddr == REG_FREQ) freq_at_read = {status.freq, status.freq_frac};
+        if (paddr == REG_FREQ_FRAC) frac_at_read = status.freq_frac;
+      end
     end else begin
       if (pready !== 1'b0) fail("pready high in reset");
       if (irq !== 1'b0) fail("irq high in reset");
@@ -530,13 +542,18 @@ module tb_regs;
   // STIMULUS
   logic        random_side = 1'b0;  // random events, status and frame-level inputs
   logic        random_events = 1'b0;
+  logic        freq_ramp = 1'b0;  // F_ext steps by FREQ_STEP instead of jumping
   logic [31:0] last_rdata;
   logic        last_err;
 
   always @(posedge clk) begin
     #1;
-    status.freq         <= $urandom;
-    status.freq_frac    <= FREQ_FRAC_W'($urandom);
+    if (freq_ramp) begin
+      {status.freq, status.freq_frac} <= {status.freq, status.freq_frac} + FREQ_STEP;
+    end else begin
+      status.freq      <= $urandom;
+      status.freq_frac <= FREQ_FRAC_W'($urandom);
+    end
     status.ramp         <= $urandom;
     status.tim_rate     <= $urandom;
     status.agc_gain     <= 16'($urandom);
@@ -691,6 +708,76 @@ module tb_regs;
       expect_read(REG_C0_DATA, 32'(c0_reset[n]));
     end
     write(REG_C0_ADDR, 0);
+  endtask
+
+  // FREQ and FREQ_FRAC read as one F_ext sample while the loop word moves every cycle.
+  task automatic check_freq_pair();
+    logic [31:0] high;
+    logic [31:0] low;
+    logic [31:0] again;
+    logic [31:0] other;
+
+    // nothing latched since reset
+    expect_read(REG_FREQ_FRAC, '0);
+
+    // pairs apart by up to five idle cycles, with other accesses between
+    freq_ramp = 1'b1;
+    for (int gap = 0; gap < 6; gap++) begin
+      read(REG_FREQ, high);
+      if (gap % 2 == 1) read(REG_RAMP, other);
+      if (gap == 2) expect_error(1'b1, REG_FREQ, '1);
+      if (gap == 4) expect_error(1'b1, REG_FREQ_FRAC, '1);
+      idle(gap);
+      read(REG_FREQ_FRAC, low);
+      if ({high, FREQ_FRAC_W'(low)} !== freq_at_read || (low >> FREQ_FRAC_W) != 0)
+        $fatal(1, "FREQ pair %08h %08h, F_ext at the FREQ read %014h", high, low, freq_at_read);
+      if (frac_at_read == FREQ_FRAC_W'(low))
+        $fatal(1, "loop word did not move between the two reads");
+      read(REG_FREQ_FRAC, again);
+      if (again !== low) $fatal(1, "second FREQ_FRAC read %08h, first %08h", again, low);
+    end
+
+    // soft reset and a disable keep the snapshot
+    fs_closed   = 1'b1;
+    out_drained = 1'b1;
+    write(REG_CTRL, 32'(1) << CTRL_SOFT_RESET);
+    idle(4);
+    write(REG_CTRL, 32'(1) << CTRL_ENABLE);
+    write(REG_CTRL, '0);
+    idle(4);
+    expect_read(REG_FREQ_FRAC, low);
+    write(REG_IRQ_STATUS, '1);
+    fs_closed   = 1'b0;
+    out_drained = 1'b0;
+
+    // FREQ read waiting through reset latches in the first cycle after it
+    @(posedge clk);
+    #2;
+    rst_n   = 1'b0;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = REG_FREQ;
+    @(posedge clk);
+    #2;
+    penable = 1'b1;
+    repeat (2) @(posedge clk);
+    #2;
+    rst_n = 1'b1;
+    do @(negedge clk); while (!pready);
+    high = prdata;
+    @(posedge clk);
+    #2;
+    psel    = 1'b0;
+    penable = 1'b0;
+    read(REG_FREQ_FRAC, low);
+    if ({high, FREQ_FRAC_W'(low)} !== freq_at_read)
+      $fatal(1, "FREQ pair across reset %08h %08h, F_ext %014h", high, low, freq_at_read);
+
+    // hardware reset clears it
+    do_reset();
+    expect_read(REG_FREQ_FRAC, '0);
+    freq_ramp = 1'b0;
   endtask
 
   task automatic check_fields();
@@ -1078,6 +1165,7 @@ module tb_regs;
     if (!dp_clear || enable) $fatal(1, "datapath not held clear after reset");
 
     check_reset_values();
+    check_freq_pair();
     check_fields();
     check_errors();
     check_collisions();
