@@ -1,4 +1,4 @@
-// Square-law Gardner timing error detector on the C0 filter output.
+// Timing error detectors on the C0 output: square-law Gardner and active-arm Gardner.
 module bgm_ted
   import bgm_pkg::*;
 (
@@ -7,14 +7,17 @@ module bgm_ted
     input  logic               i_clear,
     input  logic               i_valid,
     input  bgm_bb_smp_t        i_smp,
+    input  logic               i_track,      // active-arm detector for this sample
     output logic               o_valid,      // one per input sample, fixed latency
     output logic               o_strobe,     // o_err holds a bit's error
     output logic               o_settle,
-    output logic signed [15:0] o_err,        // eight-bit average, valid with o_strobe
+    output logic               o_track,      // o_err comes from the active-arm detector
+    output logic signed [15:0] o_err,
     output logic               o_sq_valid,   // squared sample r[n] for the lock detector
     output logic               o_sq_strobe,
     output logic signed [15:0] o_sq_re,
-    output logic signed [15:0] o_sq_im
+    output logic signed [15:0] o_sq_im,
+    output logic        [15:0] o_sq_mag      // abs(r[n])
 );
 
   localparam int SQ_SHIFT = 15;  // squared sample scaled back to 16 bits
@@ -22,6 +25,7 @@ module bgm_ted
   localparam int R_W = 16;
   localparam int HIST = 5;
   localparam int LAT = 6;
+  localparam int SPB = 4;  // samples per bit
   // A squared sample with |re| + |im| this large comes from a C0 output at about twice its normal
   // peak, which only an AGC transient produces. A clean signal at the AGC target stays below 6,600.
   localparam int HOT_LEVEL = 2 ** 14;
@@ -37,6 +41,7 @@ module bgm_ted
   logic [LAT-1:0] settle_r;
   logic [LAT-1:0] rewind_r;
   logic [1:0] ovr_r;
+  logic [LAT-1:0] track_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -51,6 +56,7 @@ module bgm_ted
     settle_r <= {settle_r[LAT-2:0], i_smp.flags.settle};
     rewind_r <= {rewind_r[LAT-2:0], i_smp.flags.rewind};
     ovr_r    <= {ovr_r[0], i_smp.flags.ovr};
+    track_r  <= {track_r[LAT-2:0], i_track};
   end
 
   // SQUARE
@@ -84,6 +90,16 @@ module bgm_ted
     sq_r.im <= sat(sq_im);
   end
 
+  // abs(r) is abs(y)^2 scaled like r, so the lock detector can normalize its line power.
+  logic [2*BB_W:0] sq_mag;
+  logic [ R_W-1:0] sq_mag_r;
+
+  assign sq_mag = ((2 * BB_W + 1)'(unsigned'(ii_r)) + (2 * BB_W + 1)'(unsigned'(qq_r))) >> SQ_SHIFT;
+
+  always_ff @(posedge i_clk) begin
+    sq_mag_r <= (sq_mag > (2 * BB_W + 1)'(2 ** R_W - 1)) ? '1 : R_W'(sq_mag);
+  end
+
   // SQUARED STREAM FOR THE LOCK DETECTOR
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -97,6 +113,7 @@ module bgm_ted
     o_sq_strobe <= strobe_r[1];
     o_sq_re     <= sq_r.re;
     o_sq_im     <= sq_r.im;
+    o_sq_mag    <= sq_mag_r;
   end
 
   // SAMPLE HISTORY
@@ -232,36 +249,175 @@ module bgm_ted
     end
   end
 
+  // ACTIVE-ARM HISTORY
+  // Once the carrier is locked, the bit at a strobe sits on the arm named by flags.arm. The
+  // Gardner term on that arm uses the samples one and two bits back on the same arm. A term at a
+  // bit flagged parity is zeroed, because the arm was wrong just before a parity change and a
+  // term on the wrong arm pushes the strobe away from the peak.
+  localparam int ARM_HIST = 2 * SPB;
+  localparam int ARM_SHIFT = 15;
+  // A C0 sample this large is about twice the normal peak, which only an AGC transient gives.
+  localparam int ARM_HOT = 24576;
+
+  typedef struct packed {
+    logic signed [BB_W-1:0] i;
+    logic signed [BB_W-1:0] q;
+    logic bad;  // overrange or overdriven
+  } arm_smp_t;
+
+  arm_smp_t arm_now;
+  arm_smp_t arm_hist_r[ARM_HIST];
+  logic [3:0] arm_fill_r;
+  logic arm_ready;
+
+  function automatic logic hot_value(input logic signed [BB_W-1:0] value);
+    return value >= BB_W'(ARM_HOT) || value <= -BB_W'(ARM_HOT);
+  endfunction
+
+  assign arm_now.i   = i_smp.i;
+  assign arm_now.q   = i_smp.q;
+  assign arm_now.bad = i_smp.flags.ovr || hot_value(i_smp.i) || hot_value(i_smp.q);
+  assign arm_ready   = arm_fill_r == 4'(ARM_HIST) && !i_smp.flags.rewind;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      arm_fill_r <= '0;
+    end else if (i_valid) begin
+      if (i_smp.flags.rewind) begin
+        arm_fill_r <= 4'd1;
+      end else if (arm_fill_r != 4'(ARM_HIST)) begin
+        arm_fill_r <= arm_fill_r + 4'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      arm_hist_r[0] <= arm_now;
+      for (int k = 1; k < ARM_HIST; k++) begin
+        arm_hist_r[k] <= arm_hist_r[k-1];
+      end
+    end
+  end
+
+  // ACTIVE-ARM TERM
+  logic signed [BB_W-1:0] arm_x0;
+  logic signed [BB_W-1:0] arm_mid;
+  logic signed [BB_W-1:0] arm_x8;
+  logic arm_bad;
+  logic signed [BB_W:0] arm_diff_r;
+  logic signed [BB_W-1:0] arm_mid_r;
+  logic arm_use_r;
+
+  always_comb begin
+    arm_x0 = i_smp.flags.arm ? i_smp.i : i_smp.q;
+    arm_mid = i_smp.flags.arm ? arm_hist_r[SPB-1].i : arm_hist_r[SPB-1].q;
+    arm_x8 = i_smp.flags.arm ? arm_hist_r[ARM_HIST-1].i : arm_hist_r[ARM_HIST-1].q;
+    arm_bad = arm_now.bad || arm_hist_r[SPB-1].bad || arm_hist_r[ARM_HIST-1].bad
+        || i_smp.flags.parity;
+  end
+
+  always_ff @(posedge i_clk) begin
+    arm_diff_r <= (BB_W + 1)'(arm_x0) - (BB_W + 1)'(arm_x8);
+    arm_mid_r  <= arm_bad ? '0 : arm_mid;
+  end
+
+  logic signed [2*BB_W:0] arm_prod_r;
+  logic signed [2*BB_W:0] arm_scaled;
+  logic arm_use_d_r;
+  logic signed [15:0] arm_err_r;
+  logic arm_use_e_r;
+
+  assign arm_scaled = arm_prod_r >>> ARM_SHIFT;
+
+  always_ff @(posedge i_clk) begin
+    arm_prod_r <= arm_mid_r * arm_diff_r;
+    if (arm_scaled > (2 * BB_W + 1)'(32767)) begin
+      arm_err_r <= 16'sd32767;
+    end else if (arm_scaled < -(2 * BB_W + 1)'(32768)) begin
+      arm_err_r <= -16'sd32768;
+    end else begin
+      arm_err_r <= 16'(arm_scaled);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      arm_use_r   <= 1'b0;
+      arm_use_d_r <= 1'b0;
+      arm_use_e_r <= 1'b0;
+    end else begin
+      arm_use_r   <= i_valid && i_smp.flags.strobe && arm_ready;
+      arm_use_d_r <= arm_use_r;
+      arm_use_e_r <= arm_use_d_r;
+    end
+  end
+
+  // Both detectors run on every sample, so the square-law average stays current in track and a
+  // change of detector moves neither the integrator nor the fraction.
+  localparam int ARM_ALIGN = LAT - 3;
+  logic signed [15:0] arm_err_d_r[ARM_ALIGN];
+  logic [ARM_ALIGN-1:0] arm_use_q_r;
+
+  always_ff @(posedge i_clk) begin
+    arm_err_d_r[0] <= arm_err_r;
+    for (int k = 1; k < ARM_ALIGN; k++) begin
+      arm_err_d_r[k] <= arm_err_d_r[k-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      arm_use_q_r <= '0;
+    end else begin
+      arm_use_q_r <= {arm_use_q_r[ARM_ALIGN-2:0], arm_use_e_r};
+    end
+  end
+
   // OUTPUTS
+  logic track_now;
+  logic signed [15:0] sq_err;
+
+  assign track_now = track_r[LAT-1];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       o_valid  <= 1'b0;
       o_strobe <= 1'b0;
     end else begin
       o_valid  <= valid_r[LAT-1];
-      o_strobe <= use_e_r && valid_r[LAT-1];
+      o_strobe <= valid_r[LAT-1] && (track_now ? arm_use_q_r[ARM_ALIGN-1] : use_e_r);
     end
   end
 
   always_ff @(posedge i_clk) begin
     o_settle <= settle_r[LAT-1];
+    o_track  <= track_now;
   end
 
   assign err_avg = (restart_r ? AVG_W'(err_now_r) : err_acc_nxt) >>> $clog2(AVG_LEN);
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     if (err_avg > AVG_W'(32767)) begin
-      o_err <= 16'sd32767;
+      sq_err = 16'sd32767;
     end else if (err_avg < -AVG_W'(32768)) begin
-      o_err <= -16'sd32768;
+      sq_err = -16'sd32768;
     end else begin
-      o_err <= 16'(err_avg);
+      sq_err = 16'(err_avg);
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_err <= track_now ? arm_err_d_r[ARM_ALIGN-1] : sq_err;
   end
 
 `ifndef SYNTHESIS
   a_strobe_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_strobe |-> o_valid);
+
+  a_arm_use_on_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      arm_use_q_r[ARM_ALIGN-1] |-> valid_r[LAT-1]);
 `endif
 
 endmodule

@@ -26,12 +26,18 @@ module bgm_timing
     output logic                 o_epoch
 );
 
-  localparam int FIFO_DEPTH = TIM_LOOP_DELAY;  // stored entries never exceed the primed count
+  localparam int GAIN_STAGES = 3;  // paced stages of bgm_timing_loop
+  localparam int FIFO_PRIME = TIM_LOOP_DELAY - GAIN_STAGES;
+  localparam int FIFO_DEPTH = 64;  // power of two at or above the primed count
 
+  // The FIFO carries the narrow detector error. Gains are applied after it, so an entry keeps
+  // the gear of the detector that formed it.
   typedef struct packed {
-    logic signed [31:0] step;
-    logic signed [31:0] rate;
-  } corr_t;
+    logic strobe;
+    logic track;
+    logic hold;
+    logic signed [15:0] err;
+  } entry_t;
 
   // ACTIVE CONFIGURATION
   logic [31:0] ratio_r;
@@ -64,17 +70,19 @@ module bgm_timing
     end
   end
 
-  // CORRECTION FIFO
-  logic  issue;
-  logic  push;
-  corr_t push_data;
-  corr_t head;
-  logic  fifo_empty;
+  // ERROR FIFO
+  logic issue;
+  logic push;
+  entry_t push_data;
+  entry_t head;
+  logic fifo_empty;
+  logic signed [31:0] corr_step;
+  logic signed [31:0] corr_rate;
 
   bgm_timing_fifo #(
-      .WIDTH($bits(corr_t)),
+      .WIDTH($bits(entry_t)),
       .DEPTH(FIFO_DEPTH),
-      .PRIME(TIM_LOOP_DELAY)
+      .PRIME(FIFO_PRIME)
   ) u_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -99,8 +107,8 @@ module bgm_timing
       .o_rd_take   (o_rd_take),
       .o_epoch_take(epoch_take),
       .o_issue     (issue),
-      .i_corr_step (head.step),
-      .i_corr_rate (head.rate),
+      .i_corr_step (corr_step),
+      .i_corr_rate (corr_rate),
       .o_valid     (o_valid),
       .o_smp       (o_smp),
       .o_rate      (o_rate)
@@ -110,11 +118,13 @@ module bgm_timing
   logic ted_valid;
   logic ted_strobe;
   logic ted_settle;
+  logic ted_track;
   logic signed [15:0] ted_err;
   logic sq_valid;
   logic sq_strobe;
   logic signed [15:0] sq_re;
   logic signed [15:0] sq_im;
+  logic [15:0] sq_mag;
 
   bgm_ted u_ted (
       .i_clk      (i_clk),
@@ -122,31 +132,51 @@ module bgm_timing
       .i_clear    (i_clear),
       .i_valid    (i_c0_valid),
       .i_smp      (i_c0),
+      .i_track    (i_gear),
       .o_valid    (ted_valid),
       .o_strobe   (ted_strobe),
       .o_settle   (ted_settle),
+      .o_track    (ted_track),
       .o_err      (ted_err),
       .o_sq_valid (sq_valid),
       .o_sq_strobe(sq_strobe),
       .o_sq_re    (sq_re),
-      .o_sq_im    (sq_im)
+      .o_sq_im    (sq_im),
+      .o_sq_mag   (sq_mag)
   );
 
-  // LOOP FILTER
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      push <= 1'b0;
+    end else begin
+      push <= ted_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    push_data.strobe <= ted_strobe;
+    push_data.track  <= ted_track;
+    push_data.hold   <= i_freeze || ted_settle;
+    push_data.err    <= ted_err;
+  end
+
+  // LOOP GAINS
   bgm_timing_loop u_loop (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_clear (i_clear),
-      .i_valid (ted_valid),
-      .i_strobe(ted_strobe),
-      .i_freeze(i_freeze || ted_settle),
-      .i_err   (ted_err),
-      .i_ratio (ratio_r[31-:16]),
-      .i_kp    (i_gear ? kp_track_r : kp_pull_r),
-      .i_ki    (i_gear ? ki_track_r : ki_pull_r),
-      .o_push  (push),
-      .o_step  (push_data.step),
-      .o_rate  (push_data.rate)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_clear   (i_clear),
+      .i_issue   (issue),
+      .i_strobe  (head.strobe),
+      .i_track   (head.track),
+      .i_hold    (head.hold),
+      .i_err     (head.err),
+      .i_ratio   (ratio_r[31-:16]),
+      .i_kp_pull (kp_pull_r),
+      .i_ki_pull (ki_pull_r),
+      .i_kp_track(kp_track_r),
+      .i_ki_track(ki_track_r),
+      .o_step    (corr_step),
+      .o_rate    (corr_rate)
   );
 
   // LOCK DETECTOR
@@ -158,6 +188,7 @@ module bgm_timing
       .i_strobe(sq_strobe),
       .i_re    (sq_re),
       .i_im    (sq_im),
+      .i_mag   (sq_mag),
       .i_cfg   (lock_cfg_r),
       .o_lock  (o_lock)
   );

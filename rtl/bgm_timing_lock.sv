@@ -1,7 +1,11 @@
 // Timing lock detector on the half-bit-rate line of the squared C0 output, with hysteresis.
 module bgm_timing_lock
   import bgm_pkg::*;
-(
+#(
+    // Line power against the energy of r, in units of its mean on noise alone (about 1.55)
+    parameter int STRENGTH_ON  = 6,
+    parameter int STRENGTH_OFF = 3
+) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
     input  logic                 i_clear,
@@ -9,6 +13,7 @@ module bgm_timing_lock
     input  logic                 i_strobe,
     input  logic signed   [15:0] i_re,
     input  logic signed   [15:0] i_im,
+    input  logic          [15:0] i_mag,     // abs(r)
     input  bgm_lock_cfg_t        i_cfg,
     output logic                 o_lock
 );
@@ -134,6 +139,7 @@ module bgm_timing_lock
 
   logic rot_valid_r;
   logic rot_strobe_r;
+  logic [15:0] rot_mag_r;
   logic signed [19:0] a_re_r;
   logic signed [19:0] a_im_r;
   logic signed [19:0] b_re_r;
@@ -149,6 +155,7 @@ module bgm_timing_lock
 
   always_ff @(posedge i_clk) begin
     rot_strobe_r <= i_strobe;
+    rot_mag_r <= i_mag;
     a_re_r <= a_re;
     a_im_r <= a_im;
     b_re_r <= b_re;
@@ -160,6 +167,7 @@ module bgm_timing_lock
   acc_t up_im_r;
   acc_t low_re_r;
   acc_t low_im_r;
+  acc_t mag_acc_r;
   logic [15:0] bits_r;
   logic done;
   logic [15:0] last;
@@ -169,23 +177,26 @@ module bgm_timing_lock
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      up_re_r  <= '0;
-      up_im_r  <= '0;
+      up_re_r <= '0;
+      up_im_r <= '0;
       low_re_r <= '0;
       low_im_r <= '0;
-      bits_r   <= '0;
+      mag_acc_r <= '0;
+      bits_r <= '0;
     end else if (rot_valid_r) begin
       if (done) begin
-        up_re_r  <= acc_t'(a_re_r);
-        up_im_r  <= acc_t'(a_im_r);
+        up_re_r <= acc_t'(a_re_r);
+        up_im_r <= acc_t'(a_im_r);
         low_re_r <= acc_t'(b_re_r);
         low_im_r <= acc_t'(b_im_r);
-        bits_r   <= '0;
+        mag_acc_r <= acc_t'(rot_mag_r);
+        bits_r <= '0;
       end else begin
-        up_re_r  <= up_re_r + acc_t'(a_re_r);
-        up_im_r  <= up_im_r + acc_t'(a_im_r);
-        low_re_r <= low_re_r + acc_t'(b_re_r);
-        low_im_r <= low_im_r + acc_t'(b_im_r);
+        up_re_r   <= up_re_r + acc_t'(a_re_r);
+        up_im_r   <= up_im_r + acc_t'(a_im_r);
+        low_re_r  <= low_re_r + acc_t'(b_re_r);
+        low_im_r  <= low_im_r + acc_t'(b_im_r);
+        mag_acc_r <= mag_acc_r + acc_t'(rot_mag_r);
         if (rot_strobe_r) begin
           bits_r <= bits_r + 16'd1;
         end
@@ -196,21 +207,20 @@ module bgm_timing_lock
   // REDUCE AND MULTIPLY
   // The sums grow with the window, so they are shifted down by the window length before the
   // products. A window boundary sample starts the next window.
-  logic [3:0] pipe_r;
+  localparam int PIPE = 5;
+  logic [PIPE-1:0] pipe_r;
   logic signed [RED_W-1:0] up_re_red_r;
   logic signed [RED_W-1:0] up_im_red_r;
   logic signed [RED_W-1:0] low_re_red_r;
   logic signed [RED_W-1:0] low_im_red_r;
+  logic signed [RED_W-1:0] mag_red_r;
   logic signed [PROD_W-1:0] cross_re_r;
   logic signed [PROD_W-1:0] cross_im_r;
   logic signed [PROD_W-1:0] up_pow_re_r;
   logic signed [PROD_W-1:0] up_pow_im_r;
   logic signed [PROD_W-1:0] low_pow_re_r;
   logic signed [PROD_W-1:0] low_pow_im_r;
-  logic signed [CMP_W-1:0] line_cross;
-  logic signed [CMP_W-1:0] power;
-  logic signed [CMP_W-1:0] on_level;
-  logic signed [CMP_W-1:0] off_level;
+  logic signed [PROD_W-1:0] mag_pow_r;
   logic [4:0] reduce;
 
   assign reduce = 5'(i_cfg.window) + 5'd2;
@@ -219,7 +229,7 @@ module bgm_timing_lock
     if (!i_rst_n || i_clear) begin
       pipe_r <= '0;
     end else begin
-      pipe_r <= {pipe_r[2:0], done};
+      pipe_r <= {pipe_r[PIPE-2:0], done};
     end
   end
 
@@ -229,6 +239,7 @@ module bgm_timing_lock
       up_im_red_r  <= RED_W'(up_im_r >>> reduce);
       low_re_red_r <= RED_W'(low_re_r >>> reduce);
       low_im_red_r <= RED_W'(low_im_r >>> reduce);
+      mag_red_r    <= RED_W'(mag_acc_r >>> reduce);
     end
     cross_re_r   <= up_re_red_r * low_re_red_r;
     cross_im_r   <= up_im_red_r * low_im_red_r;
@@ -236,32 +247,50 @@ module bgm_timing_lock
     up_pow_im_r  <= up_im_red_r * up_im_red_r;
     low_pow_re_r <= low_re_red_r * low_re_red_r;
     low_pow_im_r <= low_im_red_r * low_im_red_r;
+    mag_pow_r    <= mag_red_r * mag_red_r;
+  end
+
+  // SUMS
+  logic signed [CMP_W-1:0] line_cross_r;
+  logic signed [CMP_W-1:0] power_r;
+  logic signed [CMP_W-1:0] mag_scaled_r;
+
+  always_ff @(posedge i_clk) begin
+    line_cross_r <= (CMP_W'(cross_re_r) + CMP_W'(cross_im_r)) <<< 9;
+    power_r <= (CMP_W'(up_pow_re_r) + CMP_W'(up_pow_im_r)) + (CMP_W'(low_pow_re_r)
+        + CMP_W'(low_pow_im_r));
+    mag_scaled_r <= CMP_W'(mag_pow_r) >>> reduce;
+  end
+
+  // LEVELS
+  // The phase test uses 256 * Re{U conj(L)} / ((|U|^2 + |L|^2) / 2), the cosine of the strobe's
+  // phase against the line. The strength test compares N * (|U|^2 + |L|^2) / 2 with the square of
+  // the summed abs(r), which stays near 1.55 on noise whatever the window and grows with N on a
+  // signal.
+  logic signed [CMP_W-1:0] line_cross_d_r;
+  logic signed [CMP_W-1:0] on_level_r;
+  logic signed [CMP_W-1:0] off_level_r;
+  logic strong_on_r;
+  logic strong_off_r;
+
+  always_ff @(posedge i_clk) begin
+    line_cross_d_r <= line_cross_r;
+    on_level_r     <= power_r * $signed({1'b0, i_cfg.on});
+    off_level_r    <= power_r * $signed({1'b0, i_cfg.off});
+    strong_on_r    <= power_r >= mag_scaled_r * CMP_W'(2 * STRENGTH_ON);
+    strong_off_r   <= power_r >= mag_scaled_r * CMP_W'(2 * STRENGTH_OFF);
   end
 
   // DECISION
-  // Lock is judged on 256 * Re{U conj(L)} / ((|U|^2 + |L|^2) / 2), which is the cosine of
-  // the strobe's phase against the line, scaled to the 8-bit thresholds.
-  assign line_cross = (CMP_W'(cross_re_r) + CMP_W'(cross_im_r)) <<< 9;
-  assign power = CMP_W'(up_pow_re_r) + CMP_W'(up_pow_im_r) + CMP_W'(low_pow_re_r)
-      + CMP_W'(low_pow_im_r);
-  logic signed [CMP_W-1:0] line_cross_r;
-  logic signed [CMP_W-1:0] on_level_r;
-  logic signed [CMP_W-1:0] off_level_r;
-
-  assign on_level  = power * $signed({1'b0, i_cfg.on});
-  assign off_level = power * $signed({1'b0, i_cfg.off});
-
-  always_ff @(posedge i_clk) begin
-    line_cross_r <= line_cross;
-    on_level_r   <= on_level;
-    off_level_r  <= off_level;
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       o_lock <= 1'b0;
-    end else if (pipe_r[3]) begin
-      o_lock <= o_lock ? (line_cross_r >= off_level_r) : (line_cross_r >= on_level_r);
+    end else if (pipe_r[PIPE-1]) begin
+      if (o_lock) begin
+        o_lock <= line_cross_d_r >= off_level_r && strong_off_r;
+      end else begin
+        o_lock <= line_cross_d_r >= on_level_r && strong_on_r;
+      end
     end
   end
 

@@ -1,20 +1,22 @@
-// Timing loop filter: proportional step and integrator step for the Farrow, one per sample.
+// Timing loop gains on the delayed detector error, paced by the Farrow's output instants.
 module bgm_timing_loop
   import bgm_pkg::*;
 (
     input  logic               i_clk,
     input  logic               i_rst_n,
     input  logic               i_clear,
-    input  logic               i_valid,
+    input  logic               i_issue,     // advances every stage by one entry
     input  logic               i_strobe,
-    input  logic               i_freeze,  // integrator held for this sample
+    input  logic               i_track,     // entry from the active-arm detector
+    input  logic               i_hold,      // integrator held for this entry
     input  logic signed [15:0] i_err,
-    input  logic        [15:0] i_ratio,   // active FARROW_RATIO, UQ2.14
-    input  bgm_gain_t          i_kp,
-    input  bgm_gain_t          i_ki,
-    output logic               o_push,
-    output logic signed [31:0] o_step,    // 2^-30 input samples
-    output logic signed [31:0] o_rate     // 2^-38 input samples per output sample
+    input  logic        [15:0] i_ratio,     // active FARROW_RATIO, UQ2.14
+    input  bgm_gain_t          i_kp_pull,
+    input  bgm_gain_t          i_ki_pull,
+    input  bgm_gain_t          i_kp_track,
+    input  bgm_gain_t          i_ki_track,
+    output logic signed [31:0] o_step,      // 2^-30 input samples
+    output logic signed [31:0] o_rate       // 2^-38 input samples per output sample
 );
 
   localparam int RATIO_W = 16;  // UQ2.14 copy of the ratio for gain scaling
@@ -25,43 +27,60 @@ module bgm_timing_loop
 
   // EFFECTIVE GAINS
   // The error is scaled by the Farrow ratio so that the gains are set in output samples
-  // and do not change with the decimation.
-  logic [EFF_W-1:0] kp_eff_r;
-  logic [EFF_W-1:0] ki_eff_r;
-  logic [GAIN_SHIFT_W-1:0] kp_shift_r;
-  logic [GAIN_SHIFT_W-1:0] ki_shift_r;
+  // and do not change with the decimation. Both gears are kept ready because every entry
+  // carries the gear of the detector that formed it.
+  typedef struct packed {
+    logic [EFF_W-1:0] eff;
+    logic [GAIN_SHIFT_W-1:0] shift;
+  } eff_gain_t;
+
+  eff_gain_t kp_pull_r;
+  eff_gain_t ki_pull_r;
+  eff_gain_t kp_track_r;
+  eff_gain_t ki_track_r;
 
   always_ff @(posedge i_clk) begin
-    kp_eff_r   <= i_kp.mant * i_ratio;
-    ki_eff_r   <= i_ki.mant * i_ratio;
-    kp_shift_r <= i_kp.shift;
-    ki_shift_r <= i_ki.shift;
+    kp_pull_r  <= '{eff: i_kp_pull.mant * i_ratio, shift: i_kp_pull.shift};
+    ki_pull_r  <= '{eff: i_ki_pull.mant * i_ratio, shift: i_ki_pull.shift};
+    kp_track_r <= '{eff: i_kp_track.mant * i_ratio, shift: i_kp_track.shift};
+    ki_track_r <= '{eff: i_ki_track.mant * i_ratio, shift: i_ki_track.shift};
   end
 
   // PRODUCTS
-  logic valid_r;
+  // Every stage below moves only on an output instant, so the delay from push to use counts
+  // output samples and not clocks.
   logic use_p_r;
   logic use_i_r;
   logic signed [PROD_W-1:0] prod_p_r;
   logic signed [PROD_W-1:0] prod_i_r;
+  logic [GAIN_SHIFT_W-1:0] kp_shift_r;
+  logic [GAIN_SHIFT_W-1:0] ki_shift_r;
+  eff_gain_t kp_sel;
+  eff_gain_t ki_sel;
+
+  assign kp_sel = i_track ? kp_track_r : kp_pull_r;
+  assign ki_sel = i_track ? ki_track_r : ki_pull_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      valid_r <= 1'b0;
-    end else begin
-      valid_r <= i_valid;
+      use_p_r <= 1'b0;
+      use_i_r <= 1'b0;
+    end else if (i_issue) begin
+      use_p_r <= i_strobe;
+      use_i_r <= i_strobe && !i_hold;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    prod_p_r <= i_err * $signed({1'b0, kp_eff_r});
-    prod_i_r <= i_err * $signed({1'b0, ki_eff_r});
-    use_p_r  <= i_strobe;
-    use_i_r  <= i_strobe && !i_freeze;
+    if (i_issue) begin
+      prod_p_r   <= i_err * $signed({1'b0, kp_sel.eff});
+      prod_i_r   <= i_err * $signed({1'b0, ki_sel.eff});
+      kp_shift_r <= kp_sel.shift;
+      ki_shift_r <= ki_sel.shift;
+    end
   end
 
   // SHIFT
-  logic valid_s_r;
   logic use_p_s_r;
   logic use_i_s_r;
   logic signed [WIDE_W-1:0] shift_p_r;
@@ -69,61 +88,71 @@ module bgm_timing_loop
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      valid_s_r <= 1'b0;
-    end else begin
-      valid_s_r <= valid_r;
+      use_p_s_r <= 1'b0;
+      use_i_s_r <= 1'b0;
+    end else if (i_issue) begin
+      use_p_s_r <= use_p_r;
+      use_i_s_r <= use_i_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    shift_p_r <= (WIDE_W'(prod_p_r) <<< 2) >>> kp_shift_r;
-    shift_i_r <= (WIDE_W'(prod_i_r) <<< 2) >>> ki_shift_r;
-    use_p_s_r <= use_p_r;
-    use_i_s_r <= use_i_r;
+    if (i_issue) begin
+      shift_p_r <= (WIDE_W'(prod_p_r) <<< 2) >>> kp_shift_r;
+      shift_i_r <= (WIDE_W'(prod_i_r) <<< 2) >>> ki_shift_r;
+    end
   end
 
   // SIGN AND LIMIT
   logic signed [WIDE_W-1:0] step_full;
   logic signed [WIDE_W-1:0] rate_full;
+  logic signed [31:0] step_nxt;
+  logic signed [31:0] rate_nxt;
 
   assign step_full = -shift_p_r;
   assign rate_full = -shift_i_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      o_push <= 1'b0;
-    end else begin
-      o_push <= valid_s_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    o_step <= '0;
-    o_rate <= '0;
+  always_comb begin
+    step_nxt = '0;
+    rate_nxt = '0;
     if (use_p_s_r) begin
       if (step_full > WIDE_W'(STEP_LIMIT)) begin
-        o_step <= STEP_LIMIT;
+        step_nxt = STEP_LIMIT;
       end else if (step_full < -WIDE_W'(STEP_LIMIT)) begin
-        o_step <= -STEP_LIMIT;
+        step_nxt = -STEP_LIMIT;
       end else begin
-        o_step <= 32'(step_full);
+        step_nxt = 32'(step_full);
       end
     end
     if (use_i_s_r) begin
       if (rate_full > WIDE_W'(32'sh7fff_ffff)) begin
-        o_rate <= 32'sh7fff_ffff;
+        rate_nxt = 32'sh7fff_ffff;
       end else if (rate_full < -WIDE_W'(32'sh7fff_ffff)) begin
-        o_rate <= -32'sh7fff_ffff;
+        rate_nxt = -32'sh7fff_ffff;
       end else begin
-        o_rate <= 32'(rate_full);
+        rate_nxt = 32'(rate_full);
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      o_step <= '0;
+      o_rate <= '0;
+    end else if (i_issue) begin
+      o_step <= step_nxt;
+      o_rate <= rate_nxt;
     end
   end
 
 `ifndef SYNTHESIS
   a_step_limited :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_push |-> (o_step <= STEP_LIMIT) && (o_step >= -STEP_LIMIT));
+    (o_step <= STEP_LIMIT) && (o_step >= -STEP_LIMIT));
+
+  a_held_entry_no_rate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_issue && i_hold |=> !use_i_r);
 `endif
 
 endmodule

@@ -71,8 +71,9 @@ def pack(kind, **values):
 # the Farrow output (AGC target times the Farrow gain of 8 when clean), and 0.30*K_D per sample for
 # the every-sample detector. Gains are mant * 2^(24 - shift), the proportional step in 2^-32 turn
 # and the frequency increment in 2^-56 turn per sample.
-# Timing: K_D = 0.0166 * P^2 / 2^38 LSB per output sample, P the C0 output power, and gains of
-# mant * 2^-(14 + shift) and mant * 2^-(22 + shift) output samples per LSB.
+# Timing: K_D = 0.0166 * P^2 / 2^38 LSB per output sample for the squared-signal detector in pull-in
+# and K_D = 0.1416 * P_s / 2^15 for the active-arm detector in track, P the C0 output power and P_s
+# its signal part. Gains are mant * 2^-(14 + shift) and mant * 2^-(22 + shift) output samples per LSB.
 AGC_TARGET = 512
 FARROW_GAIN = 8
 CAR_KD_PER_A = 2.21
@@ -82,6 +83,7 @@ TIM_KP_EXP = -14
 TIM_KI_EXP = -22
 C0_POWER_CLEAN = 1.36e8  # C0 output power of a clean signal at the AGC target (timing section)
 C0_NOISE_GAIN = 1.227  # white-noise power gain of the default C0 taps
+TIM_ARM_KD = 0.1416  # active-arm timing detector slope per unit of P_s / 2^15 (timing section)
 
 ZETA = 0.707
 CAR_PULL_BLT = 0.005
@@ -130,6 +132,10 @@ def timing_detector_gain(rate, ebn0_db):
     share = signal_fraction(rate, ebn0_db)
     power = C0_POWER_CLEAN * share + C0_NOISE_GAIN * (AGC_TARGET * FARROW_GAIN) ** 2 * (1.0 - share)
     return 0.0166 * power * power / 2.0 ** 38
+
+
+def timing_arm_gain(rate, ebn0_db):
+    return TIM_ARM_KD * C0_POWER_CLEAN * signal_fraction(rate, ebn0_db) / 2.0 ** 15
 
 
 def timing_gains(bl_t, k_d):
@@ -189,7 +195,7 @@ def datapath_writes(cfg):
     car_track = carrier_gains(CAR_TRACK_BLT, True, k_d)
     tim_kd = timing_detector_gain(rate, ebn0)
     tim_pull = timing_gains(TIM_PULL_BLT, tim_kd)
-    tim_track = timing_gains(TIM_TRACK_BLT, tim_kd)
+    tim_track = timing_gains(TIM_TRACK_BLT, timing_arm_gain(rate, ebn0))
 
     writes = [
         ("DECIM", pack("DECIM", dlog2=plan["dlog2"], replay_en=cfg.get("replay", 1))),

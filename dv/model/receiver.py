@@ -53,7 +53,7 @@ class Receiver:
     """
 
     def __init__(self, rate, car_pull_blt=0.005, car_track_blt=0.005, tim_pull_blt=0.002, tim_track_blt=0.001,
-                 zeta=0.707, track_ted="squared"):
+                 zeta=0.707, track_ted="arm"):
         self.rate = rate
         self.d = decimation(rate)
         self.fs = gmsk.F_CLK / self.d

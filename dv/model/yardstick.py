@@ -20,7 +20,7 @@ PULL_BITS = 2000
 SKIP_BITS = 4000
 
 
-def simulate(rate, ebn0_db, nbits, seed, freq_hz=200e3, ramp_hz_s=3000.0, points=2048, track_ted="squared"):
+def simulate(rate, ebn0_db, nbits, seed, freq_hz=200e3, ramp_hz_s=3000.0, points=2048, track_ted="arm"):
     """BER, slips and phase-error variance of the float receiver on one seeded run."""
     duration = (nbits + SKIP_BITS + 200) / rate * 1e6 + ONSET_US
     case = {"seed": seed, "rate_bps": rate, "duration_us": duration, "onset_us": ONSET_US,
@@ -58,8 +58,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("outdir")
     parser.add_argument("--bits", type=int, default=200000)
-    parser.add_argument("--track-ted", default="squared", choices=("squared", "arm"),
-                        help="timing detector in track: the specified squared-signal one, or the active arm")
+    parser.add_argument("--track-ted", default="arm", choices=("arm", "squared"),
+                        help="timing detector in track: the active arm as in the RTL, or the squared signal")
     args = parser.parse_args()
     os.makedirs(args.outdir, exist_ok=True)
 
@@ -79,7 +79,7 @@ def main():
         print("phase variance / MCRB at %4.1f dB: %.2f (seeds %s)" % (ebn0, np.mean(ratios),
                                                                        " ".join("%.2f" % r for r in ratios)))
 
-    name = "yardstick.json" if args.track_ted == "squared" else "yardstick_%s.json" % args.track_ted
+    name = "yardstick.json" if args.track_ted == "arm" else "yardstick_%s.json" % args.track_ted
     with open(os.path.join(args.outdir, name), "w") as out:
         json.dump(result, out, indent=1)
 

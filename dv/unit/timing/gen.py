@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Stimulus and expected values for tb_timing: Farrow accuracy and a closed GMSK timing loop."""
+"""Stimulus and expected values for tb_timing: Farrow accuracy, the detectors and a closed GMSK timing loop."""
 import sys
 from pathlib import Path
 
@@ -118,6 +118,47 @@ def detector_mean(offset_bits, amp=AMP, coef=None, shift=14):
     return e.mean(), np.mean(np.abs(y) ** 2)
 
 
+def c0_output(offset_bits, amp=AMP, coef=None, shift=14, derotate=0.0):
+    t = 40 + offset_bits + np.arange(4 * (N_BITS - 120)) / 4.0
+    x = 8 * amp * sample(t, CARRIER) * np.exp(-1j * derotate)
+    coef = taps_q if coef is None else coef
+    return np.convolve(x, coef[::-1] / 2**shift)[20:]
+
+
+def arm_parity(y, n):
+    """0 when the I arm carries the bits at even strobes of n, from the arm energies."""
+    ys = y[n]
+    k = np.arange(n.size)
+    even = np.abs(ys.real[k % 2 == 0]).sum() + np.abs(ys.imag[k % 2 == 1]).sum()
+    odd = np.abs(ys.imag[k % 2 == 0]).sum() + np.abs(ys.real[k % 2 == 1]).sum()
+    return 0 if even > odd else 1
+
+
+def arm_terms(yi, yq, n, i_arm):
+    """Active-arm Gardner terms as the RTL forms them, on integer C0 samples."""
+    def arm(back):
+        return np.where(i_arm, yi[n - back], yq[n - back])
+    e = (arm(4) * (arm(0) - arm(8))) >> 15
+    return np.clip(e, -32768, 32767)
+
+
+def arm_mean(offset_bits, **kw):
+    """Mean active-arm term at I-arm and at Q-arm strobes, float, carrier removed."""
+    y = c0_output(offset_bits, derotate=CARRIER, **kw)
+    n = np.arange(40, len(y) - 40, 4)
+    i_arm = (np.arange(n.size) + arm_parity(y, n)) % 2 == 0
+    e = np.where(i_arm, y.real[n - 4], y.imag[n - 4]) * (np.where(i_arm, y.real[n] - y.real[n - 8],
+                                                                   y.imag[n] - y.imag[n - 8])) / 2**15
+    return e[i_arm].mean(), e[~i_arm].mean()
+
+
+def arm_slope(zero, **kw):
+    """Slope of the active-arm detector per output sample at each arm, at the square-law zero."""
+    hi = arm_mean(zero + 0.02, **kw)
+    lo = arm_mean(zero - 0.02, **kw)
+    return [(a - b) / 0.04 / 4 for a, b in zip(hi, lo)]
+
+
 def stable_zero(**kw):
     """Detector zero with positive slope, its slope per output sample and the C0 output power."""
     grid = np.linspace(-0.5, 0.5, 81)
@@ -129,6 +170,7 @@ def stable_zero(**kw):
 
 
 tau0, kd, power = stable_zero()
+kd_arm = arm_slope(tau0)
 
 
 def gains(blt, kd, zeta=0.707):
@@ -148,17 +190,21 @@ def encode(value, offset):
 
 
 BLT = 0.005
+BLT_TRACK = 0.0025
 SPS = 4.6 * (1 + 2e-4)
 START_BITS = 60.37
 N_LOOP = int((N_BITS - 200) * SPS)
 t_in = START_BITS + np.arange(N_LOOP) / SPS
 
 
-def write_loop(stem, amp, zero, slope, c0_power):
+def write_loop(stem, amp, zero, slope, c0_power, coef=None, shift=14):
     """Ring samples and loop settings of one closed-loop run at 4.6 samples per bit, 200 ppm fast."""
     kp, ki = gains(BLT, slope)
     kp_m, kp_s = encode(kp, 14)
     ki_m, ki_s = encode(ki, 22)
+    slope_arm = float(np.mean(arm_slope(zero, amp=amp, coef=coef, shift=shift)))
+    kpt_m, kpt_s = encode(gains(BLT_TRACK, slope_arm)[0], 14)
+    kit_m, kit_s = encode(gains(BLT_TRACK, slope_arm)[1], 22)
     x_in = amp * sample(t_in, CARRIER)
     np.savetxt(OUT / f"{stem}_in.txt", np.c_[np.round(x_in.real), np.round(x_in.imag)].astype(int), fmt="%d")
     # The replica's C0 output n is centred on sample n + 10, two and a half bits later, so the
@@ -167,11 +213,20 @@ def write_loop(stem, amp, zero, slope, c0_power):
     first = np.ceil(START_BITS - bit_phase)
     t0_samples = (first + bit_phase - START_BITS) * SPS
     ratio_nominal = int(round(4.6 / 4 * FRAC))
+    # Bit b peaks at the C0 output at t = b + 2.5 + zero, so bit instant j of the bench is bit
+    # first + j - floor(zero + 2.5). Its arm follows the replica's parity on absolute bit indices.
+    y = c0_output(zero, amp=amp, coef=coef, shift=shift, derotate=CARRIER)
+    n = np.arange(40, len(y) - 40, 4)
+    arm_phase = int(first - np.floor(zero + 2.5) + arm_parity(y, n) + 50) % 2
+    cos_q = int(round(np.cos(CARRIER) * 2**14))
+    sin_q = int(round(np.sin(CARRIER) * 2**14))
     with open(OUT / f"{stem}_cfg.txt", "w") as fh:
         fh.write(f"{ratio_nominal} {kp_m} {kp_s} {ki_m} {ki_s} {N_LOOP}\n")
         fh.write(f"{t0_samples:.6f} {SPS:.9f}\n")
+        fh.write(f"{kpt_m} {kpt_s} {kit_m} {kit_s} {arm_phase} {cos_q} {sin_q}\n")
     print(f"{stem}: zero {zero:.4f} bit, Kd {slope:.1f} LSB per output sample, power {c0_power:.0f}")
     print(f"{stem}: Kp {kp_m}*2^-(14+{kp_s}), Ki {ki_m}*2^-(22+{ki_s}), ratio {ratio_nominal}")
+    print(f"{stem}: active arm Kd {slope_arm:.1f}, Kp {kpt_m}*2^-(14+{kpt_s}), Ki {kit_m}*2^-(22+{kit_s})")
 
 
 write_loop("loop", AMP, tau0, kd, power)
@@ -183,4 +238,46 @@ C0_DEFAULT = np.array([0, 5, 49, 265, 978, 2639, 5476, 9155, 12807, 15438, 16384
 C0_DEFAULT = np.concatenate([C0_DEFAULT, C0_DEFAULT[-2::-1]])
 np.savetxt(OUT / "c0_taps_default.txt", C0_DEFAULT, fmt="%d")
 AMP_TARGET = 512.0
-write_loop("loop_target", AMP_TARGET, *stable_zero(amp=AMP_TARGET, coef=C0_DEFAULT, shift=15))
+write_loop("loop_target", AMP_TARGET, *stable_zero(amp=AMP_TARGET, coef=C0_DEFAULT, shift=15), coef=C0_DEFAULT,
+           shift=15)
+
+# ACTIVE-ARM DETECTOR
+# Integer C0 samples with the carrier removed at three timing offsets, fed straight to a second
+# bgm_ted. Every term must match arm_terms bit for bit, and the mean terms per arm give the slope
+# and its sign at each arm. Samples flagged ovr and one rewind check the zeroed and restarted terms.
+OFFSETS = [-0.1, 0.0, 0.1]
+N_TED = 2400
+with open(OUT / "ted_in.txt", "w") as f_in, open(OUT / "ted_exp.txt", "w") as f_exp:
+    for k, off in enumerate(OFFSETS):
+        y = c0_output(tau0 + off, derotate=CARRIER)[:N_TED + 48]
+        yi = np.clip(np.round(y.real), -32768, 32767).astype(np.int64)
+        yq = np.clip(np.round(y.imag), -32768, 32767).astype(np.int64)
+        n_all = np.arange(40, len(y) - 40, 4)
+        parity = arm_parity(y, n_all)
+        strobe = np.zeros(len(yi), dtype=int)
+        strobe[n_all] = 1
+        arm = np.zeros(len(yi), dtype=int)
+        arm[n_all] = ((np.arange(n_all.size) + parity) % 2 == 0).astype(int)
+        ovr = np.zeros(len(yi), dtype=int)
+        ovr[600:607] = 1
+        rewind = np.zeros(len(yi), dtype=int)
+        rewind[0] = 1
+        rewind[1201] = 1
+        # A strobe term needs eight earlier samples since the last rewind and none flagged ovr.
+        last_rw = np.maximum.accumulate(np.where(rewind == 1, np.arange(len(yi)), 0))
+        bad = ovr.astype(bool)
+        for m in range(len(yi)):
+            f_in.write(f"{yi[m]} {yq[m]} {strobe[m]} {arm[m]} {ovr[m]} {rewind[m]}\n")
+            if strobe[m] and m - 8 >= last_rw[m] and m >= 8:
+                e = int(arm_terms(yi, yq, np.array([m]), np.array([arm[m] == 1]))[0])
+                if bad[m] or bad[m - 4] or bad[m - 8]:
+                    e = 0
+                f_exp.write(f"{k} {arm[m]} {e}\n")
+    hi = arm_mean(tau0 + OFFSETS[-1])
+    lo = arm_mean(tau0 + OFFSETS[0])
+    wide = [(a - b) / (OFFSETS[-1] - OFFSETS[0]) / 4 for a, b in zip(hi, lo)]
+    with open(OUT / "ted_cfg.txt", "w") as fh:
+        fh.write(f"{len(OFFSETS)} {N_TED + 48} {wide[0]:.3f} {wide[1]:.3f}\n")
+    slope = arm_slope(tau0)
+    print(f"active arm: slope {slope[0]:.1f} (I) and {slope[1]:.1f} (Q) LSB per output sample, zero at the "
+          f"square-law zero {tau0:.4f} bit")

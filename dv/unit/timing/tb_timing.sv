@@ -1,4 +1,4 @@
-// Unit bench for bgm_timing: Farrow accuracy, intake and stalls, closed loop and rewind.
+// Unit bench for bgm_timing: Farrow accuracy, intake and stalls, detectors, closed loop and rewind.
 module tb_timing;
   import bgm_pkg::*;
 
@@ -112,6 +112,8 @@ module tb_timing;
   real bit_sps;
   real strobe_err[$];
   int strobe_src[$];
+  int arm_phase = 0;  // bit instant j carries an I-arm bit when j + arm_phase is even
+  logic arm_q[$];  // arm of each issued strobe, until it leaves the Farrow
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -122,13 +124,18 @@ module tb_timing;
       if (dut.u_farrow.issue) begin
         issue_count++;
         if (rd_take == 2'd0) stall_with_output++;
-        if (track_positions && dut.u_farrow.out_flags.strobe) begin
+        if (dut.u_farrow.out_flags.strobe) begin
           real pos, err;
+          int j;
           pos = real'(taken_hist[2+int'(rd_take)]) + real'(dut.u_farrow.mu_r) / FRAC;
           err = pos - bit_t0;
-          err = err - bit_sps * $floor(err / bit_sps + 0.5);
-          strobe_err.push_back(err / bit_sps);
-          strobe_src.push_back(rd_pos);
+          j   = int'($floor(err / bit_sps + 0.5));
+          arm_q.push_back(((j + arm_phase) % 2 + 2) % 2 == 0);
+          if (track_positions) begin
+            err = err - bit_sps * $floor(err / bit_sps + 0.5);
+            strobe_err.push_back(err / bit_sps);
+            strobe_src.push_back(rd_pos);
+          end
         end
       end
       for (int k = 0; k < int'(rd_take); k++) begin
@@ -163,6 +170,9 @@ module tb_timing;
 
   int taps[C0_TAPS];
   int c0_shift = 14;  // Q1.14 unit-gain taps, or 15 for the carrier's table
+  logic derotate = 1'b0;  // the carrier is locked: remove its phase, mark the active arm
+  int rot_cos = 16384;
+  int rot_sin = 0;
   longint c0_round = 0;
   bgm_bb_smp_t line[C0_TAPS];
   logic [2:0] c0_pipe_valid;
@@ -177,8 +187,20 @@ module tb_timing;
       longint acc_i, acc_q;
       y = '0;
       if (far_valid) begin
+        bgm_bb_smp_t x;
+        x = far_smp;
+        if (far_smp.flags.strobe) begin
+          if (arm_q.size() == 0) $fatal(1, "strobe left the Farrow without an issue");
+          x.flags.arm = arm_q.pop_front();
+        end
+        if (derotate) begin
+          x.i = sat_bb((longint'(far_smp.i) * rot_cos + longint'(far_smp.q) * rot_sin + 8192) >>> 14);
+          x.q = sat_bb((longint'(far_smp.q) * rot_cos - longint'(far_smp.i) * rot_sin + 8192) >>> 14);
+        end else begin
+          x.flags.arm = 1'b0;
+        end
         for (int k = C0_TAPS - 1; k > 0; k--) line[k] = line[k-1];
-        line[0] = far_smp;
+        line[0] = x;
         acc_i   = 0;
         acc_q   = 0;
         for (int k = 0; k < C0_TAPS; k++) begin
@@ -198,6 +220,72 @@ module tb_timing;
 
   assign c0_valid = c0_pipe_valid[2];
   assign c0_smp   = c0_pipe[2];
+
+  // CORRECTION REFERENCE
+  // The correction applied at output J must be the one of the gains formula on the detector entry
+  // pushed J - TIM_LOOP_DELAY entries earlier, whatever the spacing of the outputs. The bench forms
+  // it when the entry leaves the FIFO, with the gains then held, and compares it three outputs later.
+  localparam int GAIN_STAGES = 3;
+  typedef struct {
+    longint step;
+    longint rate;
+  } corr_ref_t;
+  typedef logic [18:0] entry_bits_t;  // strobe, track, hold, error
+  entry_bits_t entry_q[$];
+  corr_ref_t expect_q[$];
+  int pops;
+  int corr_checked;
+  int corr_nonzero;
+  bgm_gain_t gain_prev[4];  // kp pull, ki pull, kp track, ki track, as the loop registered them
+  logic [15:0] ratio_prev;
+
+  function automatic longint scaled(longint err, bgm_gain_t gain, logic [15:0] ratio);
+    return ((err * longint'(gain.mant) * longint'(ratio)) <<< 2) >>> gain.shift;
+  endfunction
+
+  function automatic longint limit(longint value, longint bound);
+    if (value > bound) return bound;
+    if (value < -bound) return -bound;
+    return value;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      entry_q.delete();
+      expect_q.delete();
+      for (int k = 0; k < GAIN_STAGES; k++) expect_q.push_back('{0, 0});
+      pops = 0;
+    end else begin
+      if (dut.issue) begin
+        corr_ref_t got, want;
+        want = expect_q.pop_front();
+        if (dut.corr_step != 32'(want.step) || dut.corr_rate != 32'(want.rate))
+          $fatal(1, "output %0d: correction %0d %0d, reference %0d %0d", pops, dut.corr_step,
+                 dut.corr_rate, want.step, want.rate);
+        corr_checked++;
+        if (want.step != 0) corr_nonzero++;
+        got = '{0, 0};
+        if (pops >= TIM_LOOP_DELAY - GAIN_STAGES) begin
+          logic strobe, track, hold;
+          logic signed [15:0] err;
+          if (entry_q.size() == 0) $fatal(1, "output %0d: no detector entry in flight", pops);
+          {strobe, track, hold, err} = entry_q.pop_front();
+          if (strobe) begin
+            got.step = limit(-scaled(err, gain_prev[track?2:0], ratio_prev), 64'sd1 <<< 29);
+            if (!hold) got.rate = limit(-scaled(err, gain_prev[track?3:1], ratio_prev), 64'sh7fff_ffff);
+          end
+        end
+        expect_q.push_back(got);
+        pops++;
+      end
+      if (dut.push) entry_q.push_back(dut.push_data);
+    end
+    gain_prev[0] <= dut.kp_pull_r;
+    gain_prev[1] <= dut.ki_pull_r;
+    gain_prev[2] <= dut.kp_track_r;
+    gain_prev[3] <= dut.ki_track_r;
+    ratio_prev   <= dut.ratio_r[31-:16];
+  end
 
   // OUTPUT CAPTURE
   int cap_i[$];
@@ -246,6 +334,7 @@ module tb_timing;
     for (int h = 0; h < 6; h++) taken_hist[h] = 0;
     cap_i.delete();
     cap_q.delete();
+    arm_q.delete();
     issue_count = 0;
     out_count = 0;
     out_epoch = 0;
@@ -344,6 +433,9 @@ module tb_timing;
   // CLOSED LOOP AND REWIND
   task automatic loop_case(string stem, int mark, int settle, bit with_ovr = 1'b0);
     int fd, fixed, kp_m, kp_s, ki_m, ki_s, n, part_a, p2_start;
+    int kpt_m, kpt_s, kit_m, kit_s, switch_at;
+    real mean_before, mean_after;
+    logic [31:0] rate_switch;
     real sum, sum2, rate_true, rate_err, rate_p1_start, rate_p1_end;
     int count, p2_checked;
     real p1_first;
@@ -356,7 +448,9 @@ module tb_timing;
     fd = $fopen({stem, "_cfg.txt"}, "r");
     void'($fscanf(fd, "%d %d %d %d %d %d", fixed, kp_m, kp_s, ki_m, ki_s, n));
     void'($fscanf(fd, "%f %f", bit_t0, bit_sps));
+    void'($fscanf(fd, "%d %d %d %d %d %d %d", kpt_m, kpt_s, kit_m, kit_s, arm_phase, rot_cos, rot_sin));
     $fclose(fd);
+    derotate = 1'b0;
     rcfg.farrow_ratio = 32'(fixed);
     set_gains(kp_m, kp_s, ki_m, ki_s);
     gear = 1'b0;
@@ -384,21 +478,44 @@ module tb_timing;
     mode = 2;
     pulse_reset(1'b0);
     track_positions = 1'b1;
-    // Hold the integrator for a while, then switch to the track gains
+    // The carrier locks here: from now on the C0 input is derotated and carries the arm flags
+    wait (rd_pos >= 3000);
+    derotate = 1'b1;
+
+    // Switch to the active-arm detector and its gains once the loop has settled
     wait (rd_pos >= 6000);
+    rcfg.tim_kp_track = '{mant: 8'(kpt_m), shift: 5'(kpt_s)};
+    rcfg.tim_ki_track = '{mant: 8'(kit_m), shift: 5'(kit_s)};
+    @(negedge clk);
+    cfg_load = 1'b1;
+    @(negedge clk);
+    cfg_load = 1'b0;
+    rate_switch = rate;
+    switch_at = strobe_err.size();
+    gear = 1'b1;
+
+    // The change of detector must move neither the fraction nor the integrator
+    wait (strobe_err.size() >= switch_at + 400);
+    mean_before = 0.0;
+    mean_after  = 0.0;
+    for (int k = 0; k < 300; k++) begin
+      mean_before += strobe_err[switch_at-300+k] / 300.0;
+      mean_after  += strobe_err[switch_at+100+k] / 300.0;
+    end
+    $display("detector switch: mean strobe error %.4f bit before, %.4f bit after, rate moved %.2e",
+             mean_before, mean_after, real'($signed(rate - rate_switch)) / real'(rate_switch));
+    if (fabs(mean_after - mean_before) > 0.02)
+      $fatal(1, "strobe moved by %.4f bit at the detector switch", mean_after - mean_before);
+    if (fabs(real'($signed(rate - rate_switch)) / real'(rate_switch)) > 5e-5)
+      $fatal(1, "rate stepped at the detector switch");
+
+    // Hold the integrator for a while
     freeze = 1'b1;
     repeat (200) @(posedge clk);
     rate_hold = rate;
     repeat (1500) @(posedge clk);
     if (rate != rate_hold) $fatal(1, "rate moved while the integrator was held");
     freeze = 1'b0;
-    rcfg.tim_kp_track = '{mant: 8'(kp_m), shift: 5'(kp_s + 1)};
-    rcfg.tim_ki_track = '{mant: 8'(ki_m), shift: 5'(ki_s + 2)};
-    @(negedge clk);
-    cfg_load = 1'b1;
-    @(negedge clk);
-    cfg_load = 1'b0;
-    gear = 1'b1;
 
     // Clipped samples must not move the loop
     if (with_ovr) begin
@@ -445,7 +562,7 @@ module tb_timing;
     rate_reset = 1'b0;
     @(negedge clk);
     if (rate != rcfg.farrow_ratio)
-      $fatal(1, "rate %0h after a rate reset, ratio %0h", rate, rcfg.farrow_ratio);
+      $fatal(1, "rate %0h mean_after a rate reset, ratio %0h", rate, rcfg.farrow_ratio);
 
     sum = 0.0;
     sum2 = 0.0;
@@ -483,6 +600,104 @@ module tb_timing;
     if (p2_checked < 40) $fatal(1, "too few delivery strobes");
   endtask
 
+  // ACTIVE-ARM DETECTOR ON ITS OWN
+  logic ted_in_valid = 1'b0;
+  bgm_bb_smp_t ted_in = '0;
+  logic ted_out_valid;
+  logic ted_out_strobe;
+  logic ted_out_track;
+  logic signed [15:0] ted_out_err;
+  int ted_got[$];
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  bgm_ted u_ted_check (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_clear    (1'b0),
+      .i_valid    (ted_in_valid),
+      .i_smp      (ted_in),
+      .i_track    (1'b1),
+      .o_valid    (ted_out_valid),
+      .o_strobe   (ted_out_strobe),
+      .o_settle   (),
+      .o_track    (ted_out_track),
+      .o_err      (ted_out_err),
+      .o_sq_valid (),
+      .o_sq_strobe(),
+      .o_sq_re    (),
+      .o_sq_im    (),
+      .o_sq_mag   ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always @(posedge clk) begin
+    if (rst_n && ted_out_strobe) begin
+      if (!ted_out_track) $fatal(1, "active-arm error without the track flag");
+      ted_got.push_back(int'(ted_out_err));
+    end
+  end
+
+  task automatic ted_case();
+    int fd, blocks, length, a, b, st, arm, ovr, rw, k, e, count;
+    real slope_i, slope_q, got_i, got_q;
+    real sum[3][2];
+    int num[3][2];
+    fd = $fopen("ted_cfg.txt", "r");
+    void'($fscanf(fd, "%d %d %f %f", blocks, length, slope_i, slope_q));
+    $fclose(fd);
+    ted_got.delete();
+    fd = $fopen("ted_in.txt", "r");
+    while ($fscanf(
+        fd, "%d %d %d %d %d %d", a, b, st, arm, ovr, rw
+    ) == 6) begin
+      while ($urandom_range(99) < 30) begin
+        @(negedge clk);
+        ted_in_valid = 1'b0;
+      end
+      @(negedge clk);
+      ted_in_valid = 1'b1;
+      ted_in = '0;
+      ted_in.i = BB_W'(a);
+      ted_in.q = BB_W'(b);
+      ted_in.flags.strobe = st[0];
+      ted_in.flags.arm = arm[0];
+      ted_in.flags.ovr = ovr[0];
+      ted_in.flags.rewind = rw[0];
+    end
+    $fclose(fd);
+    @(negedge clk);
+    ted_in_valid = 1'b0;
+    repeat (20) @(posedge clk);
+
+    for (int j = 0; j < 3; j++) begin
+      for (int m = 0; m < 2; m++) begin
+        sum[j][m] = 0.0;
+        num[j][m] = 0;
+      end
+    end
+    fd = $fopen("ted_exp.txt", "r");
+    count = 0;
+    while ($fscanf(
+        fd, "%d %d %d", k, arm, e
+    ) == 3) begin
+      if (count >= ted_got.size()) $fatal(1, "active-arm detector gave %0d terms", ted_got.size());
+      if (ted_got[count] != e)
+        $fatal(1, "active-arm term %0d: %0d, model %0d", count, ted_got[count], e);
+      sum[k][arm] += real'(e);
+      num[k][arm]++;
+      count++;
+    end
+    $fclose(fd);
+    if (count != ted_got.size()) $fatal(1, "%0d terms, model %0d", ted_got.size(), count);
+    got_i = (sum[2][1] / num[2][1] - sum[0][1] / num[0][1]) / 0.8;
+    got_q = (sum[2][0] / num[2][0] - sum[0][0] / num[0][0]) / 0.8;
+    $display("active-arm detector: %0d terms match the model, slope %.1f (I) and %.1f (Q), model %.1f and %.1f",
+             count, got_i, got_q, slope_i, slope_q);
+    if (got_i <= 0.0 || got_q <= 0.0) $fatal(1, "active-arm detector has the wrong sign");
+    if (fabs(got_i / slope_i - 1.0) > 0.05 || fabs(got_q / slope_q - 1.0) > 0.05)
+      $fatal(1, "active-arm slope off the model");
+  endtask
+
   initial begin
     int fd;
     rcfg = '0;
@@ -495,6 +710,7 @@ module tb_timing;
     read_samples("farrow_in.txt", in_count);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+    ted_case();
 
     fd = $fopen("farrow_exp.txt", "r");
     farrow_case(fd, 1, 1'b0, 1'b0);  // ratio 1.0, one input per clock
@@ -511,6 +727,9 @@ module tb_timing;
     // Ring at the AGC target through the default C0 taps, the level of the full receiver
     load_taps("c0_taps_default.txt", 15);
     loop_case("loop_target", 9001, 2800, 1'b1);
+    $display("loop corrections: %0d checked against the reference, %0d of them nonzero", corr_checked,
+             corr_nonzero);
+    if (corr_nonzero < 1000) $fatal(1, "too few nonzero corrections checked");
     $display("TEST PASSED");
     $finish;
   end
