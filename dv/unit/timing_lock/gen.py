@@ -9,6 +9,11 @@ WINDOW_LEN = 4 << WINDOW
 SEGMENT_LEN = 6 * WINDOW_LEN
 MARGIN = 12.0  # distance of m from the thresholds, for a full window inside one segment
 EDGE_MARGIN = 2.0  # the same for a window across a segment boundary, well above rounding in the RTL
+STRENGTH_ON = 6.0  # line power over the energy of r, set and hold levels of the RTL
+STRENGTH_OFF = 3.0
+STRENGTH_MARGIN = 0.1  # relative distance of the strength from its levels
+C0_TAPS = np.array([0, 5, 49, 265, 978, 2639, 5476, 9155, 12807, 15438, 16384, 15438, 12807, 9155, 5476, 2639,
+                    978, 265, 49, 5, 0]) / 2.0**15
 
 # Each segment: amplitudes and phases of the lines at +1/(2T) and -1/(2T), thresholds, percentage of
 # idle clocks, and an optional reset or clear at a sample offset within the segment.
@@ -33,27 +38,57 @@ SEGMENTS = [
     dict(up=6000, low=6000, up_phase=0.7, low_phase=0.7, gaps=0, event="reset", at=200, **NOMINAL),
     dict(up=6000, low=6000, up_phase=-2.5, low_phase=-2.5, gaps=20, event="clear", at=104, **NOMINAL),
     dict(up=6000, low=6000, up_phase=-2.5, low_phase=-2.5 - HYST, gaps=0, **NOMINAL),
+    # Noise alone through the C0 taps and squared, as the detector sees it before a signal. Several
+    # of its windows pass the phase test, so only the strength test keeps the lock clear. The lock
+    # held from the segment before must drop.
+    dict(noise=4000, gaps=10, never=1, **NOMINAL),
+    dict(noise=4000, gaps=0, never=1, **NOMINAL),
+    dict(noise=2500, gaps=20, never=1, **NOMINAL),
+    dict(noise=5000, gaps=0, never=1, **NOMINAL),
+    # lines over the same noise lock again
+    dict(up=6000, low=6000, up_phase=0.2, low_phase=0.2, noise=900, gaps=0, **NOMINAL),
 ]
+NOISE_SEED = 11
 
 
-def samples(seg, start):
+class Ambiguous(Exception):
+    """A window lies too close to a threshold for the RTL and the model to agree."""
+
+
+def squared_noise(rng, sigma, count):
+    """r = y^2 / 2^15 of complex white noise y of rms sigma per part after the C0 taps."""
+    x = rng.normal(scale=sigma, size=count + 40) + 1j * rng.normal(scale=sigma, size=count + 40)
+    y = np.convolve(x, C0_TAPS, mode="valid")[:count]
+    return y * y / 2**15
+
+
+def samples(seg, start, rng):
     n = np.arange(start, start + SEGMENT_LEN)
-    r = seg["up"] * np.exp(1j * (np.pi * n / 4 + seg["up_phase"]))
-    r += seg["low"] * np.exp(1j * (-np.pi * n / 4 + seg["low_phase"]))
-    return np.round(r.real).astype(int), np.round(r.imag).astype(int)
+    r = np.zeros(SEGMENT_LEN, dtype=complex)
+    if "up" in seg:
+        r += seg["up"] * np.exp(1j * (np.pi * n / 4 + seg["up_phase"]))
+        r += seg["low"] * np.exp(1j * (-np.pi * n / 4 + seg["low_phase"]))
+    if "noise" in seg:
+        r += squared_noise(rng, seg["noise"], SEGMENT_LEN)
+    re = np.clip(np.round(r.real), -32768, 32767).astype(int)
+    im = np.clip(np.round(r.imag), -32768, 32767).astype(int)
+    return re, im, np.minimum(np.round(np.abs(r)), 65535).astype(int)
 
 
-def metric(re, im, first, stop):
-    """m = 256 Re{U conj(L)} / ((|U|^2 + |L|^2) / 2) over samples first to stop - 1."""
+def metric(re, im, mag, first, stop):
+    """Phase m = 256 Re{U conj(L)} / ((|U|^2 + |L|^2) / 2) and strength N (|U|^2 + |L|^2) / 2 / (sum abs r)^2."""
     n = np.arange(first, stop)
     r = re[first:stop] + 1j * im[first:stop]
     u = np.sum(r * np.exp(-1j * np.pi * n / 4))
     l = np.sum(r * np.exp(1j * np.pi * n / 4))
     power = (abs(u) ** 2 + abs(l) ** 2) / 2
-    return 256 * (u * np.conj(l)).real / power if power > 0 else 0.0
+    energy = float(np.sum(mag[first:stop]))
+    m = 256 * (u * np.conj(l)).real / power if power > 0 else 0.0
+    strength = (stop - first) * power / energy**2 if energy > 0 else 0.0
+    return m, strength
 
 
-def expected_states(re, im, restarts, ends, cfg_of, pure):
+def expected_states(re, im, mag, restarts, ends, cfg_of, pure):
     """Lock state at every segment end, for every placement of the first window after a restart.
 
     The window boundary after a restart is not fixed by the detector's definition, so every strobe
@@ -74,67 +109,142 @@ def expected_states(re, im, restarts, ends, cfg_of, pure):
                 b += WINDOW_LEN
         boundaries.sort()
         k = 0
+        set_in = set()
         for end in ends:
             while k < len(boundaries) and boundaries[k][0] < end:
                 at, first = boundaries[k]
                 if first is None:
                     lock = 0
                 else:
-                    m = metric(re, im, first, at)
+                    m, strength = metric(re, im, mag, first, at)
                     on, off = cfg_of(at)
                     seg = (at - 1) // SEGMENT_LEN
                     inside = first // SEGMENT_LEN == seg and at - first == WINDOW_LEN
                     used = off if lock else on
-                    if inside and min(abs(m - on), abs(m - off)) < MARGIN:
-                        sys.exit(f"window ending at {at}: m = {m:.1f} too close to a threshold")
+                    level = STRENGTH_OFF if lock else STRENGTH_ON
+                    # The phase test only decides where the strength test passes.
+                    strong = strength >= level
+                    # Like m, the strength must be clear of its level inside a segment, and across a
+                    # boundary where the segment holds the state. A short first window after a
+                    # restart may vary with the placement, which the agreement check covers.
+                    held = off <= pure[seg][0] < on or STRENGTH_OFF <= pure[seg][1] < STRENGTH_ON
+                    near = abs(strength / level - 1) < STRENGTH_MARGIN
+                    if m >= used and near and (inside or (held and at - first == WINDOW_LEN)):
+                        raise Ambiguous(f"window ending at {at}: strength {strength:.2f} too close to a level")
+                    if strong and inside and min(abs(m - on), abs(m - off)) < MARGIN:
+                        raise Ambiguous(f"window ending at {at}: m = {m:.1f} too close to a threshold")
                     # A window across a boundary only matters where the segment holds the state.
-                    if off <= pure[seg] < on and abs(m - used) < EDGE_MARGIN:
-                        sys.exit(f"window ending at {at}: m = {m:.1f} too close to a threshold")
-                    lock = int(m >= off) if lock else int(m >= on)
+                    if strong and off <= pure[seg][0] < on and abs(m - used) < EDGE_MARGIN:
+                        raise Ambiguous(f"window ending at {at}: m = {m:.1f} too close to a threshold")
+                    if lock:
+                        lock = int(m >= off and strong)
+                    else:
+                        lock = int(m >= on and strong)
+                        if lock:
+                            set_in.add(seg)
                 k += 1
             states.append(lock)
-        results.append(states)
-    if any(r != results[0] for r in results):
-        variants = sorted(set(map(tuple, results)))
-        sys.exit(f"segment end states depend on the window placement: {variants}")
-    return results[0]
+        results.append((states, sorted(set_in)))
+    if any(r[0] != results[0][0] for r in results):
+        variants = sorted(set(tuple(r[0]) for r in results))
+        raise Ambiguous(f"segment end states depend on the window placement: {variants}")
+    return results[0][0], sorted(set().union(*(r[1] for r in results)))
 
 
-def main():
-    out = Path(sys.argv[1])
-    out.mkdir(parents=True, exist_ok=True)
+def noise_windows(rng, sigma, count):
+    """Phase and strength of `count` windows of 256 bits of squared noise."""
+    n_win = 4 << 8
+    r = squared_noise(rng, sigma, count * n_win).reshape(count, n_win)
+    k = np.arange(n_win)
+    u = r @ np.exp(-1j * np.pi * k / 4)
+    l = r @ np.exp(1j * np.pi * k / 4)
+    power = (np.abs(u) ** 2 + np.abs(l) ** 2) / 2
+    m = 256 * (u * np.conj(l)).real / power
+    strength = n_win * power / np.abs(r).sum(axis=1) ** 2
+    return m, strength
+
+
+def build(seed):
+    rng = np.random.default_rng(seed)
     re = []
     im = []
+    mag = []
     restarts = [0]
     ends = []
     for k, seg in enumerate(SEGMENTS):
         start = k * SEGMENT_LEN
-        r, i = samples(seg, start)
+        r, i, a = samples(seg, start, rng)
         re.extend(r)
         im.extend(i)
+        mag.extend(a)
         if seg.get("event"):
             restarts.append(start + seg["at"])
         ends.append(start + SEGMENT_LEN)
     re = np.array(re)
     im = np.array(im)
-    assert max(np.abs(re).max(), np.abs(im).max()) < 32768
+    mag = np.array(mag)
 
     def cfg_of(index):
         seg = SEGMENTS[min(index, len(re) - 1) // SEGMENT_LEN]
         return seg["on"], seg["off"]
 
     # m of each segment on its own, over its last full window
-    pure = [metric(re, im, end - WINDOW_LEN, end) for end in ends]
-    states = expected_states(re, im, restarts, ends, cfg_of, pure)
+    pure = [metric(re, im, mag, end - WINDOW_LEN, end) for end in ends]
+    states, set_in = expected_states(re, im, mag, restarts, ends, cfg_of, pure)
+    for k, seg in enumerate(SEGMENTS):
+        if seg.get("never") and k in set_in:
+            raise Ambiguous(f"segment {k}: the model sets lock on noise")
+    # For every window placement, the noise segments must contain windows that pass the phase
+    # test on their own, so that only the strength test keeps the lock clear.
+    phase_only = []
+    for offset in range(4, WINDOW_LEN + 1, 4):
+        count = 0
+        for k, seg in enumerate(SEGMENTS):
+            if seg.get("never"):
+                first_end = restarts[-1] + offset
+                for end in range(first_end, (k + 1) * SEGMENT_LEN + 1, WINDOW_LEN):
+                    if end - WINDOW_LEN >= k * SEGMENT_LEN:
+                        count += metric(re, im, mag, end - WINDOW_LEN, end)[0] >= seg["on"]
+        phase_only.append(count)
+    if min(phase_only) < 1:
+        raise Ambiguous("noise segments do not exercise the strength test")
+    return re, im, mag, states, min(phase_only)
+
+
+def main():
+    out = Path(sys.argv[1])
+    out.mkdir(parents=True, exist_ok=True)
+    # The noise is redrawn until no window lies within the margins, so the RTL and the model
+    # decide alike. The seeds are tried in a fixed order.
+    for seed in range(NOISE_SEED, NOISE_SEED + 200):
+        try:
+            re, im, mag, states, phase_only = build(seed)
+            break
+        except Ambiguous as reason:
+            last = reason
+    else:
+        sys.exit(f"no unambiguous noise draw: {last}")
+    print(f"noise seed {seed}: at least {phase_only} noise windows pass the phase test alone, whatever the placement")
     with open(out / "samples.txt", "w") as f:
-        for a, b in zip(re, im):
-            f.write(f"{a} {b}\n")
+        for a, b, c in zip(re, im, mag):
+            f.write(f"{a} {b} {c}\n")
     codes = {None: 0, "reset": 1, "clear": 2}
     with open(out / "segments.txt", "w") as f:
         for seg, lock in zip(SEGMENTS, states):
             f.write(f"{SEGMENT_LEN} {seg['on']} {seg['off']} {WINDOW} {seg['gaps']} "
-                    f"{codes[seg.get('event')]} {seg.get('at', 0)} {lock}\n")
+                    f"{codes[seg.get('event')]} {seg.get('at', 0)} {lock} {seg.get('never', 0)}\n")
     print("segment end states:", " ".join(str(s) for s in states))
+
+    # False set on noise alone over 256-bit windows, at the suggested thresholds
+    m, strength = noise_windows(np.random.default_rng(5), 3000.0, 16000)
+    set_old = np.mean(m >= 192)
+    set_strength = np.mean(strength >= STRENGTH_ON)
+    set_new = np.mean((m >= 192) & (strength >= STRENGTH_ON))
+    mean = strength.mean()
+    gamma = np.exp(-2 * STRENGTH_ON / mean) * (1 + 2 * STRENGTH_ON / mean)
+    print(f"noise, 16,000 windows of 256 bits: m mean {m.mean():.1f} sd {m.std():.1f}, strength mean {mean:.2f}")
+    print(f"  P(m >= 192) {set_old:.2e}, P(strength >= {STRENGTH_ON:g}) {set_strength:.2e} "
+          f"(gamma law {gamma:.2e}), P(both) {set_new:.2e}")
 
 
 if __name__ == "__main__":

@@ -13,6 +13,7 @@ module tb_timing_lock;
   logic strobe;
   logic signed [15:0] re;
   logic signed [15:0] im;
+  logic [15:0] mag;
   bgm_lock_cfg_t cfg;
   logic lock;
 
@@ -29,6 +30,7 @@ module tb_timing_lock;
       .i_strobe(strobe),
       .i_re    (re),
       .i_im    (im),
+      .i_mag   (mag),
       .i_cfg   (cfg),
       .o_lock  (lock)
   );
@@ -43,6 +45,7 @@ module tb_timing_lock;
   string dir;
   int sample_re[MAX_SAMPLES];
   int sample_im[MAX_SAMPLES];
+  int sample_mag[MAX_SAMPLES];
   int num_samples;
 
   typedef struct {
@@ -54,6 +57,7 @@ module tb_timing_lock;
     int event_code;  // 1 reset, 2 clear, before sample offset event_at
     int event_at;
     int lock;
+    int never;  // lock must not be set anywhere in the segment
   } segment_t;
 
   segment_t segments[MAX_SEGMENTS];
@@ -70,15 +74,17 @@ module tb_timing_lock;
     int fd;
     int a;
     int b;
+    int c;
     segment_t s;
     fd = open_file("samples.txt");
     num_samples = 0;
     while ($fscanf(
-        fd, "%d %d", a, b
-    ) == 2) begin
+        fd, "%d %d %d", a, b, c
+    ) == 3) begin
       if (num_samples == MAX_SAMPLES) $fatal(1, "too many samples");
       sample_re[num_samples] = a;
       sample_im[num_samples] = b;
+      sample_mag[num_samples] = c;
       num_samples++;
     end
     $fclose(fd);
@@ -86,7 +92,7 @@ module tb_timing_lock;
     num_segments = 0;
     while ($fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d",
         s.length,
         s.on,
         s.off,
@@ -94,8 +100,9 @@ module tb_timing_lock;
         s.gaps,
         s.event_code,
         s.event_at,
-        s.lock
-    ) == 8) begin
+        s.lock,
+        s.never
+    ) == 9) begin
       if (num_segments == MAX_SEGMENTS) $fatal(1, "too many segments");
       segments[num_segments] = s;
       num_segments++;
@@ -116,6 +123,7 @@ module tb_timing_lock;
     strobe <= (index % 4 == 0);
     re     <= 16'(sample_re[index]);
     im     <= 16'(sample_im[index]);
+    mag    <= 16'(sample_mag[index]);
     @(posedge clk);
   endtask
 
@@ -136,6 +144,16 @@ module tb_timing_lock;
       $fatal(1, "sample %0d: lock held through %s", index, code == 1 ? "reset" : "clear");
   endtask
 
+  // NO SET ON NOISE
+  logic watch_never = 1'b0;
+  logic lock_before;
+  int lock_sets;
+
+  always @(posedge clk) begin
+    lock_before <= lock;
+    if (watch_never && lock && !lock_before) lock_sets++;
+  end
+
   // SEQUENCE
   initial begin
     int index;
@@ -148,6 +166,7 @@ module tb_timing_lock;
     strobe = 1'b0;
     re     = '0;
     im     = '0;
+    mag    = '0;
     cfg    = '0;
     idle(4);
     rst_n <= 1'b1;
@@ -157,6 +176,8 @@ module tb_timing_lock;
     index = 0;
     for (int k = 0; k < num_segments; k++) begin
       cfg <= '{on: 8'(segments[k].on), off: 8'(segments[k].off), window: 4'(segments[k].window)};
+      watch_never = segments[k].never != 0;
+      lock_sets   = 0;
       for (int n = 0; n < segments[k].length; n++) begin
         if (segments[k].event_code != 0 && n == segments[k].event_at) begin
           interrupt(segments[k].event_code, index);
@@ -165,12 +186,14 @@ module tb_timing_lock;
         index++;
       end
       idle(SETTLE);
+      watch_never = 1'b0;
+      if (lock_sets != 0) $fatal(1, "segment %0d: lock set %0d times on noise", k, lock_sets);
       if (lock !== segments[k].lock[0]) begin
         $fatal(1, "segment %0d (on %0d, off %0d): lock %b, expected %0d", k, segments[k].on,
                segments[k].off, lock, segments[k].lock);
       end
-      $display("segment %2d: on %3d off %3d gaps %2d%%: lock %b", k, segments[k].on,
-               segments[k].off, segments[k].gaps, lock);
+      $display("segment %2d: on %3d off %3d gaps %2d%%: lock %b%s", k, segments[k].on,
+               segments[k].off, segments[k].gaps, lock, segments[k].never != 0 ? ", never set" : "");
     end
     if (index != num_samples) $fatal(1, "%0d samples driven, %0d in the file", index, num_samples);
 
