@@ -8,9 +8,9 @@ instants until the strobe lands on the C0 peak. Everything after the Farrow (NCO
 loops) therefore runs in one sample domain, and the loop gains depend only on B_L·T.
 
 The unit is ``bgm_timing``. It contains the resampler control (``bgm_farrow``), the interpolator
-(``bgm_farrow_interp``), the error detector (``bgm_ted``), the loop filter (``bgm_timing_loop``), the
-lock detector (``bgm_timing_lock``) and the primed correction FIFO (``bgm_timing_fifo``, also used by
-the NCO).
+(``bgm_farrow_interp``), the two error detectors (``bgm_ted``), the primed error FIFO
+(``bgm_timing_fifo``, also used by the NCO), the loop gains (``bgm_timing_loop``) and the lock detector
+(``bgm_timing_lock``).
 
 Ports
 ^^^^^
@@ -40,7 +40,8 @@ Ports
        sample at its centre tap
    * - ``i_gear``
      - in
-     - 0: pull-in gains. 1: track gains.
+     - 0: square-law detector and pull-in gains. 1: active-arm detector and track gains. The
+       controller sets it in VERIFY, TRACK and HOLD, where the carrier is locked.
    * - ``i_freeze``
      - in
      - integrator held (IDLE, PRESENCE, ESTIMATE and HOLD)
@@ -101,10 +102,13 @@ is set on the first output made after an epoch sample was taken, exactly once pe
 Loop corrections
 ^^^^^^^^^^^^^^^^
 
-Every C0 sample pushes one correction into a FIFO primed with K = TIM_LOOP_DELAY = 64 zero entries, and
-every output pops one. The correction from C0 sample n is popped when output n + K is made. Its
-proportional part p moves output n + K + 1 and its integral part is added to ν from output n + K + 2
-on. Both are zero except on strobe samples.
+Every C0 sample pushes one 19-bit entry into a FIFO: the detector error e (16 bits), the strobe flag,
+the detector in use (``i_gear`` when the sample reached the detector) and a hold flag (``i_freeze`` or
+``flags.settle``). Every output pops one entry. The gains are applied after the FIFO in a pipeline of
+three stages, which moves only when an output is made, so the FIFO is primed with K − 3 zero entries
+for a total delay of K = TIM_LOOP_DELAY = 64 outputs at any output spacing. The correction from C0
+sample n is used when output n + K is made. Its proportional part p moves output n + K + 1 and its
+integral part is added to ν from output n + K + 2 on. Both are zero except on strobe samples.
 
 .. list-table::
    :header-rows: 1
@@ -116,7 +120,7 @@ on. Both are zero except on strobe samples.
      - −e·Kp_mant·ratio·2^(16 − Kp_shift), limited to ±2^29
      - 2^-30 input sample
    * - Δν
-     - −e·Ki_mant·ratio·2^(16 − Ki_shift), zero while ``i_freeze`` or ``flags.settle``
+     - −e·Ki_mant·ratio·2^(16 − Ki_shift), zero when the entry's hold flag is set
      - 2^-38 input sample per output sample
 
 e is the detector output and ratio is the top 16 bits of FARROW_RATIO (UQ2.14). Scaling by the ratio
@@ -126,18 +130,34 @@ makes the gains count in output samples:
 
    Ki = Ki_mant·2^−(22 + Ki_shift) output samples per output sample per LSB of e
 
-``i_rate_reset`` zeroes ν at the next clock edge, and corrections popped after that still add to it.
-The controller pulses it on entry to PULLIN, after the integrator has been held, so no Δν is then
-waiting in the FIFO.
+An entry takes the pull-in or the track gains by its own detector flag, so each error is scaled by
+the gains designed for its detector. The gains and the ratio are those held when the entry leaves the
+FIFO, three outputs before it is used.
 
-The C0 filter is outside the unit, so the loop must have at most K samples in flight from an ``o_smp``
-sample to its correction. At one sample per clock that is 10 clocks in this unit (from ``i_c0_valid`` to
-the push), the NCO latency of 5 and the carrier's C0 latency of 9, 24 in all.
+``i_rate_reset`` zeroes ν at the next clock edge, and corrections used after that still add to it.
+The controller pulses it on entry to PULLIN, after the integrator has been held, so every entry then
+in flight carries the hold flag.
 
-Error detector
-^^^^^^^^^^^^^^
+The C0 filter is outside the unit, so the loop must have at most K − 3 samples in flight from an
+``o_smp`` sample to its push. At one sample per clock that is 8 clocks in this unit (from
+``i_c0_valid`` to the push), the NCO latency of 5 and the carrier's C0 latency of 9, 22 in all.
 
-The detector must work before carrier lock. A Gardner detector on the complex C0 output, with or
+Carrying the error instead of the two 32-bit corrections cuts the FIFO from 64 × 64 to 64 × 19 bits.
+
+Error detectors
+^^^^^^^^^^^^^^^
+
+``bgm_ted`` runs two detectors on every C0 sample and passes on the error of the one selected by
+``i_gear`` with that sample. The square-law detector serves PULLIN, where the carrier phase is not yet
+known. The active-arm detector serves VERIFY, TRACK and HOLD. Both keep their histories and the
+square-law average running whichever is selected, and both have their zero at the C0 peak (in the
+NumPy replica of the unit test the two zeros agree within 0.0001 bit), so a change of detector steps
+neither ν nor the fraction.
+
+Square-law detector
+"""""""""""""""""""
+
+This detector must work before carrier lock. A Gardner detector on the complex C0 output, with or
 without derotation by j^k per bit, has a flat S-curve for GMSK: the I and Q arms alternate every bit and
 their terms cancel. The squared signal does carry the bit timing. Squaring GMSK produces a line at
 half the bit rate around twice the carrier, which the square loop of "Carrier Recovery and Timing
@@ -201,6 +221,50 @@ receiver, which is set by the AGC target, the Farrow gain of 8 and the C0 taps:
 With noise, P is the signal part plus the noise power at the Farrow output times 1.226, the white-noise
 power gain of the default C0 taps.
 
+Active-arm detector
+"""""""""""""""""""
+
+Once the carrier is locked, the bit at strobe n lies on the arm named by ``flags.arm`` (I when set,
+Q otherwise), and the same arm carries the bits two bits apart. With x that arm,
+
+   e[k] = x[n − 4]·(x[n] − x[n − 8]) / 2^15,   floored and saturated to 16 bits
+
+which is the Gardner detector on one arm at its symbol rate of half the bit rate, as used for
+offset-QPSK. It is positive when the strobe is late, has no pattern noise at the zero on a clean
+signal and needs no average. The float model uses the same detector in track.
+
+A term is set to zero when any of the three samples is flagged ``ovr`` or has an arm value of
+magnitude 24,576 or more (about twice the clean peak of 11,400 at the AGC target), and when the strobe
+sample is flagged ``parity``. A term on the wrong arm has a zero at the mid-bit point with a negative
+slope, so the strobes just after a parity change push the timing away. The history restarts at
+every rewind sample, and a term needs eight earlier samples after it.
+
+The gain is proportional to the signal power P_s at the C0 output:
+
+   K_D ≈ 0.1416·P_s/2^15 LSB of e per output sample of timing error
+
+With noise, P_s is the C0 output power times the signal share of the AGC output. The S-curve has a
+period of two bits.
+
+.. list-table:: Active-arm detector gain, from the S-curve of the NumPy replica in ``dv/unit/timing/gen.py``
+   :header-rows: 1
+
+   * - signal
+     - P_s (LSB²)
+     - K_D, I arm
+     - K_D, Q arm
+   * - clean, ``AGC_TARGET`` 512, default C0 taps (the receiver)
+     - 1.36e8
+     - 599
+     - 576
+   * - unit test signal (ring amplitude 1,400, unit-gain C0 taps)
+     - 9.01e7
+     - 398
+     - 383
+
+The two arms differ by about 4 % because the precoded data pattern differs. The design uses their
+mean.
+
 Loop filter and design
 ^^^^^^^^^^^^^^^^^^^^^^
 
@@ -209,9 +273,9 @@ Per bit k, with τ the strobe timing error in output samples:
    τ[k+1] = τ[k] − Kp·e[k] − 4·ν[k],   ν[k] = ν[k−1] + Ki·e[k]
 
 since ν acts on all four outputs of a bit. The normalized gains are K_P = Kp·K_D and K_I = 4·Ki·K_D.
-Software designs the loop with the bilinear transform of the analog second-order loop, as in "Carrier
-Recovery and Timing Synchronization of GMSK Signals for Space Communications" (section 2.2.1), with
-T the bit period and the update once per bit:
+Software designs each gear with the bilinear transform of the analog second-order loop, as in
+"Carrier Recovery and Timing Synchronization of GMSK Signals for Space Communications" (section
+2.2.1), with T the bit period, the update once per bit and K_D the slope of the detector of that gear:
 
    θ = B_L·T / (ζ + 1/(4ζ)),   D = 1 + 2ζθ + θ²
 
@@ -219,38 +283,56 @@ T the bit period and the update once per bit:
 
    Kp = K_P/K_D,   Ki = K_I/(4·K_D)
 
-mant and shift follow from the formats above with mant in 128 to 255. ``dv/unit/timing/gen.py`` does the
-sums.
+mant and shift follow from the formats above with mant in 128 to 255. ``dv/model/program.py`` and
+``dv/unit/timing/gen.py`` do the sums, and the float model designs its loops the same way from its
+own measured slopes.
 
-.. list-table:: Worked examples for the receiver, ζ = 0.707, K_D = 1,110 LSB per output sample
+.. list-table:: Worked examples for the receiver, ζ = 0.707, clean signal
    :header-rows: 1
 
-   * - B_L·T
-     - θ
+   * - gear and detector
+     - K_D
+     - B_L·T
      - K_P
      - K_I
      - Kp mant, shift
      - Ki mant, shift
-   * - 0.005
-     - 0.004714
+   * - pull-in, square-law
+     - 1,110
+     - 0.005
      - 0.01324
      - 8.83e-5
      - 200, 10
      - 171, 11
-   * - 0.02
-     - 0.018857
+   * - pull-in, square-law
+     - 1,110
+     - 0.02
      - 0.0519
      - 1.39e-3
      - 196, 8
      - 167, 7
+   * - track, active arm
+     - 587
+     - 0.001
+     - 0.00266
+     - 3.55e-6
+     - 152, 11
+     - 208, 15
+   * - track, active arm
+     - 587
+     - 0.0025
+     - 0.00664
+     - 2.22e-5
+     - 190, 10
+     - 162, 12
 
-The equations leave out the loop delay: K = 64 samples, the 10-sample group delay of C0 and the
-3.5-bit average, about 22 bits in all. K is longer than the carrier loop's 32 samples because at one
-sample per clock the path through the NCO, the C0 filter, the detector and the loop filter takes more
-than 32 clocks. At B_L·T = 0.005 the delay costs about 17° of phase margin, and the unit test
-(``make unit-timing``) shows 0.02 bit rms with it. With a 32-sample delay the loop at 0.02 already lost
-about 43° and showed 0.15 to 0.2 bit rms from pattern noise alone, so we keep the timing bandwidth at or
-below 0.01 in both gears.
+The receiver programs B_L·T = 0.002 in pull-in and 0.001 in track. The equations leave out the loop
+delay: K = 64 samples, the 10-sample group delay of C0 and, in pull-in, the 3.5-bit average, about 22
+bits in all. K is longer than the carrier loop's 32 samples because at one sample per clock the path
+through the NCO, the C0 filter and the detector takes more than 32 clocks. At B_L·T = 0.005 the delay
+costs about 17° of phase margin. With a 32-sample delay the loop at 0.02 already lost about 43° and
+showed 0.15 to 0.2 bit rms from pattern noise alone, so we keep the timing bandwidth at or below 0.01
+in both gears.
 
 Lock detector
 ^^^^^^^^^^^^^
@@ -265,11 +347,69 @@ window
 
    m = 256·Re{U·conj(L)} / ((abs(U)² + abs(L)²)/2)
 
-is compared with the thresholds. Lock is set when m ≥ on and cleared when m < off. The sums are shifted
-down by window + 2 bits before the products. A clean signal at the correct timing gives m = 250, a
-strobe a quarter bit off gives 0 and half a bit off gives −250. Noise alone gives m = −52 with a
-standard deviation of 112 over 256-bit windows. We suggest window 8, on 192 and off 128. ``o_lock``
-changes nine clocks after the last strobe of a window enters ``i_c0``.
+is the cosine of that angle, scaled to the 8-bit thresholds. On its own it cannot tell a line from
+noise, because it ignores the size of the lines: on noise alone m is spread over its whole range.
+The detector therefore also sums A = Σ abs(r[n]) over the window (abs(r) = abs(y)²/2^15, supplied by
+``bgm_ted``) and forms the line strength
+
+   λ = N·((abs(U)² + abs(L)²)/2) / A²
+
+with N = 4·2^window samples. On noise λ does not depend on the window. The share of the lines in a
+signal's squared power is fixed, so on a signal λ grows in proportion to N. Lock is set when m ≥ on
+and λ ≥ 6, and it is held while m ≥ off and λ ≥ 3. The strength levels are the parameters
+``STRENGTH_ON`` and ``STRENGTH_OFF``. The sums are shifted down by window + 2 bits before the
+products, and the strength test is made as (abs(U)² + abs(L)²) ≥ 2·STRENGTH·A²/N on the reduced
+sums.
+
+A clean signal at the correct timing gives m = 250 and, at window 8, λ = 14.7. A strobe a quarter bit
+off gives m = 0 and half a bit off gives m = −250. We suggest window 8, on 192 and off 128.
+
+.. list-table:: Lock statistics of a signal at 5 dB over 256-bit windows, NumPy replica of the C0 output
+   :header-rows: 1
+
+   * - samples per bit at the Farrow input
+     - λ mean
+     - λ below 6
+     - λ below 3
+     - m below 192
+   * - 4
+     - 10.5
+     - 1.5 %
+     - 0
+     - 1.5 %
+   * - 5.6 (4 Mbps)
+     - 9.5
+     - 4.6 %
+     - 0
+     - 2.6 %
+   * - 8
+     - 8.1
+     - 19 %
+     - 1.0 %
+     - 4.1 %
+
+The noise at the Farrow output carries the power of the whole decimated band, so its share grows
+with the samples per bit at the Farrow input, and at 8 samples per bit one window in five fails to
+set lock at 5 dB.
+
+On noise alone (16,000 windows of 256 bits) λ has mean 1.56 and follows close to a gamma law of shape
+2, and m has mean −0.4 and standard deviation 147. The probability that one window sets lock is:
+
+.. list-table:: False set on noise alone, per 256-bit window (``make unit-timing_lock`` prints these and the signal statistics)
+   :header-rows: 1
+
+   * - test
+     - probability
+   * - m ≥ 192 alone (the phase test only)
+     - 0.12
+   * - λ ≥ 6 (gamma law with mean 1.56)
+     - 4.4e-3 (3.9e-3)
+   * - m ≥ 192 and λ ≥ 6 (the decision)
+     - 5.6e-4
+
+Over 2 ms of noise at 4 Mbps (31 windows) that is a chance of 1.7 % that timing lock is set once.
+A false lock of the controller also needs carrier lock in the same window. ``o_lock`` changes ten
+clocks after the last strobe of a window enters ``i_c0``.
 
 Rewind
 ^^^^^^
@@ -314,10 +454,12 @@ Latency
      - clocks
    * - output instant (samples taken) to ``o_valid``
      - 9
-   * - ``i_c0_valid`` to correction push
-     - 10
+   * - ``i_c0_valid`` to error push
+     - 8
+   * - error FIFO pop to use by the Farrow
+     - 3 outputs
    * - end of lock window at ``i_c0`` to ``o_lock``
-     - 9
+     - 10
    * - epoch sample taken to ``o_epoch``
      - 1
 
@@ -328,11 +470,24 @@ Verification
 with NumPy and SciPy: a band-limited complex test signal with cubic Lagrange outputs at the exact
 positions, and a precoded GMSK signal (BT = 0.25, Laurent C0 filter, carrier phase 0.9 rad) at
 4.6 samples per bit with a 200 ppm rate error. The bench models the ring (all presented, one per clock,
-or a pattern with gaps) and the C0 filter, and closes the loop through the unit. The loop also runs
-with the ring at the AGC target and the default C0 taps, the level of the full receiver. A detector
-that clips g to 16 bits settles half a bit off in that run. In the same run 1,000 input samples carry
-``ovr`` and a later stretch is played 2.5 times louder, and a detector without either rule moves the
-rate there and fails. The bench's C0 model saturates to 16 bits like the filter.
+or a pattern with gaps) and the C0 filter, and closes the loop through the unit. Its C0 model stands in
+for the locked carrier unit from sample 3,000 on: it removes the carrier phase and sets ``flags.arm``
+from the true bit index of each strobe. The loop pulls in on the square-law detector and switches to
+the active-arm detector and its gains at sample 6,000. The loop also runs with the ring at the AGC
+target and the default C0 taps, the level of the full receiver. A square-law detector that clips g to
+16 bits settles half a bit off in that run. In the same run 1,000 input samples carry ``ovr`` and a
+later stretch is played 2.5 times louder, and a detector without either rule moves the rate there and
+fails. The bench's C0 model saturates to 16 bits like the filter.
+
+Two further checks stand apart from the loop:
+
+- A second ``bgm_ted`` in track takes derotated C0 samples of the replica at timing offsets of −0.1, 0
+  and +0.1 bit, with gaps, seven samples flagged ``ovr`` and a rewind. Every term must equal the
+  NumPy replica bit for bit, and the slope at each arm, from the mean terms at ±0.1 bit, must be
+  positive and within 5 % of the float replica.
+- At every output the bench forms the correction of the gains formula above from the entry pushed K
+  entries earlier, with the gains held when the entry leaves the FIFO, and requires the unit's step
+  and rate to match exactly. A FIFO primed one entry long fails at the first nonzero correction.
 
 .. list-table:: Results of the last run
    :header-rows: 1
@@ -340,6 +495,15 @@ rate there and fails. The bench's C0 model saturates to 16 bits like the filter.
    * - check
      - limit
      - result
+   * - active-arm terms equal to the replica
+     - all
+     - 1,770 of 1,770
+   * - active-arm slope, I and Q arm, against the float replica (391.6 and 376.5 LSB per output sample)
+     - 5 %
+     - 384.4 and 365.6 (−1.8 % and −2.9 %)
+   * - corrections equal to the formula with a delay of K outputs
+     - all
+     - 168,535 of 168,535, 37,904 of them nonzero
    * - interpolation error, ratios 1.0, 1.37, 2.0, 0.93
      - 3 LSB
      - 1.03 LSB worst
@@ -355,15 +519,21 @@ rate there and fails. The bench's C0 model saturates to 16 bits like the filter.
    * - epoch pulses and epoch outputs per epoch
      - 1
      - 1 and 1
-   * - closed loop from a 0.25-bit start error, B_L·T = 0.005: mean and rms strobe error
+   * - detector switch: change of the mean strobe error (300 bits before, 300 bits from 100 bits after)
+     - 0.02 bit
+     - 0.0084 bit (0.0043 to −0.0041)
+   * - detector switch: relative rate change over the 400 bits after it
+     - 5e-5
+     - 5.3e-6 worst
+   * - closed loop from a 0.25-bit start error, in track: mean and rms strobe error
      - 0.04 and 0.06 bit
-     - −0.009 and 0.023 bit worst of four runs
-   * - the same at the AGC target through the default C0 taps (K_D = 1,110)
+     - −0.0002 and 0.0010 bit worst of four runs
+   * - the same at the AGC target through the default C0 taps
      - 0.04 and 0.06 bit
-     - −0.006 and 0.019 bit
-   * - rate error after 3,500 bits
+     - 0.0008 and 0.0027 bit
+   * - relative rate error after 3,500 bits
      - 3e-4
-     - −1.4e-5
+     - −5.0e-6 worst
    * - timing lock at the end of the first segment
      - set
      - set
@@ -375,15 +545,27 @@ rate there and fails. The bench's C0 model saturates to 16 bits like the filter.
      - unchanged
    * - rate change over 500 input samples at 2.5 times the AGC target, unflagged
      - 2^18 LSB
-     - 63,000 LSB (1.6 to 3.9 million without the level limit)
+     - 35,338 LSB
    * - rate after an ``i_rate_reset`` pulse
      - FARROW_RATIO
      - FARROW_RATIO
-   * - delivery pass after settle passes starting 0.05 to 0.48 bit off, all four counter leads:
+   * - delivery pass after settle passes starting 0.04 to 0.48 bit off, all four counter leads:
        mean of the first 40 strobe errors
      - 0.06 bit
-     - 0.024 bit worst
+     - 0.015 bit worst
 
-Reset and ``i_clear`` are applied while the ring presents samples, between the interpolation cases.
-Not run yet: signals with noise, lock behaviour on noise alone, a rate change through an epoch, the
-clamp of the delivery-pass start and synthesis timing.
+The strobe error in track fell from 0.02 bit rms with the square-law detector to 0.001 bit, because
+the active-arm detector has no pattern noise at its zero on a clean signal. Reset and ``i_clear`` are
+applied while the ring presents samples, between the interpolation cases.
+
+``make unit-timing_lock`` runs ``dv/unit/timing_lock``. Its segments hold pure lines of set amplitude
+and phase, with gaps, a reset and a clear, and four segments of squared noise through the C0 taps.
+``gen.py`` finds the lock state at every segment end with the model of this section for every window
+placement, and redraws the noise (in a fixed order of seeds) until no window lies within 12 of an m
+threshold or 10 % of a strength level. In every placement at least one noise window passes the phase
+test alone, so the bench, which fails on any rise of the lock inside a noise segment, fails on a
+detector without the strength test. It passes with the end states of all 18 segments as expected and
+no set on noise.
+
+Not run yet: signals with noise through ``bgm_timing``, a rate change through an epoch, the clamp of
+the delivery-pass start and synthesis timing.

@@ -279,5 +279,9 @@ with open(OUT / "ted_in.txt", "w") as f_in, open(OUT / "ted_exp.txt", "w") as f_
     with open(OUT / "ted_cfg.txt", "w") as fh:
         fh.write(f"{len(OFFSETS)} {N_TED + 48} {wide[0]:.3f} {wide[1]:.3f}\n")
     slope = arm_slope(tau0)
-    print(f"active arm: slope {slope[0]:.1f} (I) and {slope[1]:.1f} (Q) LSB per output sample, zero at the "
-          f"square-law zero {tau0:.4f} bit")
+    lo, hi = tau0 - 0.1, tau0 + 0.1
+    for _ in range(20):
+        mid = 0.5 * (lo + hi)
+        lo, hi = (mid, hi) if sum(arm_mean(mid)) < 0 else (lo, mid)
+    print(f"active arm: slope {slope[0]:.1f} (I) and {slope[1]:.1f} (Q) LSB per output sample, zero at "
+          f"{0.5 * (lo + hi):.4f} bit against {tau0:.4f} bit for the square-law detector")

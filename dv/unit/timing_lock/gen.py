@@ -4,6 +4,9 @@ from pathlib import Path
 
 import numpy as np
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+import gmsk  # noqa: E402
+
 WINDOW = 4  # 2^4 bits of four samples per window
 WINDOW_LEN = 4 << WINDOW
 SEGMENT_LEN = 6 * WINDOW_LEN
@@ -151,10 +154,9 @@ def expected_states(re, im, mag, restarts, ends, cfg_of, pure):
     return results[0][0], sorted(set().union(*(r[1] for r in results)))
 
 
-def noise_windows(rng, sigma, count):
-    """Phase and strength of `count` windows of 256 bits of squared noise."""
-    n_win = 4 << 8
-    r = squared_noise(rng, sigma, count * n_win).reshape(count, n_win)
+def window_stats(r, n_win=4 << 8):
+    count = r.size // n_win
+    r = r[:count * n_win].reshape(count, n_win)
     k = np.arange(n_win)
     u = r @ np.exp(-1j * np.pi * k / 4)
     l = r @ np.exp(1j * np.pi * k / 4)
@@ -162,6 +164,22 @@ def noise_windows(rng, sigma, count):
     m = 256 * (u * np.conj(l)).real / power
     strength = n_win * power / np.abs(r).sum(axis=1) ** 2
     return m, strength
+
+
+def signal_windows(rng, ebn0_db, sps_in, nbits=100000):
+    """Phase and strength over 256-bit windows of a GMSK signal at the correct timing.
+
+    The noise at the Farrow output is white with the power of the decimated band, so its share
+    grows with the samples per bit at the Farrow input.
+    """
+    d = gmsk.bits_to_symbols(rng.integers(0, 2, nbits))
+    t = np.arange(nbits * 4) / 4.0
+    s = gmsk.modulate(gmsk.precode(d), t, 1.0, 0.0) * np.exp(1j * rng.uniform(0, 2 * np.pi))
+    sigma = np.sqrt(sps_in / 10.0 ** (ebn0_db / 10.0) / 2.0)
+    x = s + rng.normal(scale=sigma, size=t.size) + 1j * rng.normal(scale=sigma, size=t.size)
+    c0 = gmsk.c0_pulse(4)
+    y = np.convolve(x, c0 / c0.sum(), mode="full")[200:t.size]
+    return window_stats((y * y)[:(y.size // 4) * 4])
 
 
 def build(seed):
@@ -236,7 +254,7 @@ def main():
     print("segment end states:", " ".join(str(s) for s in states))
 
     # False set on noise alone over 256-bit windows, at the suggested thresholds
-    m, strength = noise_windows(np.random.default_rng(5), 3000.0, 16000)
+    m, strength = window_stats(squared_noise(np.random.default_rng(5), 3000.0, 16000 * (4 << 8)))
     set_old = np.mean(m >= 192)
     set_strength = np.mean(strength >= STRENGTH_ON)
     set_new = np.mean((m >= 192) & (strength >= STRENGTH_ON))
@@ -245,6 +263,15 @@ def main():
     print(f"noise, 16,000 windows of 256 bits: m mean {m.mean():.1f} sd {m.std():.1f}, strength mean {mean:.2f}")
     print(f"  P(m >= 192) {set_old:.2e}, P(strength >= {STRENGTH_ON:g}) {set_strength:.2e} "
           f"(gamma law {gamma:.2e}), P(both) {set_new:.2e}")
+    rng = np.random.default_rng(6)
+    m, strength = window_stats(np.convolve(gmsk.modulate(gmsk.precode(gmsk.bits_to_symbols(
+        rng.integers(0, 2, 20000))), np.arange(80000) / 4.0, 1.0, 0.0), gmsk.c0_pulse(4), mode="full")[200:80000] ** 2)
+    print(f"clean signal: m mean {m.mean():.1f}, strength mean {strength.mean():.1f}")
+    for sps_in in (4.0, 5.625, 8.0):
+        m, strength = signal_windows(rng, 5.0, sps_in)
+        print(f"signal at 5 dB, {sps_in:g} samples per bit in: strength mean {strength.mean():.1f}, "
+              f"below {STRENGTH_ON:g} {np.mean(strength < STRENGTH_ON):.3f}, below 4 {np.mean(strength < 4):.3f}, "
+              f"below {STRENGTH_OFF:g} {np.mean(strength < STRENGTH_OFF):.3f}, m below 192 {np.mean(m < 192):.3f}")
 
 
 if __name__ == "__main__":
