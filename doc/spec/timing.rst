@@ -567,5 +567,35 @@ test alone, so the bench, which fails on any rise of the lock inside a noise seg
 detector without the strength test. It passes with the end states of all 18 segments as expected and
 no set on noise.
 
+Receiver results
+""""""""""""""""
+
+These runs were made on the full receiver with the RTL of this section and the gains of
+``dv/model/program.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - measure
+     - requirement
+     - result
+     - target
+   * - phase-error variance over the bound at 5, 7 and 10 dB
+     - at most 2
+     - 1.57, 1.63 and 1.50
+     - ``make top-jitter``
+   * - acquisition at 4 Mbps and 5 dB, 16 seeds
+     - 15 within 2.5 ms
+     - 15
+     - ``make top-acq``
+   * - false lock in 2 ms of noise, 16 seeds
+     - none
+     - none
+     - ``make top-falselock``
+
+With the square-law detector in track the jitter was 17.2 times the bound at 5 dB, from timing slips.
+In the one acquisition seed that fails (seed 8) both loops lock 115 µs into PULLIN, timing lock
+drops one window into VERIFY, and the estimate that follows does not finish in time.
+
 Not run yet: signals with noise through ``bgm_timing``, a rate change through an epoch, the clamp of
 the delivery-pass start and synthesis timing.
