@@ -252,14 +252,27 @@ module bgm_timing_lock
 
   // SUMS
   logic signed [CMP_W-1:0] line_cross_r;
-  logic signed [CMP_W-1:0] power_r;
+  logic signed [CMP_W-1:0] up_power_r;
+  logic signed [CMP_W-1:0] low_power_r;
   logic signed [CMP_W-1:0] mag_scaled_r;
 
   always_ff @(posedge i_clk) begin
     line_cross_r <= (CMP_W'(cross_re_r) + CMP_W'(cross_im_r)) <<< 9;
-    power_r <= (CMP_W'(up_pow_re_r) + CMP_W'(up_pow_im_r)) + (CMP_W'(low_pow_re_r)
-        + CMP_W'(low_pow_im_r));
+    up_power_r   <= CMP_W'(up_pow_re_r) + CMP_W'(up_pow_im_r);
+    low_power_r  <= CMP_W'(low_pow_re_r) + CMP_W'(low_pow_im_r);
     mag_scaled_r <= CMP_W'(mag_pow_r) >>> reduce;
+  end
+
+  logic signed [CMP_W-1:0] line_cross_d_r;
+  logic signed [CMP_W-1:0] power_r;
+  logic signed [CMP_W-1:0] strong_on_level_r;
+  logic signed [CMP_W-1:0] strong_off_level_r;
+
+  always_ff @(posedge i_clk) begin
+    line_cross_d_r     <= line_cross_r;
+    power_r            <= up_power_r + low_power_r;
+    strong_on_level_r  <= mag_scaled_r * CMP_W'(2 * STRENGTH_ON);
+    strong_off_level_r <= mag_scaled_r * CMP_W'(2 * STRENGTH_OFF);
   end
 
   // LEVELS
@@ -267,18 +280,18 @@ module bgm_timing_lock
   // phase against the line. The strength test compares N * (|U|^2 + |L|^2) / 2 with the square of
   // the summed abs(r), which stays near 1.55 on noise whatever the window and grows with N on a
   // signal.
-  logic signed [CMP_W-1:0] line_cross_d_r;
+  logic signed [CMP_W-1:0] line_cross_dd_r;
   logic signed [CMP_W-1:0] on_level_r;
   logic signed [CMP_W-1:0] off_level_r;
   logic strong_on_r;
   logic strong_off_r;
 
   always_ff @(posedge i_clk) begin
-    line_cross_d_r <= line_cross_r;
-    on_level_r     <= power_r * $signed({1'b0, i_cfg.on});
-    off_level_r    <= power_r * $signed({1'b0, i_cfg.off});
-    strong_on_r    <= power_r >= mag_scaled_r * CMP_W'(2 * STRENGTH_ON);
-    strong_off_r   <= power_r >= mag_scaled_r * CMP_W'(2 * STRENGTH_OFF);
+    line_cross_dd_r <= line_cross_d_r;
+    on_level_r      <= power_r * $signed({1'b0, i_cfg.on});
+    off_level_r     <= power_r * $signed({1'b0, i_cfg.off});
+    strong_on_r     <= power_r >= strong_on_level_r;
+    strong_off_r    <= power_r >= strong_off_level_r;
   end
 
   // DECISION
@@ -287,9 +300,9 @@ module bgm_timing_lock
       o_lock <= 1'b0;
     end else if (pipe_r[PIPE-1]) begin
       if (o_lock) begin
-        o_lock <= line_cross_d_r >= off_level_r && strong_off_r;
+        o_lock <= line_cross_dd_r >= off_level_r && strong_off_r;
       end else begin
-        o_lock <= line_cross_d_r >= on_level_r && strong_on_r;
+        o_lock <= line_cross_dd_r >= on_level_r && strong_on_r;
       end
     end
   end
