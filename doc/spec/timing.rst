@@ -592,10 +592,17 @@ These runs were made on the full receiver with the RTL of this section and the g
      - none
      - none
      - ``make top-falselock``
+   * - float model with the same detectors, phase-error variance over the bound at 5, 7 and 10 dB
+     - yardstick
+     - 1.56, 1.40 and 1.35
+     - ``make model-yardstick``
 
 With the square-law detector in track the jitter was 17.2 times the bound at 5 dB, from timing slips.
-In the one acquisition seed that fails (seed 8) both loops lock 115 µs into PULLIN, timing lock
-drops one window into VERIFY, and the estimate that follows does not finish in time.
+In the one acquisition seed that fails (seed 8) both loops lock 115 µs into PULLIN, two windows after
+its start. Pull-in has left ν 6.4e-4 off the true rate, which the pull-in gain holds with a strobe
+error near 0.09 bit. The track gain is half as large, so in the first window of VERIFY the strobe
+drifts to about 0.2 bit (m = 30), timing lock drops and the estimate that follows does not finish in
+time. On noise before the signal, the receiver's λ stays below 4.2 in all 36 windows of this run.
 
 Not run yet: signals with noise through ``bgm_timing``, a rate change through an epoch, the clamp of
 the delivery-pass start and synthesis timing.
