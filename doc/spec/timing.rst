@@ -602,7 +602,7 @@ In the one acquisition seed that fails (seed 8) both loops lock 115 µs into PUL
 its start. Pull-in has left ν 6.4e-4 off the true rate, which the pull-in gain holds with a strobe
 error near 0.09 bit. The track gain is half as large, so in the first window of VERIFY the strobe
 drifts to about 0.2 bit (m = 30), timing lock drops and the estimate that follows does not finish in
-time. On noise before the signal, the receiver's λ stays below 4.2 in all 36 windows of this run.
+time. In the eight windows of noise before the onset of this run λ stays at or below 4.03.
 
 Not run yet: signals with noise through ``bgm_timing``, a rate change through an epoch, the clamp of
 the delivery-pass start and synthesis timing.
