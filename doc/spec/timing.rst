@@ -482,9 +482,10 @@ fails. The bench's C0 model saturates to 16 bits like the filter.
 Two further checks stand apart from the loop:
 
 - A second ``bgm_ted`` in track takes derotated C0 samples of the replica at timing offsets of −0.1, 0
-  and +0.1 bit, with gaps, seven samples flagged ``ovr`` and a rewind. Every term must equal the
-  NumPy replica bit for bit, and the slope at each arm, from the mean terms at ±0.1 bit, must be
-  positive and within 5 % of the float replica.
+  and +0.1 bit, with gaps, seven samples flagged ``ovr``, ten strobes flagged ``parity`` and a rewind
+  in each offset. Every term must equal the NumPy replica bit for bit, and the slope at each arm, from
+  the mean terms at ±0.1 bit without the zeroed ones, must be positive and within 5 % of the float
+  replica.
 - At every output the bench forms the correction of the gains formula above from the entry pushed K
   entries earlier, with the gains held when the entry leaves the FIFO, and requires the unit's step
   and rate to match exactly. A FIFO primed one entry long fails at the first nonzero correction.
@@ -500,7 +501,7 @@ Two further checks stand apart from the loop:
      - 1,770 of 1,770
    * - active-arm slope, I and Q arm, against the float replica (391.6 and 376.5 LSB per output sample)
      - 5 %
-     - 384.4 and 365.6 (−1.8 % and −2.9 %)
+     - 388.9 and 372.9 (−0.7 % and −1.0 %)
    * - corrections equal to the formula with a delay of K outputs
      - all
      - 168,535 of 168,535, 37,904 of them nonzero

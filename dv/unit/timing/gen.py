@@ -244,7 +244,8 @@ write_loop("loop_target", AMP_TARGET, *stable_zero(amp=AMP_TARGET, coef=C0_DEFAU
 # ACTIVE-ARM DETECTOR
 # Integer C0 samples with the carrier removed at three timing offsets, fed straight to a second
 # bgm_ted. Every term must match arm_terms bit for bit, and the mean terms per arm give the slope
-# and its sign at each arm. Samples flagged ovr and one rewind check the zeroed and restarted terms.
+# and its sign at each arm. Samples flagged ovr or parity and one rewind check the zeroed and
+# restarted terms.
 OFFSETS = [-0.1, 0.0, 0.1]
 N_TED = 2400
 with open(OUT / "ted_in.txt", "w") as f_in, open(OUT / "ted_exp.txt", "w") as f_exp:
@@ -253,13 +254,14 @@ with open(OUT / "ted_in.txt", "w") as f_in, open(OUT / "ted_exp.txt", "w") as f_
         yi = np.clip(np.round(y.real), -32768, 32767).astype(np.int64)
         yq = np.clip(np.round(y.imag), -32768, 32767).astype(np.int64)
         n_all = np.arange(40, len(y) - 40, 4)
-        parity = arm_parity(y, n_all)
         strobe = np.zeros(len(yi), dtype=int)
         strobe[n_all] = 1
         arm = np.zeros(len(yi), dtype=int)
-        arm[n_all] = ((np.arange(n_all.size) + parity) % 2 == 0).astype(int)
+        arm[n_all] = ((np.arange(n_all.size) + arm_parity(y, n_all)) % 2 == 0).astype(int)
         ovr = np.zeros(len(yi), dtype=int)
         ovr[600:607] = 1
+        parity = np.zeros(len(yi), dtype=int)
+        parity[1800:1840] = 1
         rewind = np.zeros(len(yi), dtype=int)
         rewind[0] = 1
         rewind[1201] = 1
@@ -267,12 +269,11 @@ with open(OUT / "ted_in.txt", "w") as f_in, open(OUT / "ted_exp.txt", "w") as f_
         last_rw = np.maximum.accumulate(np.where(rewind == 1, np.arange(len(yi)), 0))
         bad = ovr.astype(bool)
         for m in range(len(yi)):
-            f_in.write(f"{yi[m]} {yq[m]} {strobe[m]} {arm[m]} {ovr[m]} {rewind[m]}\n")
+            f_in.write(f"{yi[m]} {yq[m]} {strobe[m]} {arm[m]} {ovr[m]} {rewind[m]} {parity[m]}\n")
             if strobe[m] and m - 8 >= last_rw[m] and m >= 8:
                 e = int(arm_terms(yi, yq, np.array([m]), np.array([arm[m] == 1]))[0])
-                if bad[m] or bad[m - 4] or bad[m - 8]:
-                    e = 0
-                f_exp.write(f"{k} {arm[m]} {e}\n")
+                zeroed = bad[m] or bad[m - 4] or bad[m - 8] or parity[m]
+                f_exp.write(f"{k} {arm[m]} {0 if zeroed else e} {int(zeroed)}\n")
     hi = arm_mean(tau0 + OFFSETS[-1])
     lo = arm_mean(tau0 + OFFSETS[0])
     wide = [(a - b) / (OFFSETS[-1] - OFFSETS[0]) / 4 for a, b in zip(hi, lo)]

@@ -638,7 +638,7 @@ module tb_timing;
   end
 
   task automatic ted_case();
-    int fd, blocks, length, a, b, st, arm, ovr, rw, k, e, count;
+    int fd, blocks, length, a, b, st, arm, ovr, rw, par, k, e, zeroed, count;
     real slope_i, slope_q, got_i, got_q;
     real sum[3][2];
     int num[3][2];
@@ -648,8 +648,8 @@ module tb_timing;
     ted_got.delete();
     fd = $fopen("ted_in.txt", "r");
     while ($fscanf(
-        fd, "%d %d %d %d %d %d", a, b, st, arm, ovr, rw
-    ) == 6) begin
+        fd, "%d %d %d %d %d %d %d", a, b, st, arm, ovr, rw, par
+    ) == 7) begin
       while ($urandom_range(99) < 30) begin
         @(negedge clk);
         ted_in_valid = 1'b0;
@@ -663,6 +663,7 @@ module tb_timing;
       ted_in.flags.arm = arm[0];
       ted_in.flags.ovr = ovr[0];
       ted_in.flags.rewind = rw[0];
+      ted_in.flags.parity = par[0];
     end
     $fclose(fd);
     @(negedge clk);
@@ -678,13 +679,15 @@ module tb_timing;
     fd = $fopen("ted_exp.txt", "r");
     count = 0;
     while ($fscanf(
-        fd, "%d %d %d", k, arm, e
-    ) == 3) begin
+        fd, "%d %d %d %d", k, arm, e, zeroed
+    ) == 4) begin
       if (count >= ted_got.size()) $fatal(1, "active-arm detector gave %0d terms", ted_got.size());
       if (ted_got[count] != e)
         $fatal(1, "active-arm term %0d: %0d, model %0d", count, ted_got[count], e);
-      sum[k][arm] += real'(e);
-      num[k][arm]++;
+      if (zeroed == 0) begin
+        sum[k][arm] += real'(e);
+        num[k][arm]++;
+      end
       count++;
     end
     $fclose(fd);
