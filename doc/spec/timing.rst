@@ -58,8 +58,8 @@ Ports
      - out
      - one-clock pulse when an epoch sample has loaded a new configuration
 
-``i_clear`` empties the history, the interpolator and detector pipelines and the correction FIFO (which
-is primed again with K zeros), zeroes the integrator and drops lock. It keeps the configuration. After
+``i_clear`` empties the history, the interpolator and detector pipelines, the error FIFO (which is
+primed again with K − 3 zeros) and the gain pipeline, zeroes the integrator and drops lock. It keeps the configuration. After
 reset or ``i_clear`` the first output is placed on the fifth sample taken.
 
 Resampler
