@@ -593,6 +593,10 @@ These runs were made on the full receiver with the RTL of this section and the g
      - none
      - none
      - ``make top-falselock``
+   * - Eb/N0 at BER 1e-3, 10 and 90 Mbps, against the float model (7.29 and 7.14 dB)
+     - within 0.5 dB
+     - 7.46 and 7.41 dB, every point over 200,000 bits
+     - ``make top-ber``
    * - float model with the same detectors, phase-error variance over the bound at 5, 7 and 10 dB
      - yardstick
      - 1.56, 1.40 and 1.35
