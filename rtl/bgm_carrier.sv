@@ -1,4 +1,4 @@
-// Carrier recovery with the C0 filter, Costas detector, loop gains and lock detectors.
+// Carrier recovery with the C0 filter, Costas detector, loop delay and gains, and lock detectors.
 module bgm_carrier
   import bgm_pkg::*;
 (
@@ -11,7 +11,7 @@ module bgm_carrier
     input  bgm_bb_smp_t          i_smp,
     output logic                 o_c0_valid,
     output bgm_bb_smp_t          o_c0,
-    output logic                 o_corr_valid,
+    input  logic                 i_nco_valid,
     output bgm_car_corr_t        o_corr,
     input  logic                 i_mode,
     input  logic                 i_gear,
@@ -82,21 +82,21 @@ module bgm_carrier
   bgm_carrier_loop #(
       .ERR_W(ERR_W)
   ) u_loop (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_clear     (i_clear),
-      .i_cfg_load  (cfg_load_r),
-      .i_cfg       (cfg_r),
-      .i_valid     (err_valid),
-      .i_err       (err),
-      .i_flags     (err_flags),
-      .i_mode      (i_mode),
-      .i_gear      (i_gear),
-      .i_freeze    (i_freeze),
-      .o_corr_valid(o_corr_valid),
-      .o_corr      (o_corr),
-      .i_c0_valid  (filt_valid),
-      .o_excursion (excursion)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (i_clear),
+      .i_cfg_load (cfg_load_r),
+      .i_cfg      (cfg_r),
+      .i_valid    (err_valid),
+      .i_err      (err),
+      .i_flags    (err_flags),
+      .i_mode     (i_mode),
+      .i_gear     (i_gear),
+      .i_freeze   (i_freeze),
+      .i_nco_valid(i_nco_valid),
+      .o_corr     (o_corr),
+      .i_c0_valid (filt_valid),
+      .o_excursion(excursion)
   );
 
   // LOCK DETECTOR
@@ -118,7 +118,7 @@ module bgm_carrier
       i_valid && i_smp.flags.epoch |-> !(o_c0_valid && o_c0.flags.epoch));
   a_lock_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {o_lock, o_c0_valid, o_corr_valid, o_err_valid}
+      {o_lock, o_c0_valid, o_err_valid}
   ));
 `endif
 

@@ -1,4 +1,4 @@
-// Carrier loop gains, NCO corrections and the phase-excursion flag.
+// Carrier loop gains, the loop delay line to the NCO and the phase-excursion flag.
 module bgm_carrier_loop
   import bgm_pkg::*;
 #(
@@ -21,7 +21,7 @@ module bgm_carrier_loop
     input  logic                      i_mode,
     input  logic                      i_gear,
     input  logic                      i_freeze,
-    output logic                      o_corr_valid,
+    input  logic                      i_nco_valid,  // a sample enters the NCO and takes o_corr
     output bgm_car_corr_t             o_corr,
     input  logic                      i_c0_valid,
     output logic                      o_excursion
@@ -84,36 +84,191 @@ module bgm_carrier_loop
     end
   end
 
-  // GAIN PRODUCTS
-  // Stages: product, shift, correction, residual, step, deviation, threshold
-  logic [6:0] valid_r;
-  logic [6:0] valid_nxt;
-  logic [5:0] epoch_r;
+  // The epoch sample itself already runs on the new gains.
   bgm_gain_t kp;
   bgm_gain_t ki;
-  prod_t prod_p_r, prod_i_r, prod_3_r;
-  logic [GAIN_SHIFT_W-1:0] shift_p_r, shift_i_r, shift_3_r;
-  logic hold_phase_r;  // freeze
-  logic hold_integ_r;  // freeze or settle
-  logic hold_ramp_r;  // also without the ramp path
-  logic watch_r;  // excursion references run
-
-  // The epoch sample itself already runs on the new gains.
-  bgm_gain_t k3;
   logic ramp_en;
 
   always_comb begin
     if (epoch) begin
       kp = i_gear ? i_cfg.car_kp_track : i_cfg.car_kp_pull;
       ki = i_gear ? i_cfg.car_ki_track : i_cfg.car_ki_pull;
-      k3 = i_cfg.car_k3;
       ramp_en = i_cfg.car_ramp_en;
     end else begin
       kp = i_gear ? kp_track_r : kp_pull_r;
       ki = i_gear ? ki_track_r : ki_pull_r;
-      k3 = k3_r;
       ramp_en = ramp_en_r;
     end
+  end
+
+  // LOOP DELAY
+  // The delay line holds the narrow detector error and the levels that select and gate its gains.
+  // The gains are applied behind it in GAIN_STAGES registers that advance with NCO samples, so
+  // the line is primed GAIN_STAGES short of K and a correction from sample n still lands on
+  // sample n + K at any sample spacing.
+  localparam int GAIN_STAGES = 3;
+  localparam int LINE_ERR_W = BB_W + 1;  // the detector error lies in -2^15 .. 2^15
+
+  typedef struct packed {
+    logic signed [LINE_ERR_W-1:0] err;
+    logic gear;
+    logic reload;  // gains changed from this correction on
+    logic hold_phase;  // freeze
+    logic hold_integ;  // freeze or settle
+    logic hold_ramp;  // also without the ramp path
+  } line_t;
+
+  line_t line_in;
+  line_t line_head;
+  logic  line_empty;
+  logic  reload_pending_r;  // i_cfg_load seen, the next entry carries the reload
+
+  always_comb begin
+    line_in.err = LINE_ERR_W'(i_err);
+    line_in.gear = i_gear;
+    line_in.reload = epoch || reload_pending_r;
+    line_in.hold_phase = i_freeze;
+    line_in.hold_integ = i_freeze || i_flags.settle;
+    line_in.hold_ramp = i_freeze || i_flags.settle || !ramp_en;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) reload_pending_r <= 1'b0;
+    else if (i_cfg_load || (i_clear && epoch)) reload_pending_r <= 1'b1;
+    else if (i_valid && !i_clear) reload_pending_r <= 1'b0;
+  end
+
+  bgm_timing_fifo #(
+      .WIDTH($bits(line_t)),
+      .DEPTH(LOOP_DELAY),
+      .PRIME(LOOP_DELAY - GAIN_STAGES)
+  ) u_line (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_clear),
+      .i_push (i_valid),
+      .i_data (line_in),
+      .i_pop  (i_nco_valid),
+      .o_head (line_head),
+      .o_empty(line_empty)
+  );
+
+  // DELAYED GAINS
+  // A copy of the gains follows the entries out of the delay line. It takes the active set when
+  // an entry marked reload leaves, which is exact as long as the active set does not change
+  // again while that entry is in the line. Epochs 32 samples apart guarantee it.
+  bgm_gain_t kp_pull_late_r, ki_pull_late_r, kp_track_late_r, ki_track_late_r, k3_late_r;
+  bgm_gain_t kp_late;
+  bgm_gain_t ki_late;
+  bgm_gain_t k3_late;
+  logic late_take;
+
+  assign late_take = i_clear || (i_nco_valid && line_head.reload);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kp_pull_late_r <= i_cfg.car_kp_pull;
+      ki_pull_late_r <= i_cfg.car_ki_pull;
+      kp_track_late_r <= i_cfg.car_kp_track;
+      ki_track_late_r <= i_cfg.car_ki_track;
+      k3_late_r <= i_cfg.car_k3;
+    end else if (late_take) begin
+      kp_pull_late_r <= kp_pull_r;
+      ki_pull_late_r <= ki_pull_r;
+      kp_track_late_r <= kp_track_r;
+      ki_track_late_r <= ki_track_r;
+      k3_late_r <= k3_r;
+    end
+  end
+
+  always_comb begin
+    if (line_head.reload) begin
+      kp_late = line_head.gear ? kp_track_r : kp_pull_r;
+      ki_late = line_head.gear ? ki_track_r : ki_pull_r;
+      k3_late = k3_r;
+    end else begin
+      kp_late = line_head.gear ? kp_track_late_r : kp_pull_late_r;
+      ki_late = line_head.gear ? ki_track_late_r : ki_pull_late_r;
+      k3_late = k3_late_r;
+    end
+  end
+
+  // GAIN PRODUCTS
+  prod_t prod_p_r, prod_i_r, prod_3_r;
+  logic [GAIN_SHIFT_W-1:0] shift_p_r, shift_i_r, shift_3_r;
+  logic hold_phase_r, hold_integ_r, hold_ramp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_nco_valid) begin
+      prod_p_r  <= gain_product(ERR_W'(line_head.err), kp_late.mant);
+      prod_i_r  <= gain_product(ERR_W'(line_head.err), ki_late.mant);
+      prod_3_r  <= gain_product(ERR_W'(line_head.err), k3_late.mant);
+      shift_p_r <= kp_late.shift;
+      shift_i_r <= ki_late.shift;
+      shift_3_r <= k3_late.shift;
+    end
+  end
+
+  // SHIFT
+  scaled_t scaled_p_r, scaled_i_r, scaled_3_r;
+  logic zero_phase_r, zero_integ_r, zero_ramp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_nco_valid) begin
+      scaled_p_r <= apply_shift(prod_p_r, shift_p_r);
+      scaled_i_r <= apply_shift(prod_i_r, shift_i_r);
+      scaled_3_r <= apply_shift(prod_3_r, shift_3_r);
+    end
+  end
+
+  // CORRECTION
+  // The three stages count as primed zero entries after reset and i_clear, so their gates
+  // start closed and the output starts at zero.
+  bgm_car_corr_t corr_r;
+  bgm_car_corr_t corr_nxt;
+
+  always_comb begin
+    corr_nxt.phase = zero_phase_r ? '0 : sat_word(scaled_p_r);
+    corr_nxt.dfreq = zero_integ_r ? '0 : sat_freq(scaled_i_r);
+    corr_nxt.dramp = zero_ramp_r ? '0 : sat_ramp(scaled_3_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      hold_phase_r <= 1'b1;
+      hold_integ_r <= 1'b1;
+      hold_ramp_r <= 1'b1;
+      zero_phase_r <= 1'b1;
+      zero_integ_r <= 1'b1;
+      zero_ramp_r <= 1'b1;
+      corr_r <= '0;
+    end else if (i_nco_valid) begin
+      hold_phase_r <= line_head.hold_phase;
+      hold_integ_r <= line_head.hold_integ;
+      hold_ramp_r <= line_head.hold_ramp;
+      zero_phase_r <= hold_phase_r;
+      zero_integ_r <= hold_integ_r;
+      zero_ramp_r <= hold_ramp_r;
+      corr_r <= corr_nxt;
+    end
+  end
+
+  assign o_corr = corr_r;
+
+  // EXCURSION CORRECTIONS
+  // The excursion detector needs the phase and frequency corrections as they leave the
+  // detector, so their two gain products are also formed ahead of the delay line.
+  // Stages: product, shift, correction, residual, step, deviation, threshold
+  logic [6:0] valid_r;
+  logic [6:0] valid_nxt;
+  logic [5:0] epoch_r;
+  prod_t exc_prod_p_r, exc_prod_i_r;
+  logic [GAIN_SHIFT_W-1:0] exc_shift_p_r, exc_shift_i_r;
+  logic exc_hold_phase_r;
+  logic exc_hold_integ_r;
+  logic watch_r;  // excursion references run
+
+  always_comb begin
     valid_nxt = {valid_r[5:0], i_valid};
     if (i_clear) valid_nxt = '0;
   end
@@ -128,52 +283,37 @@ module bgm_carrier_loop
   end
 
   always_ff @(posedge i_clk) begin
-    prod_p_r <= gain_product(i_err, kp.mant);
-    prod_i_r <= gain_product(i_err, ki.mant);
-    prod_3_r <= gain_product(i_err, k3.mant);
-    shift_p_r <= kp.shift;
-    shift_i_r <= ki.shift;
-    shift_3_r <= k3.shift;
-    hold_phase_r <= i_freeze;
-    hold_integ_r <= i_freeze || i_flags.settle;
-    hold_ramp_r <= i_freeze || i_flags.settle || !ramp_en;
+    exc_prod_p_r <= gain_product(i_err, kp.mant);
+    exc_prod_i_r <= gain_product(i_err, ki.mant);
+    exc_shift_p_r <= kp.shift;
+    exc_shift_i_r <= ki.shift;
+    exc_hold_phase_r <= i_freeze;
+    exc_hold_integ_r <= i_freeze || i_flags.settle;
     // The settle pass re-acquires phase on purpose after a reader jump, so it restarts the
     // excursion references as mode 0 does.
     watch_r <= i_mode && !i_flags.settle;
   end
 
-  // SHIFT
-  scaled_t scaled_p_r, scaled_i_r, scaled_3_r;
-  logic zero_phase_r, zero_integ_r, zero_ramp_r, track_r;
+  scaled_t exc_scaled_p_r, exc_scaled_i_r;
+  logic exc_zero_phase_r, exc_zero_integ_r, track_r;
 
   always_ff @(posedge i_clk) begin
-    scaled_p_r <= apply_shift(prod_p_r, shift_p_r);
-    scaled_i_r <= apply_shift(prod_i_r, shift_i_r);
-    scaled_3_r <= apply_shift(prod_3_r, shift_3_r);
-    zero_phase_r <= hold_phase_r;
-    zero_integ_r <= hold_integ_r;
-    zero_ramp_r <= hold_ramp_r;
+    exc_scaled_p_r <= apply_shift(exc_prod_p_r, exc_shift_p_r);
+    exc_scaled_i_r <= apply_shift(exc_prod_i_r, exc_shift_i_r);
+    exc_zero_phase_r <= exc_hold_phase_r;
+    exc_zero_integ_r <= exc_hold_integ_r;
     track_r <= watch_r;
   end
 
-  // CORRECTION
-  bgm_car_corr_t corr_r;
-  bgm_car_corr_t corr_nxt;
+  logic signed [PHASE_W-1:0] exc_phase_r;
+  logic signed [FREQ_W-1:0] exc_freq_r;
   logic corr_track_r;
 
-  always_comb begin
-    corr_nxt.phase = zero_phase_r ? '0 : sat_word(scaled_p_r);
-    corr_nxt.dfreq = zero_integ_r ? '0 : sat_freq(scaled_i_r);
-    corr_nxt.dramp = zero_ramp_r ? '0 : sat_ramp(scaled_3_r);
-  end
-
   always_ff @(posedge i_clk) begin
-    corr_r <= corr_nxt;
+    exc_phase_r  <= exc_zero_phase_r ? '0 : sat_word(exc_scaled_p_r);
+    exc_freq_r   <= exc_zero_integ_r ? '0 : sat_freq(exc_scaled_i_r);
     corr_track_r <= track_r;
   end
-
-  assign o_corr_valid = valid_r[2];
-  assign o_corr = corr_r;
 
   // PHASE EXCURSION
   // The detector keeps the loop-driven phase and frequency as their differences from slow
@@ -270,7 +410,7 @@ module bgm_carrier_loop
     end else if (valid_r[2]) begin
       if (corr_track_r) begin
         resid_r <= resid_r + resid_inc_r;
-        resid_inc_r <= resid_t'(corr_r.dfreq >>> RESID_DROP) - (resid_r >>> min_shift(
+        resid_inc_r <= resid_t'(exc_freq_r >>> RESID_DROP) - (resid_r >>> min_shift(
             freq_shift, warm_r
         ));
       end else begin
@@ -281,7 +421,7 @@ module bgm_carrier_loop
   end
 
   always_ff @(posedge i_clk) begin
-    resid_phase_r <= corr_r.phase;
+    resid_phase_r <= exc_phase_r;
     resid_track_r <= corr_track_r;
     resid_warm_r  <= warm_r;
   end
@@ -375,11 +515,13 @@ module bgm_carrier_loop
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_corr_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_corr_valid |-> !$isunknown(o_corr));
-  a_one_corr_per_sample :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) ##3 o_corr_valid == $past(
-      i_valid, 3
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_corr));
+  a_err_in_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid |-> i_err >= -(2 ** BB_W) / 2 && i_err <= (2 ** BB_W) / 2);
+  a_line_not_dry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_nco_valid |-> !line_empty)
+  else $error("carrier loop has more than LOOP_DELAY samples in flight");
   a_lag_not_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_c0_valid |-> lag_fill != '0);
   a_lag_not_full :
@@ -387,10 +529,21 @@ module bgm_carrier_loop
       valid_r[6] |-> lag_fill < (LAG_AW + 1)'(EXC_LAG));
   a_warm_follows_age :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) warm_r == age_shift(age_r));
-  a_freeze_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_corr_valid && $past(
-      i_freeze, 3
-  ) |-> o_corr == '0);
+  // Reload entries in the delay line. The active gains must not change while one is waiting.
+  int   reloads_r;
+  logic reload_out;
+
+  assign reload_out = i_nco_valid && line_head.reload;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) reloads_r <= 0;
+    else reloads_r <= reloads_r + int'(i_valid && line_in.reload) - int'(reload_out);
+  end
+
+  a_gains_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      cfg_take |-> reloads_r == int'(reload_out))
+  else $error("carrier gains changed while a reload waits in the loop delay line");
 `endif
 
 endmodule

@@ -14,7 +14,6 @@ module bgm_nco
     input  bgm_bb_smp_t                     i_smp,
     output logic                            o_valid,
     output bgm_bb_smp_t                     o_smp,
-    input  logic                            i_corr_valid,
     input  bgm_car_corr_t                   i_corr,
     input  logic                            i_est_load,
     input  logic signed   [           31:0] i_est_freq,
@@ -41,25 +40,6 @@ module bgm_nco
     end
   end
 
-  // CORRECTION FIFO
-  bgm_car_corr_t head;
-  logic fifo_empty;
-
-  bgm_timing_fifo #(
-      .WIDTH($bits(bgm_car_corr_t)),
-      .DEPTH(LOOP_DELAY),
-      .PRIME(LOOP_DELAY)
-  ) u_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(i_clear),
-      .i_push (i_corr_valid),
-      .i_data (i_corr),
-      .i_pop  (i_valid),
-      .o_head (head),
-      .o_empty(fifo_empty)
-  );
-
   // PHASE ACCUMULATOR
   logic [PHASE_W-1:0] phase_now;
   logic load_busy;
@@ -76,9 +56,9 @@ module bgm_nco
       .i_valid     (i_valid),
       .i_rewind    (i_smp.flags.rewind),
       .i_settle    (i_smp.flags.settle),
-      .i_corr_phase(head.phase),
-      .i_corr_dfreq(head.dfreq),
-      .i_corr_dramp(head.dramp),
+      .i_corr_phase(i_corr.phase),
+      .i_corr_dfreq(i_corr.dfreq),
+      .i_corr_dramp(i_corr.dramp),
       .i_est_load  (i_est_load),
       .i_est_freq  (i_est_freq),
       .i_nco_scale (nco_scale_r),
@@ -146,10 +126,6 @@ module bgm_nco
   assign o_phase_valid = valid_r[LAT-1];
 
 `ifndef SYNTHESIS
-  a_loop_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_valid |-> !fifo_empty)
-  else $error("carrier loop has more than LOOP_DELAY samples in flight");
-
   a_load_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_est_load || i_rescale) |-> !load_busy)
   else $error("NCO word load issued while the previous one is still being multiplied");

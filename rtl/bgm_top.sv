@@ -80,7 +80,6 @@ module bgm_top
   bgm_bb_smp_t   der_smp;
   logic          c0_valid;
   bgm_bb_smp_t   c0_smp;
-  logic          corr_valid;
   bgm_car_corr_t corr;
   logic          bit_valid;
   bgm_bit_t      bit_out;
@@ -282,7 +281,6 @@ module bgm_top
     .i_smp         (far_smp),
     .o_valid       (der_valid),
     .o_smp         (der_smp),
-    .i_corr_valid  (corr_valid),
     .i_corr        (corr),
     .i_est_load    (nco_est_load),
     .i_est_freq    (est_freq),
@@ -307,7 +305,7 @@ module bgm_top
     .i_smp         (der_smp),
     .o_c0_valid    (c0_valid),
     .o_c0          (c0_smp),
-    .o_corr_valid  (corr_valid),
+    .i_nco_valid   (far_valid),
     .o_corr        (corr),
     .i_mode        (car_mode),
     .i_gear        (gear),

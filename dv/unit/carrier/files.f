@@ -1,4 +1,5 @@
 rtl/bgm_pkg.sv
+rtl/bgm_timing_fifo.sv
 rtl/bgm_c0_filter.sv
 rtl/bgm_costas.sv
 rtl/bgm_carrier_loop.sv

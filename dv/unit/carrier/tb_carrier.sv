@@ -4,6 +4,8 @@ module tb_carrier;
 
   localparam int WATCHDOG = 400000;
   localparam int MAX_LOST = 16;  // samples in flight when a reset or clear hits
+  localparam int MAX_LOST_CORR = MAX_LOST + LOOP_DELAY;  // also the corrections not yet applied
+  localparam int GAIN_STAGES = 3;  // corrections held behind the delay line of the unit
   localparam int LOCK_DELAY = 6;
   localparam int EV_RESET = 1;
   localparam int EV_CLEAR = 2;
@@ -22,13 +24,19 @@ module tb_carrier;
   logic freeze = 1'b0;
   logic c0_valid;
   bgm_bb_smp_t c0;
-  logic corr_valid;
+  logic tail_pop = 1'b0;
+  logic nco_valid;
   bgm_car_corr_t corr;
   logic lock;
   logic err_valid;
   logic signed [15:0] err;
 
   always #1 clk = ~clk;
+
+  // The NCO takes one correction with every input sample. After the stimulus, more NCO samples
+  // collect the corrections still in the delay line. Those of the last GAIN_STAGES samples stay
+  // in the gain stages, because the line may not be read past its last entry.
+  assign nco_valid = in_valid || tail_pop;
 
   bgm_carrier dut (
       .i_clk       (clk),
@@ -40,7 +48,7 @@ module tb_carrier;
       .i_smp       (in_smp),
       .o_c0_valid  (c0_valid),
       .o_c0        (c0),
-      .o_corr_valid(corr_valid),
+      .i_nco_valid (nco_valid),
       .o_corr      (corr),
       .i_mode      (mode),
       .i_gear      (gear),
@@ -51,7 +59,8 @@ module tb_carrier;
   );
 
   // CLOSED LOOP
-  // A second instance runs in track mode behind a behavioural NCO and its K-deep correction FIFO.
+  // A second instance runs in track mode behind a behavioural NCO that applies the correction
+  // presented with each of its samples.
   logic loop_rst_n = 1'b0;
   logic loop_valid = 1'b0;
   logic loop_mode = 1'b1;
@@ -59,7 +68,6 @@ module tb_carrier;
   bgm_bb_smp_t loop_smp;
   logic loop_c0_valid;
   bgm_bb_smp_t loop_c0;
-  logic loop_corr_valid;
   bgm_car_corr_t loop_corr;
   logic loop_lock;
   logic loop_err_valid;
@@ -75,7 +83,7 @@ module tb_carrier;
       .i_smp       (loop_smp),
       .o_c0_valid  (loop_c0_valid),
       .o_c0        (loop_c0),
-      .o_corr_valid(loop_corr_valid),
+      .i_nco_valid (loop_valid),
       .o_corr      (loop_corr),
       .i_mode      (loop_mode),
       .i_gear      (loop_gear),
@@ -165,6 +173,7 @@ module tb_carrier;
   // MONITOR
   int segment = 0;
   int c0_count = 0, corr_count = 0, probe_count = 0, lock_count = 0;
+  int pops = 0;  // NCO samples since the last reset or clear
   int lock_due[$], lock_index[$];
   longint cycle = 0;
   logic   in_reset_r = 1'b1;  // the power-on reset is not an event
@@ -189,7 +198,7 @@ module tb_carrier;
       void'(corr_ramp.pop_front());
       lost++;
     end
-    if (lost > MAX_LOST) $fatal(1, "%0d corrections lost at a reset or clear", lost);
+    if (lost > MAX_LOST_CORR) $fatal(1, "%0d corrections lost at a reset or clear", lost);
     while (probe_seg.size() > 0 && probe_seg[0] < segment) begin
       void'(probe_seg.pop_front());
       void'(probe_val.pop_front());
@@ -235,8 +244,13 @@ module tb_carrier;
       c0_count++;
     end
 
-    if (corr_valid && armed) begin
+    if (nco_valid && armed && rst_n && !clear && pops < LOOP_DELAY) begin
+      if (corr != '0) $fatal(1, "correction %h on primed NCO sample %0d", corr, pops);
+      pops++;
+    end else if (nco_valid && armed && rst_n && !clear) begin
+      pops++;
       if (corr_seg.size() == 0) $fatal(1, "unexpected correction");
+      if (corr_seg[0] != segment) $fatal(1, "correction from an earlier segment");
       if (corr.phase != 32'(corr_phase[0]) || corr.dfreq != 48'(corr_freq[0]) ||
           corr.dramp != 40'(corr_ramp[0]))
         $fatal(
@@ -277,6 +291,7 @@ module tb_carrier;
     in_reset_r <= !rst_n || clear;
     if ((!rst_n || clear) && !in_reset_r) begin
       segment = segment + 1;
+      pops = 0;
       skip_segment();
     end
   end
@@ -337,9 +352,16 @@ module tb_carrier;
     $fclose(fd);
     in_valid <= 1'b0;
     repeat (60) @(posedge clk);
+    repeat (LOOP_DELAY - GAIN_STAGES) begin
+      tail_pop <= 1'b1;
+      @(posedge clk);
+      tail_pop <= 1'b0;
+      @(posedge clk);
+    end
 
     wait (loop_done);
-    if (c0_seg.size() != 0 || corr_seg.size() != 0 || probe_seg.size() != 0 || lock_due.size() != 0)
+    if (c0_seg.size() != 0 || corr_seg.size() != GAIN_STAGES || probe_seg.size() != 0 ||
+        lock_due.size() != 0)
       $fatal(
           1,
           "missing outputs: c0 %0d corr %0d probe %0d lock %0d",
@@ -368,11 +390,11 @@ module tb_carrier;
   int exc_from = 0;  // first sample counted in exc_samples
   int parity_bits = 0;
   int loop_out = 0;
-  bgm_car_corr_t fifo[$];
+  bgm_car_corr_t applied[$];  // correction taken with each closed-loop sample
   int loop_flags_exp[$];
 
   always @(posedge clk) begin
-    if (loop_corr_valid && loop_rst_n) fifo.push_back(loop_corr);
+    if (loop_valid && loop_rst_n) applied.push_back(loop_corr);
     if (loop_c0_valid && loop_rst_n) begin
       if (loop_flags_exp.size() == 0) $fatal(1, "unexpected closed-loop C0 sample");
       if (loop_c0.flags != 12'(loop_flags_exp[0]))
@@ -411,11 +433,12 @@ module tb_carrier;
     real angle;
     real ri;
     real rq;
+    bit first;
+    first = 1'b1;
     loop_rst_n <= 1'b0;
     repeat (4) @(posedge clk);
-    fifo.delete();
+    applied.delete();
     loop_flags_exp.delete();
-    repeat (LOOP_DELAY) fifo.push_back('0);
     foreach (exc_bits[k]) exc_bits[k] = 0;
     exc_samples = 0;
     parity_bits = 0;
@@ -438,12 +461,19 @@ module tb_carrier;
       end else if ($urandom_range(3) == 0) begin
         repeat ($urandom_range(3)) @(posedge clk);
       end
-      if (fifo.size() == 0) $fatal(1, "correction FIFO ran dry at sample %0d", loop_rows);
-      corr  = fifo.pop_front();
-      used  = phase;
-      ramp  = ramp + 64'(corr.dramp);
-      freq  = freq + 64'(corr.dfreq) + (ramp >>> 8);
-      phase = phase + 32'(freq >>> 24) + corr.phase;
+      // The correction taken with the previous sample moves the phase of this one. Driving
+      // from the falling edge keeps the read clear of the capture at the rising edge.
+      @(negedge clk);
+      if (first) begin
+        first = 1'b0;
+      end else begin
+        if (applied.size() == 0) $fatal(1, "no correction captured at sample %0d", loop_rows);
+        corr  = applied.pop_front();
+        ramp  = ramp + 64'(corr.dramp);
+        freq  = freq + 64'(corr.dfreq) + (ramp >>> 8);
+        phase = phase + 32'(freq >>> 24) + corr.phase;
+      end
+      used = phase;
       if (used != 32'(expected))
         $fatal(
             1,

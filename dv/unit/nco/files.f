@@ -1,5 +1,4 @@
 rtl/bgm_pkg.sv
-rtl/bgm_timing_fifo.sv
 rtl/bgm_sincos_table.sv
 rtl/bgm_sincos.sv
 rtl/bgm_derotator.sv

@@ -15,7 +15,6 @@ module tb_nco;
   bgm_bb_smp_t in_smp;
   logic out_valid;
   bgm_bb_smp_t out_smp;
-  logic corr_valid = 1'b0;
   bgm_car_corr_t corr;
   logic est_load = 1'b0;
   logic signed [31:0] est_freq = '0;
@@ -40,7 +39,6 @@ module tb_nco;
       .i_smp        (in_smp),
       .o_valid      (out_valid),
       .o_smp        (out_smp),
-      .i_corr_valid (corr_valid),
       .i_corr       (corr),
       .i_est_load   (est_load),
       .i_est_freq   (est_freq),
@@ -60,7 +58,6 @@ module tb_nco;
   int unsigned m_phase;
   int unsigned m_replay;
   bit m_prev_settle;
-  bgm_car_corr_t m_corr_q[$];
   int unsigned exp_phase_q[$];
   bgm_bb_smp_t exp_in_q[$];
   longint m_scale;
@@ -80,8 +77,6 @@ module tb_nco;
     m_phase = 0;
     m_replay = 0;
     m_prev_settle = 1'b0;
-    m_corr_q.delete();
-    for (int k = 0; k < LOOP_DELAY; k++) m_corr_q.push_back('0);
     exp_phase_q.delete();
     exp_in_q.delete();
   endtask
@@ -90,7 +85,7 @@ module tb_nco;
     bgm_car_corr_t c;
     int unsigned now;
     bit pass2;
-    c = m_corr_q.pop_front();
+    c = corr;
     pass2 = s.flags.rewind && m_prev_settle;
     if (pass2) now = m_replay + c.phase;
     else now = m_phase + 32'(m_freq >>> 24) + c.phase;
@@ -169,29 +164,16 @@ module tb_nco;
   end
 
   // CARRIER LOOP STAND-IN
-  // One correction per derotated sample, two clocks later, random or zero.
+  // A new correction on every clock, random or zero. Each input sample takes the one present.
   logic random_corr = 1'b0;
-  logic [1:0] corr_pipe;
-  always @(posedge clk) begin
-    if (!rst_n || clear) corr_pipe <= '0;
-    else corr_pipe <= {corr_pipe[0], out_valid};
-  end
 
   always @(negedge clk) begin
-    corr_valid = 1'b0;
     corr = '0;
-    if (rst_n && !clear && corr_pipe[1]) begin
-      corr_valid = 1'b1;
-      if (random_corr) begin
-        corr.phase = 32'($signed($urandom_range(0, 2 ** 25)) - 2 ** 24);
-        corr.dfreq = 48'($signed($urandom_range(0, 2 ** 21)) - 2 ** 20);
-        corr.dramp = 40'($signed($urandom_range(0, 2 ** 11)) - 2 ** 10);
-      end
+    if (random_corr) begin
+      corr.phase = 32'($signed($urandom_range(0, 2 ** 25)) - 2 ** 24);
+      corr.dfreq = 48'($signed($urandom_range(0, 2 ** 21)) - 2 ** 20);
+      corr.dramp = 40'($signed($urandom_range(0, 2 ** 11)) - 2 ** 10);
     end
-  end
-
-  always @(posedge clk) begin
-    if (rst_n && !clear && corr_valid) m_corr_q.push_back(corr);
   end
 
   // DRIVERS
