@@ -248,6 +248,7 @@ def closed_loop(out, rng):
     drift_loops(out, np.random.default_rng(SEED + 2), cfg)
     doppler_loop(out, np.random.default_rng(SEED + 3), cfg)
     parity_loop(out, np.random.default_rng(SEED + 4), cfg)
+    pull_loops(out, np.random.default_rng(SEED + 5), cfg)
 
 
 RAMP_START = 500  # bits
@@ -413,6 +414,52 @@ def parity_loop(out, rng, cfg_loop):
           f"{first}, locked on {100 * locks[PARITY_LOCK_BY:].mean():.0f} % of the bits after")
     assert 0 <= first < PARITY_LOCK_BY and locks[PARITY_LOCK_BY:].all(), \
         "no carrier lock at 5 dB with the arms swapped"
+
+
+
+PULL_BITS = 1000  # the PULLIN timeout at 1 Mbit/s
+PULL_EBN0 = 10.0
+PULL_ENVELOPE = 0.8  # share of the AGC level that is signal at 10 dB
+PULL_CASES = ((500, 0.3), (1000, 0.7), (-1000, -0.5))  # residual at 1 Mbit/s in Hz, channel phase
+PULL_CHECK_BITS = 400  # settled stretch at the end of the run
+PULL_FREQ_TOL = 150  # Hz of mean loop frequency error over that stretch
+PULL_SPAN_TOL = 60  # degrees the phase error may wander over it, short of a slip
+
+
+def pull_loops(out, rng, cfg_loop):
+    """Pull-in from reset with the every-sample detector and the suggested pull-in gains on
+    residuals of 500 Hz and 1 kHz at 1 Mbit/s and 10 dB. At the end of the PULLIN timeout the loop
+    frequency must match the residual and the phase error must have stopped slipping."""
+    kd = PULL_ENVELOPE * KD_CLEAN
+    kp_pull, ki_pull = lg.design(lg.PULL_BL_T, lg.EVERY_SLOPE * kd, per_bit=False)
+    kp, ki = lg.design(0.005, kd)
+    cfg = cm.Config(cfg_loop.taps, lg.to_gain(kp_pull), lg.to_gain(ki_pull), lg.to_gain(kp),
+                    lg.to_gain(ki), (0, 0), 0, 6, 32, 16, EXC_THRESH, EXC_SHIFT)
+    write_cfg(os.path.join(out, "cfg_pull.txt"), cfg)
+    for k, (offset, phase) in enumerate(PULL_CASES):
+        _, x = gm.gmsk(PULL_BITS, rng, PULL_EBN0)
+        n = x.size
+        smp = np.arange(n)
+        channel = phase + 2 * np.pi * offset / 4e6 * smp
+        x = x * np.exp(1j * channel) * AMP_CLEAN * PULL_ENVELOPE
+        xi = np.clip(np.round(x.real), -32768, 32767).astype(int)
+        xq = np.clip(np.round(x.imag), -32768, 32767).astype(int)
+        flags = strobes(n)
+        mode = np.zeros(n, int)
+        gear = np.zeros(n, int)
+        phases, out_flags, _, _ = lm.run_closed(cfg, xi, xq, flags, mode, gear)
+        write_loop(os.path.join(out, f"loop_pull{k}.txt"), xi, xq, flags, phases, out_flags, mode, gear)
+        # the every-sample detector settles on any multiple of 90 degrees
+        err = np.unwrap(4 * (channel - 2 * np.pi * phases / 2 ** 32)) / 4
+        tail = err[n - PULL_CHECK_BITS * gm.SPS:]
+        slope = np.polyfit(np.arange(tail.size), tail, 1)[0]
+        freq_err = slope / (2 * np.pi) * 4e6
+        span = np.degrees(tail.max() - tail.min())
+        print(f"loop_pull{k}: {offset} Hz at 1 Mbit/s, {PULL_EBN0:.0f} dB, gains {cfg.kp_pull} "
+              f"{cfg.ki_pull}: loop frequency error {freq_err:.0f} Hz and phase span {span:.1f} deg "
+              f"over the last {PULL_CHECK_BITS} bits")
+        assert abs(freq_err) < PULL_FREQ_TOL and span < PULL_SPAN_TOL, \
+            f"every-sample pull-in does not settle on {offset} Hz at 1 Mbit/s"
 
 
 if __name__ == "__main__":

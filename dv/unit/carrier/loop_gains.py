@@ -5,6 +5,8 @@ import sys
 ZETA = 1 / math.sqrt(2)
 SPS = 4
 BASE_SHIFT = 24
+EVERY_SLOPE = 0.30  # every-sample detector slope per sample, as a share of the per-bit K_D
+PULL_BL_T = 0.02  # pull-in bandwidth of the suggested every-sample gains
 
 
 def to_gain(k):
@@ -44,10 +46,10 @@ def design3(bl_t, kd):
 
 def main():
     kd = float(sys.argv[1]) if len(sys.argv) > 1 else 9050.0
-    print(f"detector slope K_D = {kd:.0f} LSB/rad (per bit), {0.30 * kd:.0f} (every sample)")
+    print(f"detector slope K_D = {kd:.0f} LSB/rad (per bit), {EVERY_SLOPE * kd:.0f} (every sample)")
     for per_bit in (True, False):
         for bl_t in (0.005, 0.02):
-            kp, ki = design(bl_t, kd if per_bit else 0.30 * kd, per_bit)
+            kp, ki = design(bl_t, kd if per_bit else EVERY_SLOPE * kd, per_bit)
             print(f"{'per bit' if per_bit else 'every sample':>12} B_L*T {bl_t:5.3f}: "
                   f"Kp {kp:10.2f} -> {to_gain(kp)}, Ki {ki:12.1f} -> {to_gain(ki)}")
     for bl_t in (0.005, 0.02):

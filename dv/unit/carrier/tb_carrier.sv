@@ -557,6 +557,10 @@ module tb_carrier;
     if (parity_bits == 0 || !loop_lock) $fatal(1, "arm parity or lock not reached at 5 dB");
     $display("5 dB with the arms swapped: %0d parity-flagged bits, lock %0d", parity_bits,
              loop_lock);
+
+    // Every-sample pull-in on 500 Hz and 1 kHz residuals at 1 Mbit/s
+    read_cfg(3, "cfg_pull.txt");
+    for (int k = 0; k < 3; k++) run_loop($sformatf("loop_pull%0d.txt", k));
     loop_done = 1'b1;
   end
 
