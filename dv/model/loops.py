@@ -5,6 +5,11 @@ import numpy as np
 import gmsk
 
 SPS = 4
+# Slope of the every-sample detector near lock relative to the per-bit one. The clean slope from
+# detector_gains() is taken in the flat middle of its S-curve, while noise at 5 to 30 dB
+# smooths the curve to 0.53 to 0.67 of the per-bit slope over +-8 degrees.
+EVERY_SLOPE_NEAR_LOCK = 0.60
+PULL_ZETA = 1.0  # damping of the every-sample pull-in loop
 
 
 def pi_gains(bl_t, zeta, detector_gain):

@@ -68,15 +68,16 @@ def pack(kind, **values):
 
 # LOOP UNITS
 # Carrier: detector slope K_D = 2.21*A LSB per radian at the strobe, A being the signal envelope at
-# the Farrow output (AGC target times the Farrow gain of 8 when clean), and 0.30*K_D per sample for
-# the every-sample detector. Gains are mant * 2^(24 - shift), the proportional step in 2^-32 turn
-# and the frequency increment in 2^-56 turn per sample.
+# the Farrow output (AGC target times the Farrow gain of 8 when clean), and 0.60*K_D per sample for
+# the every-sample detector, its slope near lock once noise smooths it. Gains are
+# mant * 2^(24 - shift), the proportional step in 2^-32 turn and the frequency increment in 2^-56
+# turn per sample.
 # Timing: K_D = 0.0166 * P^2 / 2^38 LSB per output sample, P the C0 output power, and gains of
 # mant * 2^-(14 + shift) and mant * 2^-(22 + shift) output samples per LSB.
 AGC_TARGET = 512
 FARROW_GAIN = 8
 CAR_KD_PER_A = 2.21
-CAR_KD_EVERY = 0.30
+CAR_KD_EVERY = 0.60
 CAR_GAIN_EXP = 24
 TIM_KP_EXP = -14
 TIM_KI_EXP = -22
@@ -84,7 +85,8 @@ C0_POWER_CLEAN = 1.36e8  # C0 output power of a clean signal at the AGC target (
 C0_NOISE_GAIN = 1.227  # white-noise power gain of the default C0 taps
 
 ZETA = 0.707
-CAR_PULL_BLT = 0.005
+CAR_PULL_BLT = 0.008
+CAR_PULL_ZETA = 1.0  # less frequency overshoot when track starts
 CAR_TRACK_BLT = 0.005
 TIM_PULL_BLT = 0.002
 TIM_TRACK_BLT = 0.001
@@ -120,7 +122,7 @@ def carrier_gains(bl_t, per_bit, k_d):
     """Bilinear-transform design of the carrier loop, as (mant, shift) for Kp and Ki."""
     update = 1.0 if per_bit else 0.25
     slope = k_d if per_bit else CAR_KD_EVERY * k_d
-    kp, ki_u = loops.pi_gains(bl_t * update, ZETA, slope)
+    kp, ki_u = loops.pi_gains(bl_t * update, ZETA if per_bit else CAR_PULL_ZETA, slope)
     ki = ki_u / 4.0 if per_bit else ki_u
     return (mant_shift(kp * 2.0 ** 32 / (2.0 * math.pi), CAR_GAIN_EXP),
             mant_shift(ki * 2.0 ** 56 / (2.0 * math.pi), CAR_GAIN_EXP))

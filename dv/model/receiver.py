@@ -52,7 +52,7 @@ class Receiver:
     amplitude. The loop gains are the bilinear-transform designs of loops.py.
     """
 
-    def __init__(self, rate, car_pull_blt=0.005, car_track_blt=0.005, tim_pull_blt=0.002, tim_track_blt=0.001,
+    def __init__(self, rate, car_pull_blt=0.008, car_track_blt=0.005, tim_pull_blt=0.002, tim_track_blt=0.001,
                  zeta=0.707, track_ted="squared"):
         self.rate = rate
         self.d = decimation(rate)
@@ -60,9 +60,10 @@ class Receiver:
         self.ratio = self.fs / (SPS * rate)
         self.c0 = c0_taps()
         self.zeta = zeta
-        kd_every, kd_bit, kt, kt_arm, self.c0_gain = loops.detector_gains()
+        _, kd_bit, kt, kt_arm, self.c0_gain = loops.detector_gains()
         self.track_ted = track_ted
-        self.car_pull = loops.pi_gains(car_pull_blt / SPS, zeta, kd_every)
+        self.car_pull = loops.pi_gains(car_pull_blt / SPS, loops.PULL_ZETA,
+                                       loops.EVERY_SLOPE_NEAR_LOCK * kd_bit)
         self.car_track = loops.pi_gains(car_track_blt, zeta, kd_bit)
         self.tim_pull = loops.pi_gains(tim_pull_blt, zeta, kt)
         self.tim_track = loops.pi_gains(tim_track_blt, zeta, kt_arm if track_ted == "arm" else kt)

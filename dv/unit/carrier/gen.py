@@ -352,7 +352,8 @@ def doppler_loop(out, rng, cfg_loop):
     """The 1 Mbit/s Doppler case of the top level. The loop pulls in with the every-sample
     detector from a 37 degree phase error and switches to track after 150 bits, while its
     frequency is still settling, on a -3 kHz/s ramp. No sample may be flagged."""
-    kp_pull, ki_pull = lg.design(0.005, 0.30 * KD_CLEAN, per_bit=False)
+    kp_pull, ki_pull = lg.design(lg.PULL_BL_T, lg.EVERY_SLOPE * KD_CLEAN, per_bit=False,
+                                 zeta=lg.PULL_ZETA)
     kp, ki = lg.design(0.005, KD_CLEAN)
     cfg = cm.Config(cfg_loop.taps, lg.to_gain(kp_pull), lg.to_gain(ki_pull), lg.to_gain(kp),
                     lg.to_gain(ki), (0, 0), 0, 6, cfg_loop.lock_on, cfg_loop.lock_off, EXC_THRESH, EXC_SHIFT)
@@ -388,7 +389,7 @@ def parity_loop(out, rng, cfg_loop):
     locked contrast is then about 0.15, so the arm parity must move on a contrast that small
     or carrier lock is never declared. Default lock settings, 100 Hz residual at 1 Mbit/s."""
     kd = PARITY_ENVELOPE * KD_CLEAN
-    kp_pull, ki_pull = lg.design(0.002, 0.30 * kd, per_bit=False)
+    kp_pull, ki_pull = lg.design(0.002, lg.EVERY_SLOPE * kd, per_bit=False, zeta=lg.PULL_ZETA)
     kp, ki = lg.design(0.005, kd)
     cfg = cm.Config(cfg_loop.taps, lg.to_gain(kp_pull), lg.to_gain(ki_pull), lg.to_gain(kp),
                     lg.to_gain(ki), (0, 0), 0, 6, 32, 16, EXC_THRESH, EXC_SHIFT)
@@ -431,7 +432,7 @@ def pull_loops(out, rng, cfg_loop):
     residuals of 500 Hz and 1 kHz at 1 Mbit/s and 10 dB. At the end of the PULLIN timeout the loop
     frequency must match the residual and the phase error must have stopped slipping."""
     kd = PULL_ENVELOPE * KD_CLEAN
-    kp_pull, ki_pull = lg.design(lg.PULL_BL_T, lg.EVERY_SLOPE * kd, per_bit=False)
+    kp_pull, ki_pull = lg.design(lg.PULL_BL_T, lg.EVERY_SLOPE * kd, per_bit=False, zeta=lg.PULL_ZETA)
     kp, ki = lg.design(0.005, kd)
     cfg = cm.Config(cfg_loop.taps, lg.to_gain(kp_pull), lg.to_gain(ki_pull), lg.to_gain(kp),
                     lg.to_gain(ki), (0, 0), 0, 6, 32, 16, EXC_THRESH, EXC_SHIFT)

@@ -5,8 +5,14 @@ import sys
 ZETA = 1 / math.sqrt(2)
 SPS = 4
 BASE_SHIFT = 24
-EVERY_SLOPE = 0.30  # every-sample detector slope per sample, as a share of the per-bit K_D
-PULL_BL_T = 0.02  # pull-in bandwidth of the suggested every-sample gains
+# The every-sample detector is steep between 5 and 20 degrees and nearly flat at zero on a clean
+# signal. Noise smooths this, and from 5 to 30 dB the slope over +-8 degrees is 0.53 to 0.67 K_D.
+EVERY_SLOPE = 0.60  # every-sample detector slope per sample, as a share of the per-bit K_D
+# Pull-in runs at B_L*T = 0.008 with zeta = 1. At 0.02 the loop runs away at 10 dB and below, and
+# with zeta = 0.707 the frequency still overshoots when track starts 150 bits in, which trips the
+# excursion detector.
+PULL_BL_T = 0.008
+PULL_ZETA = 1.0
 
 
 def to_gain(k):
@@ -48,8 +54,9 @@ def main():
     kd = float(sys.argv[1]) if len(sys.argv) > 1 else 9050.0
     print(f"detector slope K_D = {kd:.0f} LSB/rad (per bit), {EVERY_SLOPE * kd:.0f} (every sample)")
     for per_bit in (True, False):
-        for bl_t in (0.005, 0.02):
-            kp, ki = design(bl_t, kd if per_bit else EVERY_SLOPE * kd, per_bit)
+        for bl_t in (0.005, 0.02) if per_bit else (0.005, PULL_BL_T):
+            zeta = ZETA if per_bit else PULL_ZETA
+            kp, ki = design(bl_t, kd if per_bit else EVERY_SLOPE * kd, per_bit, zeta)
             print(f"{'per bit' if per_bit else 'every sample':>12} B_L*T {bl_t:5.3f}: "
                   f"Kp {kp:10.2f} -> {to_gain(kp)}, Ki {ki:12.1f} -> {to_gain(ki)}")
     for bl_t in (0.005, 0.02):
