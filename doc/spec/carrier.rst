@@ -9,8 +9,8 @@ watch the loop. The receiver follows "Design of a Fully Digital GMSK Demodulator
 Link" (section 2, Functional architecture of the GMSK demodulator).
 
 The unit is ``bgm_carrier``. It contains the filter (``bgm_c0_filter``), the arm selection and phase
-detector (``bgm_costas``), the gain stage with the excursion detector (``bgm_carrier_loop``) and the
-lock detector (``bgm_phase_lock``).
+detector (``bgm_costas``), the loop delay line with the gain stages and the excursion detector
+(``bgm_carrier_loop``) and the lock detector (``bgm_phase_lock``).
 
 Ports
 ^^^^^
@@ -32,9 +32,12 @@ Ports
      - out
      - C0 filter output, one per input sample, with ``flags.arm``, ``flags.parity`` and
        ``flags.excursion`` added
-   * - ``o_corr_valid``, ``o_corr``
+   * - ``i_nco_valid``
+     - in
+     - a sample enters the NCO, which takes ``o_corr`` with it
+   * - ``o_corr``
      - out
-     - one ``bgm_car_corr_t`` per input sample, zero where no error is computed
+     - the ``bgm_car_corr_t`` for the sample on ``i_nco_valid``, zero where no error was computed
    * - ``i_mode``
      - in
      - 0: every-sample detector (PULLIN). 1: per-bit detector at the strobe (VERIFY, TRACK, HOLD).
@@ -55,9 +58,9 @@ Ports
 them, so a change applies from a sample boundary that depends on traffic. The controller changes them
 only at state changes, where one or two samples either way do not matter.
 
-``i_clear`` empties every pipeline, zeroes the filter delay line and the detector averages, and drops
-lock. It keeps the configuration. Samples in flight are lost, so the NCO must re-prime its correction
-FIFO with K zeros on the same ``i_clear``.
+``i_clear`` empties every pipeline, zeroes the filter delay line and the detector averages, primes
+the loop delay line again and drops lock. It keeps the configuration. The NCO must be cleared on the
+same ``i_clear``, because the unit counts NCO samples from there.
 
 Configuration
 ^^^^^^^^^^^^^
@@ -92,9 +95,9 @@ Epochs must be at least 32 samples apart. The loop and lock copies follow ``i_cf
      - 2^-16 turn, 2 to 15
      - excursion threshold, and the longest reference time constant as 2^exc_shift samples
 
-We suggest these reset values for the register file: the C0 table below, ``car_kp_pull`` (208, 20)
-and ``car_ki_pull`` (178, 3) for B_L·T = 0.02 with the every-sample detector, ``car_kp_track``
-(250, 22) and ``car_ki_track`` (213, 7) for B_L·T = 0.005 with the per-bit detector, ``car_k3`` (0, 0)
+We suggest these reset values for the register file: the C0 table below, ``car_kp_pull`` (201, 22)
+and ``car_ki_pull`` (164, 7) for B_L·T = 0.008 and ζ = 1 with the every-sample detector,
+``car_kp_track`` (250, 22) and ``car_ki_track`` (213, 7) for B_L·T = 0.005 with the per-bit detector, ``car_k3`` (0, 0)
 with ``car_ramp_en`` clear, ``car_lock`` window 6, on 32 and off 16, ``exc_thresh`` 0x1B00 and
 ``exc_shift`` 12. The gains assume a clean signal at the AGC target (K_D = 9,050 LSB). The excursion
 settings depend on the track bandwidth and are given by the rule under Phase excursion.
@@ -217,9 +220,14 @@ With sgn(x) = −1 for x < 0 and +1 otherwise:
      - other samples
      - 0
 
-The error is 18 bits signed, in ``o_c0`` LSB. For a small phase error φ in radians, the per-bit detector
-gives e ≈ K_D·φ with K_D = 2.21·A (9,050 LSB for a clean signal at the AGC target, about 6,000 at 5 dB).
-The every-sample detector has a mean slope of 0.30·K_D per sample.
+The error is 18 bits signed, in ``o_c0`` LSB, and lies in −2^15 to 2^15 in both modes. For a small
+phase error φ in radians, the per-bit detector gives e ≈ K_D·φ with K_D = 2.21·A (9,050 LSB for a clean
+signal at the AGC target, about 6,000 at 5 dB).
+The every-sample detector is far from linear. On a clean signal it is nearly flat at zero and steep
+from 5° to 20°, because the C0 samples between strobes sit close to its 45° switching points. Noise
+smooths the curve. Between 5 and 30 dB its slope over ±8° is 0.53 to 0.67 K_D per sample, and the
+loop design takes 0.60·K_D. An earlier design took the clean mean slope of 0.30·K_D, which about
+doubled the real pull-in bandwidth.
 
 ``o_err`` carries e of the per-bit detector, saturated to 16 bits, with ``o_err_valid`` on every strobe
 in mode 1. Verification estimates the phase error of bit k as o_err[k]/K_D, with K_D taken as the mean
@@ -251,6 +259,75 @@ is set. On a sample with ``flags.settle`` ``dfreq`` and ``dramp`` are zero and `
 ``i_freeze`` is high all three are zero. The NCO holds the integrators F_ext and R_ext, so freezing the
 corrections freezes the loop.
 
+Loop delay
+^^^^^^^^^^
+
+The corrections are formed behind the loop delay line, so that the line holds narrow entries. Every
+detector output pushes one 22-bit entry:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - content
+   * - ``err``
+     - 17
+     - detector error e
+   * - ``gear``
+     - 1
+     - ``i_gear``
+   * - ``reload``
+     - 1
+     - set on the epoch sample and on the first entry after ``i_cfg_load``
+   * - ``hold_phase``
+     - 1
+     - ``i_freeze``
+   * - ``hold_integ``
+     - 1
+     - ``i_freeze`` or ``flags.settle``
+   * - ``hold_ramp``
+     - 1
+     - ``i_freeze``, ``flags.settle`` or ``car_ramp_en`` clear
+
+Every ``i_nco_valid`` pops one entry into three gain stages (product, shift, saturation) that advance
+only with ``i_nco_valid``. The line is primed with K − 3 = 29 zero entries and the three stages start
+at zero after reset and ``i_clear``, so the correction computed from input sample n is ``o_corr`` for
+NCO sample n + K at any spacing of the samples. The excursion detector needs the corrections as soon as
+they are computed, so the ``phase`` and ``dfreq`` products are also formed ahead of the line.
+
+The gain stages keep their own copy of the five gains. A popped entry marked ``reload`` uses the active
+set and copies it, and later entries use the copy. This gives each correction exactly the gains it
+would have had ahead of the line, provided the active set does not change again while a reload entry
+waits in the line, which an assertion checks. Epochs at least 32 samples apart meet this. At the top
+level ``i_cfg_load`` comes with ``i_clear``, which empties the line and also copies the active set.
+
+At one sample per clock the NCO reads entry n with its sample n + 29. The line therefore never runs dry
+while the NCO and this unit together take at most 29 clocks from an NCO input sample to the push of its
+entry. They take 15 (5 in the NCO and 10 here).
+
+The line is a ``bgm_timing_fifo`` of 32 entries, of which 29 are used, and replaces the 32 × 120-bit
+correction FIFO that the NCO held before. The second pair of gain products ahead of the line takes back
+part of the saving. In generic Yosys synthesis (``synth -flatten``, not ASAP7) the two units came to:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - FIFO in the NCO
+     - delay line in the carrier unit
+   * - ``bgm_carrier_loop``
+     - 6,265
+     - 11,335
+   * - ``bgm_nco``
+     - 30,544
+     - 17,835
+   * - both
+     - 36,809
+     - 29,170
+
+The ASAP7 figure was not rerun.
+
 Loop design
 ^^^^^^^^^^^
 
@@ -271,7 +348,7 @@ Ki = Ki,u for the every-sample detector. In register units:
 Then mant and shift are chosen with mant in 128 to 255 where possible. ``dv/unit/carrier/loop_gains.py``
 does the sums.
 
-.. list-table:: Worked examples, ζ = 0.707
+.. list-table:: Worked examples, ζ = 0.707 unless stated
    :header-rows: 1
 
    * - detector
@@ -296,36 +373,43 @@ does the sums.
      - 4.387e8
      - 209, 3
    * - every sample
-     - 2,715
+     - 5,430
      - 0.005
-     - 838
-     - 209, 22
-     - 2.343e7
-     - 179, 7
-   * - every sample
-     - 2,715
-     - 0.02
-     - 3,335
-     - 208, 20
-     - 3.730e8
-     - 178, 3
+     - 503
+     - 251, 23
+     - 8.431e6
+     - 129, 8
+   * - every sample, ζ = 1
+     - 5,430
+     - 0.008
+     - 803
+     - 201, 22
+     - 2.156e7
+     - 164, 7
 
 The loop delay is K = 32 samples from the correction of sample n to sample n+K, plus the 10-sample group
 delay of the filter, 42 samples or 10.5 bits in all. The equations leave it out. It costs about 8° of
-phase margin at B_L·T = 0.005 and about 32° at 0.02, where it also widens the true noise bandwidth
-(see the jitter figures below). We keep the track bandwidth at or below 0.01.
+phase margin at B_L·T = 0.005 and about 32° at 0.02. It also widens the true noise bandwidth of the
+linear loop, by 18 to 20 % at B_L·T = 0.005 for a delay of 10 or 11 bits, and more at wider settings
+(see the jitter figures below). A higher damping does not help (20 to 22 % at ζ = 1). We keep the
+track bandwidth at or below 0.01.
+
+Pull-in uses the every-sample detector at B_L·T = 0.008 with ζ = 1 (``program.py``). Designed on the
+0.60·K_D slope, B_L·T = 0.02 still runs away at 10 dB and below. With ζ = 0.707 the loop frequency
+overshoots further after a phase or frequency step, and at 1 Mbit/s it is still moving when track
+starts 150 bits in, so that the excursion detector flags the Doppler run below (peak deviation 44°).
 
 For the ramp path we use the common third-order filter Kp + Ki/s + K3/s² with ω0 = B_L/0.7845 and, per
 bit, Kp·K_D = 2.4·ω0·T, Ki,u·K_D = 1.1·(ω0·T)², K3·K_D = (ω0·T)³. The ramp word acts on the frequency
 every sample, so in register units K3 = (K3·K_D)·2^64 / (2π·16·K_D). At B_L·T = 0.002 and K_D = 9,050
 this gives Kp (231, 23), Ki (138, 10) and K3 (164, 13).
 
-Saturation. ``phase`` is 32 bits, ``dfreq`` 48 bits and ``dramp`` 40 bits wide. The error is at most
-2^16 LSB in mode 0 and 2^15 LSB in mode 1, so each field can only saturate for large gains:
+Saturation. ``phase`` is 32 bits, ``dfreq`` 48 bits and ``dramp`` 40 bits wide. The error magnitude is
+at most 2^15 LSB, so each field can only saturate for large gains:
 
-* ``phase`` for Kp above 2^15, far beyond any loop design.
-* ``dfreq`` for Ki above 2^31, which needs shift 0 in mode 0. The worked examples stay below 2^29.
-* ``dramp`` for K3 above 2^23. With the third-order gains of the ramp path at B_L·T = 0.005 (K3 of
+* ``phase`` for Kp above 2^16, far beyond any loop design.
+* ``dfreq`` never, because Ki is below 2^32.
+* ``dramp`` for K3 above 2^24. With the third-order gains of the ramp path at B_L·T = 0.005 (K3 of
   160, 9) the field never saturates, at 0.01 (160, 6) only for errors near 90°, and at 0.02 (160, 3)
   for errors above about 10°.
 
@@ -468,16 +552,16 @@ Latency
      - 9
    * - ``i_valid`` to ``o_err_valid``
      - 10
-   * - ``i_valid`` to ``o_corr_valid``
-     - 13
+   * - ``i_valid`` to the push into the loop delay line
+     - 10
+   * - ``i_nco_valid`` to the next ``o_corr``
+     - 1
    * - strobe on ``o_c0`` to ``o_lock``
      - 6
    * - correction to the C0 sample its excursion verdict flags
      - 16 samples
 
-At one sample per clock the NCO pops a correction 13 clocks, plus its own pipeline, before the matching
-one is pushed, so the correction FIFO of depth K never runs dry when the NCO pipeline is shorter than
-19 clocks.
+The loop delay in samples does not depend on these latencies (see Loop delay).
 
 Verification
 ^^^^^^^^^^^^
@@ -486,12 +570,16 @@ Verification
 bit-true NumPy model in ``carrier_model.py``, written from this section.
 
 * Open loop (12,000 samples at 7 dB with a 90° step, a noise-only stretch and a full-scale burst):
-  ``o_c0`` with all its flags, every correction, every ``o_err`` and the lock level after every strobe
-  match the model exactly. Modes, gears, freeze, settle, the ramp path, saturation, an epoch with new
+  ``o_c0`` with all its flags, every ``o_err`` and the lock level after every strobe match the model
+  exactly. ``i_nco_valid`` follows ``i_valid``, the first K corrections after reset and every
+  ``i_clear`` must be zero, and every later ``o_corr`` must equal the model's correction of the sample
+  K samples before. After the stimulus 29 more NCO samples empty the line, which leaves the
+  corrections of the last three samples in the gain stages. Modes, gears, freeze, settle, the ramp path, saturation, an epoch with new
   taps, gains and excursion settings, ``i_cfg_load``, a reset in mid-traffic and two ``i_clear``
   pulses are covered, one of them while lock is held. Random idle gaps between samples. The three
   configurations use random gains, so about 2,700 samples carry the excursion flag.
-* Closed loop: a second instance runs behind a behavioural NCO with its K-deep correction FIFO. On every
+* Closed loop: a second instance runs behind a behavioural NCO that takes ``o_corr`` with each of its
+  samples, while the model keeps a K-deep FIFO. On every
   sample of every run the NCO phase and the C0 flags match the closed-loop model exactly. The runs are
   at 20 dB and start from reset in track mode unless stated. Every excursion run uses ``exc_shift`` 12
   and ``exc_thresh`` 0x1B00.
@@ -529,17 +617,24 @@ bit-true NumPy model in ``carrier_model.py``, written from this section.
      - the same, peak deviation 17°
    * - 1 Mbit/s case at 30 dB: 37° phase error, 2 Hz residual, −3 kHz/s ramp
      - 16,000
-     - pull-in gains and mode 0 for 150 bits, then B_L·T = 0.005 in track
-     - no flag anywhere. Peak deviation 35°.
+     - pull-in gains (B_L·T = 0.008, ζ = 1) and mode 0 for 150 bits, then B_L·T = 0.005 in track
+     - no flag anywhere. Peak deviation 34°.
    * - 5 dB, 100 Hz residual at 1 Mbit/s, channel phase 0.3 rad plus 90° so that the loop settles with
        the arms swapped, default lock settings
      - 9,600
-     - pull-in at B_L·T = 0.002 in mode 0 for 800 bits, then B_L·T = 0.005 in track, gains for
-       K_D = 5,430
-     - the parity moves at bit 132 and lock holds from bit 247 to the end. The bench fails without a
-       parity change or without lock at the end, and the generator fails unless lock is declared
-       before bit 400 and held. With the earlier M/4 rule and 32-bit average the model first locks at
-       bit 445 and drops lock later.
+     - pull-in at B_L·T = 0.002 and ζ = 1 in mode 0 for 800 bits, then B_L·T = 0.005 in track, gains
+       for K_D = 5,430
+     - the parity moves (16 flagged bits) and lock holds from bit 263 to the end. The bench fails
+       without a parity change or without lock at the end, and the generator fails unless lock is
+       declared before bit 400 and held. With the earlier M/4 rule and 32-bit average the model first
+       locked at bit 445 and dropped lock later.
+   * - 10 dB, residuals of 500 Hz, 1 kHz and −1 kHz at 1 Mbit/s, three runs from reset
+     - 4,000 each
+     - pull-in gains for K_D = 7,240 in mode 0 throughout
+     - over the last 400 bits the mean loop frequency is within 150 Hz of the residual and the phase
+       error spans less than 60° (no slip). We measured −13, 12 and 27 Hz and 20°, 18° and 21°. With
+       the earlier every-sample gains for B_L·T = 0.02 on the 0.30·K_D slope the loop frequency runs
+       away (−7.8 kHz on the first run) and the generator stops.
 
 Before the growing shift was added, a copy of the unit that left the frequency term out of w[m]
 failed the closed-loop flag check. That copy has not been run since. The model with a fixed τ of 2^12
@@ -571,7 +666,37 @@ filter, with K = 32, and compares the phase variance with B_L·T/(Eb/N0) (40,000
 The per-bit detector stays within twice the bound up to B_L·T = 0.01. At 0.02 the 10.5-bit loop delay
 widens the true noise bandwidth beyond the design value and the ratio reaches about 3.
 
-Not run yet: the every-sample detector in closed loop against the bound, the pull-in range, a loop
-slip at low signal-to-noise ratio, and a gate-level check. In a trial the every-sample pull-in gains
-for B_L·T = 0.02 did not settle reliably on offsets of 500 Hz and 1 kHz at 1 Mbit/s within 1,000 bits,
-which is why the drift runs pull in with the per-bit detector.
+At the top level, ``make top-jitter`` measures the phase variance at 10 Mbit/s in track against
+B_L·T/(Eb/N0) with B_L·T = 0.005, 60,000 bits per point. We also ran its three cases at 90 Mbit/s
+on the top-level bench, outside the make target. There is no reader jump at that rate, so the variance
+was taken from 2.0 ms on (TRACK began at 1.96 ms), over 141,000 bits.
+
+.. list-table:: Results of the last run, ratio to the bound (limit 2)
+   :header-rows: 1
+
+   * - Eb/N0
+     - 10 Mbit/s (``make top-jitter``)
+     - 90 Mbit/s
+   * - 5 dB
+     - 17.2
+     - TRACK not reached
+   * - 7 dB
+     - 1.71
+     - 2.54 (1.40 without a 25 µs HOLD)
+   * - 10 dB
+     - 1.58
+     - 1.37
+
+At 5 dB the timing loop slips at 10 Mbit/s, and at 90 Mbit/s the controller falls back from VERIFY to
+ESTIMATE and never reaches TRACK. At 7 dB and 90 Mbit/s the timing lock dropped once, and the carrier
+loop, frozen in HOLD for 25 µs, drifted by 25° on the frequency word it held (2.9 kHz off the channel,
+within the frequency noise of a 450 kHz loop). Outside the HOLD the ratio is 1.40. At 10 Mbit/s the
+margin to the limit is 15 % at 7 dB and 21 % at 10 dB. The float loop alone (``jitter_check.py``, perfect timing) gives
+1.37 and 1.40, and the float receiver of ``dv/model`` gives 1.74 and 1.50 at 10 Mbit/s and 1.47 and
+1.34 at 90 Mbit/s (30,000 bits, one seed). The loop delay accounts for a factor of about 1.2. The rest
+comes from ahead of the carrier loop and shows in the float receiver as well, so it is not an effect
+of the fixed-point loop. Track gains with ζ = 1 raise the ratio of the float loop from 1.24 to 1.32
+at 7 dB, so we keep ζ = 0.707.
+
+Not run yet: the every-sample detector in closed loop against the bound, the pull-in range beyond
+1 kHz, a loop slip at low signal-to-noise ratio, and a gate-level check.

@@ -2,15 +2,15 @@ NCO and derotator
 ~~~~~~~~~~~~~~~~~
 
 The NCO sits between the Farrow and the carrier unit, at four samples per bit. It keeps a 32-bit phase,
-the frequency word F_ext and the ramp word R_ext, applies one loop correction from the carrier unit to
-every sample, and turns each sample by exp(−j·2π·phase/2^32) with 16-bit sine and cosine from a
-quarter-wave table. A positive carrier offset therefore needs a positive F.
+the frequency word F_ext and the ramp word R_ext, applies the loop correction that the carrier unit
+presents with every sample, and turns each sample by exp(−j·2π·phase/2^32) with 16-bit sine and cosine
+from a quarter-wave table. A positive carrier offset therefore needs a positive F.
 
 The unit is ``bgm_nco``. It contains the phase accumulator with the frequency and ramp words
 (``bgm_nco_phase``) with a sequential multiplier for word loads (``bgm_nco_mul``), the sine and cosine
 lookup (``bgm_sincos`` with the generated table
-``bgm_sincos_table``), the complex multiplier (``bgm_derotator``) and the primed correction FIFO
-(``bgm_timing_fifo``).
+``bgm_sincos_table``) and the complex multiplier (``bgm_derotator``). The loop delay line sits in the
+carrier unit.
 
 Ports
 ^^^^^
@@ -30,9 +30,9 @@ Ports
    * - ``o_valid``, ``o_smp``
      - out
      - derotated samples, flags passed through unchanged
-   * - ``i_corr_valid``, ``i_corr``
+   * - ``i_corr``
      - in
-     - one ``bgm_car_corr_t`` per derotated sample, in order
+     - the ``bgm_car_corr_t`` for the sample on ``i_valid``, from the carrier unit
    * - ``i_est_load``, ``i_est_freq``
      - in
      - load F_ext from the estimator result, R_ext = 0
@@ -52,8 +52,9 @@ Ports
      - out
      - phase applied to each ``o_smp`` sample, aligned with ``o_valid`` (verification probe)
 
-``i_clear`` and reset set the phase, F_ext and R_ext to zero, empty the pipeline and prime the correction
-FIFO again with K zeros. ``i_clear`` keeps the configuration.
+``i_clear`` and reset set the phase, F_ext and R_ext to zero and empty the pipeline. ``i_clear`` keeps
+the configuration. The carrier unit must see the same ``i_clear``, because it primes its delay line
+there.
 
 Phase and frequency
 ^^^^^^^^^^^^^^^^^^^
@@ -71,12 +72,11 @@ by this step. ``bgm_nco_phase`` carries the property as a one-expression asserti
 equals the phase of the previous sample plus the increment then due plus the correction), and
 ``formal/nco`` proves it by k-induction with SymbiYosys on free inputs.
 
-Every input sample pops one correction from a FIFO primed with K = LOOP_DELAY = 32 zero entries, and
-every ``i_corr_valid`` pushes one. The correction that the carrier unit computes from derotated sample
-n is popped by input sample n + K. Its phase step is part of the phase of that sample, and its
-``dfreq`` and ``dramp`` change the increments from sample n + K + 1 on. At one sample per clock the
-carrier may take up to 26 clocks from ``o_valid`` to the matching ``i_corr_valid`` before the FIFO runs
-dry.
+Every input sample takes the correction on ``i_corr``. The carrier unit advances its loop delay line
+with the same ``i_valid`` and presents the correction it computed from derotated sample n with input
+sample n + K (K = LOOP_DELAY = 32). Its phase step is part of the phase of that sample, and its
+``dfreq`` and ``dramp`` change the increments from sample n + K + 1 on. ``i_corr`` comes straight from
+a register in the carrier unit.
 
 Loads
 ^^^^^
@@ -156,9 +156,9 @@ Latency
 Verification
 ^^^^^^^^^^^^
 
-``make unit-nco`` runs ``dv/unit/nco``. The bench holds its own model of the phase, F_ext, R_ext and the
-correction FIFO, written from this section, and checks the phase of every sample exactly and every
-derotated value against floating point. ``gen.py`` computes the expected rewind step-back with an
+``make unit-nco`` runs ``dv/unit/nco``. The bench holds its own model of the phase, F_ext and R_ext,
+written from this section, drives a new random correction on every clock and checks the phase of every
+sample exactly and every derotated value against floating point. ``gen.py`` computes the expected rewind step-back with an
 integer model of F_ext and R_ext. The proof runs with
 ``sby -f -d build/formal_nco formal/nco/nco.sby`` from the repository root.
 
@@ -168,8 +168,8 @@ integer model of F_ext and R_ext. The proof runs with
    * - check
      - limit
      - result
-   * - phase of 3,200 samples with random gaps and random corrections, across an estimate load, a ramp
-       load and rescales by 1.5 and 2/3
+   * - phase of 3,200 samples with random gaps and a random correction on every clock, across an
+       estimate load, a ramp load and rescales by 1.5 and 2/3
      - exact
      - exact
    * - frequency and ramp words after each load
