@@ -50,6 +50,24 @@ def design3(bl_t, kd):
             k3_rad / (SPS * SPS * 2 * math.pi) * 2 ** 64)
 
 
+def noise_bandwidth(bl_t, zeta, delay_bits, n=20000):
+    """B_L*T of the linear per-bit loop whose correction lands delay_bits bits after its error."""
+    theta = bl_t / (zeta + 1 / (4 * zeta))
+    den = 1 + 2 * zeta * theta + theta ** 2
+    kp, ki = 4 * zeta * theta / den, 4 * theta ** 2 / den
+    err = [0.0] * n
+    phase = 0.0
+    freq = 0.0
+    total = 0.0
+    for k in range(n):
+        err[k] = (1.0 if k == 0 else 0.0) - phase
+        late = err[k - delay_bits] if k >= delay_bits else 0.0
+        freq += ki * late
+        phase += freq + kp * late
+        total += phase * phase
+    return 0.5 * total
+
+
 def main():
     kd = float(sys.argv[1]) if len(sys.argv) > 1 else 9050.0
     print(f"detector slope K_D = {kd:.0f} LSB/rad (per bit), {EVERY_SLOPE * kd:.0f} (every sample)")
@@ -59,6 +77,10 @@ def main():
             kp, ki = design(bl_t, kd if per_bit else EVERY_SLOPE * kd, per_bit, zeta)
             print(f"{'per bit' if per_bit else 'every sample':>12} B_L*T {bl_t:5.3f}: "
                   f"Kp {kp:10.2f} -> {to_gain(kp)}, Ki {ki:12.1f} -> {to_gain(ki)}")
+    for bl_t in (0.005, 0.01, 0.02):
+        ratios = [noise_bandwidth(bl_t, zeta, 10) / bl_t for zeta in (ZETA, 1.0)]
+        print(f"noise bandwidth with a 10-bit delay at B_L*T {bl_t:5.3f}: {ratios[0]:.3f} (zeta 0.707), "
+              f"{ratios[1]:.3f} (zeta 1) times the design")
     for bl_t in (0.005, 0.02):
         kp, ki, k3 = design3(bl_t, kd)
         print(f"{'third order':>12} B_L*T {bl_t:5.3f}: Kp {kp:10.2f} -> {to_gain(kp)}, "
