@@ -330,27 +330,9 @@ At one sample per clock the NCO reads entry n with its sample n + 29. The line t
 while the NCO and this unit together take at most 29 clocks from an NCO input sample to the push of its
 entry. They take 15 (5 in the NCO and 10 here).
 
-The line is a ``bgm_timing_fifo`` of 32 entries, of which 29 are used, and replaces the 32 × 120-bit
-correction FIFO that the NCO held before. The second pair of gain products ahead of the line takes back
-part of the saving. In generic Yosys synthesis (``synth -flatten``, not ASAP7) the two units came to:
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - FIFO in the NCO
-     - delay line in the carrier unit
-   * - ``bgm_carrier_loop``
-     - 6,265
-     - 11,335
-   * - ``bgm_nco``
-     - 30,544
-     - 17,835
-   * - both
-     - 36,809
-     - 29,170
-
-The ASAP7 figure was not rerun.
+The line is a ``bgm_timing_fifo`` of 32 entries, of which 29 are used. Its 704 bits replace the
+3,840 bits of the correction FIFO that the NCO held before, and the second pair of gain products ahead
+of the line takes back part of the saving. The unit has not been synthesized for ASAP7 since.
 
 Loop design
 ^^^^^^^^^^^
