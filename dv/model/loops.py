@@ -6,8 +6,8 @@ import gmsk
 
 SPS = 4
 # Slope of the every-sample detector near lock relative to the per-bit one. The clean slope from
-# detector_gains() is taken in the flat middle of its S-curve, while noise at 5 to 30 dB
-# smooths the curve to 0.53 to 0.67 of the per-bit slope over +-8 degrees.
+# detector_gains() is taken at 3 degrees, where the curve is nearly flat. Noise at 5 to 30 dB
+# smooths it, and a fit over +-8 degrees then gives 0.53 to 0.67 of the per-bit slope.
 EVERY_SLOPE_NEAR_LOCK = 0.60
 PULL_ZETA = 1.0  # damping of the every-sample pull-in loop
 
