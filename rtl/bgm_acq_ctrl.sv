@@ -235,6 +235,9 @@ module bgm_acq_ctrl
   logic mark_clear_nxt;
   logic mark_oldest_nxt;
   logic blind_retry;
+  logic fallback;
+  logic fallback_ok_r;
+  logic fallback_ok_nxt;
   logic rewind_req_nxt;
   logic nco_est_load_nxt;
   logic nco_rescale_nxt;
@@ -248,6 +251,7 @@ module bgm_acq_ctrl
     state_nxt         = state_r;
     mark_set_nxt      = 1'b0;
     blind_retry       = 1'b0;
+    fallback          = 1'b0;
     rewind_req_nxt    = 1'b0;
     nco_est_load_nxt  = 1'b0;
     nco_rescale_nxt   = 1'b0;
@@ -307,6 +311,9 @@ module bgm_acq_ctrl
           if (rate_epoch) begin
             nco_rescale_nxt = 1'b1;
             state_nxt       = ST_REACQUIRE;
+          end else if (!lock && fallback_ok_r) begin
+            fallback  = 1'b1;
+            state_nxt = ST_REACQUIRE;
           end else if (!lock) begin
             state_nxt = ST_ESTIMATE;
           end else if (window_done && freq_checked && ref_use_r && freq_far_r) begin
@@ -364,6 +371,19 @@ module bgm_acq_ctrl
     end
   end
 
+  // VERIFY FALLBACK
+  // One loss of lock in VERIFY per estimate load goes back to REACQUIRE, where the loops pull in
+  // again from the NCO words they reached. A second loss runs a new estimate.
+  always_comb begin
+    fallback_ok_nxt = fallback_ok_r;
+    if (nco_est_load_nxt) begin
+      fallback_ok_nxt = 1'b1;
+    end
+    if (fallback || nco_rescale_nxt || !(state_nxt inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE})) begin
+      fallback_ok_nxt = 1'b0;
+    end
+  end
+
   // VERIFY FREQUENCY REFERENCE
   // The word the NCO was loaded with. A rate change rescales the NCO after REACQUIRE entry, so
   // no reference is kept then and VERIFY passes on lock alone.
@@ -413,7 +433,7 @@ module bgm_acq_ctrl
       ref_pend_nxt  = 1'b1;
       ref_use_nxt   = 1'b1;
       ref_ready_nxt = 1'b0;
-    end else if (state_nxt == ST_REACQUIRE && (state_change || nco_rescale_nxt)) begin
+    end else if (state_nxt == ST_REACQUIRE && !fallback && (state_change || nco_rescale_nxt)) begin
       ref_pend_nxt  = 1'b0;
       ref_use_nxt   = !nco_rescale_nxt;
       ref_ready_nxt = 1'b1;
@@ -518,6 +538,7 @@ module bgm_acq_ctrl
       ref_use_r       <= 1'b0;
       ref_ready_r     <= 1'b0;
       cmp_fill_r      <= '0;
+      fallback_ok_r   <= 1'b0;
     end else begin
       state_r         <= state_nxt;
       tick_count_r    <= tick_count_nxt;
@@ -545,6 +566,7 @@ module bgm_acq_ctrl
       ref_use_r       <= ref_use_nxt;
       ref_ready_r     <= ref_ready_nxt;
       cmp_fill_r      <= cmp_fill_nxt;
+      fallback_ok_r   <= fallback_ok_nxt;
     end
   end
 
@@ -589,17 +611,31 @@ module bgm_acq_ctrl
   localparam logic [STAY_W-1:0] TIMED_BOUND =
       STAY_W'((2 ** TO_W - 1) * ((TICK_W > 0) ? (2 ** TICK_W - 1) : 1));
 
-  logic [STAY_W-1:0] stay_r;
-  logic              track_lost_r;
-  logic              idle_go_r;
+  // At most four timed states pass between entering the PULLIN, VERIFY and REACQUIRE chain and
+  // leaving it, unless a rate epoch restarts the chain.
+  localparam int CHAIN_W = STAY_W + 2;
+  localparam logic [CHAIN_W-1:0] CHAIN_BOUND = {TIMED_BOUND, 2'b11};  // 4 * (TIMED_BOUND + 1) - 1
+
+  logic [ STAY_W-1:0] stay_r;
+  logic [CHAIN_W-1:0] chain_r;
+  logic               in_chain;
+  logic               stay_chain;
+  logic               track_lost_r;
+  logic               idle_go_r;
+
+  assign in_chain   = state_r inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE};
+  assign stay_chain = in_chain && state_nxt inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE} &&
+      !nco_rescale_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stay_r       <= '0;
+      chain_r      <= '0;
       track_lost_r <= 1'b0;
       idle_go_r    <= 1'b0;
     end else begin
       stay_r       <= state_change ? '0 : (stay_r == '1) ? stay_r : stay_r + 1'b1;
+      chain_r      <= !stay_chain ? '0 : (chain_r == '1) ? chain_r : chain_r + 1'b1;
       track_lost_r <= state_r == ST_TRACK && !lock && !hold_off;
       idle_go_r    <= state_r == ST_IDLE && i_enable && !i_clear;
     end
@@ -618,6 +654,8 @@ module bgm_acq_ctrl
   assert property (@(posedge i_clk) !i_rst_n || !(state_r == ST_HOLD && stay_r > TIMED_BOUND));
   ap_reacq_bound :
   assert property (@(posedge i_clk) !i_rst_n || !(state_r == ST_REACQUIRE && stay_r > TIMED_BOUND));
+  ap_chain_bound :
+  assert property (@(posedge i_clk) !i_rst_n || !(in_chain && chain_r > CHAIN_BOUND));
   ap_track_reaction :
   assert property (@(posedge i_clk) !i_rst_n || !(track_lost_r && state_r == ST_TRACK));
   ap_idle_exit :

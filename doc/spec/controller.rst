@@ -183,6 +183,10 @@ assumed. When ``i_clear`` is high or ``i_enable`` is low the next state is IDLE,
      - REACQUIRE
      - ``o_nco_rescale``
    * -
+     - no lock, fallback allowed (see below)
+     - REACQUIRE
+     -
+   * -
      - no lock
      - ESTIMATE
      - ``o_est_start``
@@ -254,6 +258,32 @@ Further rules:
 - When VERIFY reaches its window with the frequency check ready in the same cycle as its timeout, the
   window wins. When an estimate
   result meets the ESTIMATE timeout, the result wins.
+
+Verify fallback
+^^^^^^^^^^^^^^^
+
+At 5 dB the loops can lock early in PULLIN on a timing lock that noise has produced, and then lose
+lock in VERIFY. A new estimate costs about 1.7 ms at 4 Mbps with 2,048 points, while the frequency
+reached in PULLIN is usually still good. A loss of lock in VERIFY therefore goes back to REACQUIRE
+when the estimate is recent. REACQUIRE loads nothing, so the loops pull in again from the frequency
+and ramp words that the NCO holds, and the verify reference is kept. The next VERIFY checks the
+frequency against the same estimate.
+
+The rule is kept in one flag:
+
+- It is set by every ``o_nco_est_load``, that is on the ESTIMATE to PULLIN step and on an in-track
+  false lock.
+- It is cleared by the fallback itself, by a rate epoch and on any step to a state other than
+  PULLIN, VERIFY or REACQUIRE (a clear or a disable included).
+
+A loss of lock in VERIFY takes the fallback only while the flag is set, so there is at most one
+fallback per estimate load. The estimate is then at most ``TO_PULLIN`` + ``TO_VERIFY`` old (or
+``TO_REACQ`` + ``TO_VERIFY`` after an in-track false lock), and at most four timed states pass
+between entering PULLIN, VERIFY or REACQUIRE from another state and leaving that group. Without a rate
+epoch the controller reaches TRACK or starts a new estimate within four state bounds, that is within
+4 · (T · max(``TICK_DIV``, 1) + 1) cycles with T the largest of ``TO_PULLIN``, ``TO_VERIFY`` and
+``TO_REACQ``. A rate epoch restarts the count. At the reset values the fallback adds at most
+``TO_VERIFY`` + ``TO_REACQ`` = 1 ms before the new estimate.
 
 Verify frequency check
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -354,12 +384,15 @@ Bounds
        after a false-lock decision.
    * - IDLE
      - Left in the cycle after ``i_enable`` is high with ``i_clear`` low.
+   * - PULLIN, VERIFY and REACQUIRE together
+     - Left within four state bounds of entering the group, unless a rate epoch occurs (see the
+       verify fallback).
 
 Each bound is an assertion in the RTL, written as a clocked ``assert property`` of one expression over a
 cycles-in-state counter, so that both Verilator and the formal flow read it. ``formal/acq_ctrl`` proves
 all of them with ``abc pdr`` (an unbounded proof) on the controller with 3-bit timeouts and a 2-bit tick
-divider, where the timed bound is 7 · 3 = 21 cycles. The proof takes a few seconds, and lowering the
-stated bound by one cycle makes it fail. Run it with
+divider, where the timed bound is 7 · 3 = 21 cycles and the group bound 4 · 22 = 88 cycles. The proof takes under a minute. Lowering either
+stated bound by one cycle makes it fail, and so does a fallback flag that the fallback does not clear. Run it with
 ``cd formal/acq_ctrl && sby -f -d ../../build/formal_acq2 acq_ctrl.sby``. The bound was proved
 again, unchanged, with the verify frequency check in place.
 

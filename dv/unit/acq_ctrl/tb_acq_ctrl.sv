@@ -157,6 +157,8 @@ module tb_acq_ctrl;
   logic        [       31:0] m_nco_d2;
   logic        [       31:0] m_nco_d3;
   logic        [       31:0] m_thresh_prev;
+  logic                      m_fallback_ok;  // a loss of lock in VERIFY may go to REACQUIRE
+  int                        fallbacks = 0;
 
   function automatic logic signed [31:0] sat(longint value);
     if (value > 64'sd2147483647) return 32'sh7FFF_FFFF;
@@ -192,6 +194,7 @@ module tb_acq_ctrl;
     m_ref_ready    = 1'b0;
     m_ref_wait     = 0;
     m_fill         = 0;
+    m_fallback_ok  = 1'b0;
   endtask
 
   task automatic m_step();
@@ -217,6 +220,7 @@ module tb_acq_ctrl;
     longint     product;
     logic       checked;
     logic       far;
+    logic       fallback;
 
     // compare history runs through reset
     far = $unsigned(m_nco_d3 - m_ref) > m_thresh_prev &&
@@ -242,6 +246,7 @@ module tb_acq_ctrl;
     checked  = !m_ref_use || m_fill == CMP_DEPTH;
 
     p        = '0;
+    fallback = 1'b0;
     next     = m_state;
     hold_off = rewind_busy || $signed(rd_index - m_live_index) < 0;
     lock_now = car_lock && tim_lock;
@@ -305,6 +310,9 @@ module tb_acq_ctrl;
           if (tim_epoch && rate_change) begin
             p.nco_rescale = 1'b1;
             next = ST_REACQUIRE;
+          end else if (!lock_now && m_fallback_ok) begin
+            fallback = 1'b1;
+            next = ST_REACQUIRE;
           end else if (!lock_now) begin
             next = ST_ESTIMATE;
           end else if (m_timer >= cfg.verify_window && checked && m_ref_use && far) begin
@@ -365,7 +373,7 @@ module tb_acq_ctrl;
       m_ref_wait  = REF_AT;
       m_ref_use   = 1'b1;
       m_ref_ready = 1'b0;
-    end else if (next == ST_REACQUIRE && (changed || p.nco_rescale)) begin
+    end else if (next == ST_REACQUIRE && !fallback && (changed || p.nco_rescale)) begin
       m_ref_wait  = 0;
       m_ref_use   = !p.nco_rescale;
       m_ref_ready = 1'b1;
@@ -376,6 +384,10 @@ module tb_acq_ctrl;
       m_ref_use   = 1'b0;
       m_ref_ready = 1'b0;
     end
+    if (p.nco_est_load) m_fallback_ok = 1'b1;
+    if (fallback || p.nco_rescale || !(next inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE}))
+      m_fallback_ok = 1'b0;
+    if (fallback) fallbacks++;
     if (changed || m_state != ST_VERIFY || !m_ref_ready) m_fill = 0;
     else if (m_fill < CMP_DEPTH) m_fill++;
 
@@ -788,9 +800,31 @@ module tb_acq_ctrl;
     wait_state(ST_VERIFY, 3);
     step(2);
     tim_lock = 1'b0;
+    wait_state(ST_REACQUIRE, 2);
+    if (ev_timeout || ev_false_lock || est_start || nco_est_load || nco_rescale || mark_clear ||
+        mark_set || mark_oldest)
+      $fatal(1, "pulse on the verify fallback");
+    step(3);
+    tim_lock = 1'b1;
+    wait_state(ST_VERIFY, 2);
+    step(2);
+    tim_lock = 1'b0;
     wait_state(ST_ESTIMATE, 2);
     if (ev_timeout) $fatal(1, "verify loss counted as a timeout");
+    expect_pulse("est_start", est_start);
+
+    // verify fallback, then the reacquire timeout starts an estimate
     tim_lock = 1'b1;
+    run_estimate(1'b1, 32'sd5);
+    wait_state(ST_VERIFY, 5);
+    step(2);
+    set_lock(1'b0);
+    wait_state(ST_REACQUIRE, 2);
+    t0 = cycle;
+    wait_state(ST_ESTIMATE, 60);
+    expect_pulse("ev_timeout", ev_timeout);
+    if (cycle - t0 != 14 * 3 + 1) $fatal(1, "reacquire after a fallback took %0d cycles", cycle - t0);
+    set_lock(1'b1);
     cfg.verify_window = 16'd40;
     run_estimate(1'b1, 32'sd5);
     wait_state(ST_VERIFY, 5);
@@ -912,6 +946,19 @@ module tb_acq_ctrl;
     enable = 1'b0;
     step(2);
 
+    // a loss in VERIFY after a hold timeout has no recent estimate to fall back on
+    acquire(32'sd400_000_000);
+    set_lock(1'b0);
+    wait_state(ST_HOLD, 2);
+    wait_state(ST_REACQUIRE, 40);
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    step(2);
+    set_lock(1'b0);
+    wait_state(ST_ESTIMATE, 2);
+    enable = 1'b0;
+    step(2);
+
     // the same with the NCO moved by exactly the threshold: TRACK
     acquire(32'sd400_000_000);
     set_lock(1'b0);
@@ -1030,9 +1077,11 @@ module tb_acq_ctrl;
         transitions[ST_HOLD][ST_TRACK] == 0 || transitions[ST_HOLD][ST_REACQUIRE] == 0 ||
         transitions[ST_REACQUIRE][ST_VERIFY] == 0 || transitions[ST_REACQUIRE][ST_ESTIMATE] == 0)
       $fatal(1, "a transition of the state table was never taken");
-    if (false_locks == 0 || ramp_loads < 10)
-      $fatal(1, "false locks %0d, ramp loads %0d", false_locks, ramp_loads);
-    $display("false locks %0d, ramp preloads %0d", false_locks, ramp_loads);
+    if (false_locks == 0 || ramp_loads < 10 || fallbacks < 10)
+      $fatal(1, "false locks %0d, ramp loads %0d, verify fallbacks %0d", false_locks, ramp_loads,
+             fallbacks);
+    $display("false locks %0d, ramp preloads %0d, verify fallbacks %0d", false_locks, ramp_loads,
+             fallbacks);
     $display("transitions seen:");
     for (int a = 0; a < 8; a++) begin
       for (int b = 0; b < 8; b++) begin
