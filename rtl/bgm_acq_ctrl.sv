@@ -32,6 +32,7 @@ module bgm_acq_ctrl
     input logic [INDEX_W-1:0] i_wr_index,
     input logic [       31:0] i_nco_freq,
     input logic [       31:0] i_nco_scale,
+    input logic [       31:0] i_rate_ratio,
 
     // CONTROL OUTPUTS
     output bgm_state_e         o_state,
@@ -60,6 +61,7 @@ module bgm_acq_ctrl
 );
 
   localparam logic [TO_W-1:0] TIMER_MAX = '1;
+  localparam int RESCALE_WAIT = 48;  // decision to rescaled reference, NCO rescale takes 44
 
   // MICROSECOND TICK
   // The tick divider restarts at every state entry, so a timeout of T lands exactly
@@ -204,6 +206,8 @@ module bgm_acq_ctrl
   // One 32-bit add per stage: difference, magnitude, threshold.
   logic        ref_use_r;
   logic        ref_ready_r;
+  logic [ 5:0] ref_wait_r;
+  logic        ref_armed;
   logic [31:0] ref_r;
   logic [31:0] freq_diff_r;
   logic [31:0] freq_mag_r;
@@ -218,8 +222,10 @@ module bgm_acq_ctrl
     freq_far_r  <= freq_mag_r > i_cfg.false_lock_thresh;
   end
 
+  assign ref_armed = ref_ready_r && ref_wait_r == '0;
+
   always_comb begin
-    if (state_change || state_r != ST_VERIFY || !ref_ready_r) begin
+    if (state_change || state_r != ST_VERIFY || !ref_armed) begin
       cmp_fill_nxt = '0;
     end else begin
       cmp_fill_nxt = (cmp_fill_r == 2'd3) ? cmp_fill_r : cmp_fill_r + 1'b1;
@@ -385,13 +391,16 @@ module bgm_acq_ctrl
   end
 
   // VERIFY FREQUENCY REFERENCE
-  // The word the NCO was loaded with. A rate change rescales the NCO after REACQUIRE entry, so
-  // no reference is kept then and VERIFY passes on lock alone.
+  // The word the NCO was loaded with, or the held word times RATE_RATIO after a rate epoch.
   logic               ref_load;
+  logic               ref_rescale;
+  logic               ref_rescaled_r;
+  logic               ref_rescaled_nxt;
+  logic        [ 5:0] ref_wait_nxt;
   logic               ref_take;
   logic               ref_mul_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [63:0] ref_mul_p;  // only the integer word is kept
+  logic signed [63:0] ref_mul_p;  // only the 32-bit word is kept
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [ 1:0] ref_inflight_r;
   logic        [ 1:0] ref_inflight_nxt;
@@ -401,14 +410,15 @@ module bgm_acq_ctrl
   logic               ref_ready_nxt;
   logic        [31:0] ref_nxt;
 
-  assign ref_load = state_r == ST_ESTIMATE && state_nxt == ST_PULLIN;
+  assign ref_load    = state_r == ST_ESTIMATE && state_nxt == ST_PULLIN;
+  assign ref_rescale = nco_rescale_nxt;
 
   bgm_acq_ctrl_mul u_ref_mul (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(ref_load),
-      .i_a    (i_est_freq),
-      .i_b    (i_nco_scale),
+      .i_valid(ref_load || ref_rescale),
+      .i_a    (ref_load ? i_est_freq : i_nco_freq),
+      .i_b    (ref_load ? i_nco_scale : i_rate_ratio),
       .o_valid(ref_mul_valid),
       .o_p    (ref_mul_p)
   );
@@ -417,26 +427,33 @@ module bgm_acq_ctrl
   assign ref_take = ref_mul_valid && ref_pend_r && ref_inflight_r == 2'd1;
 
   always_comb begin
-    ref_inflight_nxt = ref_inflight_r + {1'b0, ref_load} - {1'b0, ref_mul_valid};
+    ref_inflight_nxt = ref_inflight_r + {1'b0, ref_load || ref_rescale} - {1'b0, ref_mul_valid};
     ref_pend_nxt     = ref_pend_r;
     ref_use_nxt      = ref_use_r;
     ref_ready_nxt    = ref_ready_r;
+    ref_rescaled_nxt = ref_rescaled_r;
+    ref_wait_nxt     = (ref_wait_r == '0) ? ref_wait_r : ref_wait_r - 1'b1;
     ref_nxt          = ref_r;
 
     if (ref_take) begin
       ref_pend_nxt  = 1'b0;
       ref_ready_nxt = 1'b1;
-      ref_nxt       = ref_mul_p[55:24];
+      ref_nxt       = ref_rescaled_r ? ref_mul_p[61:30] : ref_mul_p[55:24];
     end
 
-    if (ref_load) begin
-      ref_pend_nxt  = 1'b1;
-      ref_use_nxt   = 1'b1;
-      ref_ready_nxt = 1'b0;
-    end else if (state_nxt == ST_REACQUIRE && !fallback && (state_change || nco_rescale_nxt)) begin
+    // The NCO shows its rescaled word 44 cycles after the decision. The rescaled reference is
+    // held back a little longer so that the compare never judges the old word.
+    if (ref_load || ref_rescale) begin
+      ref_pend_nxt     = 1'b1;
+      ref_use_nxt      = 1'b1;
+      ref_ready_nxt    = 1'b0;
+      ref_rescaled_nxt = ref_rescale;
+      ref_wait_nxt     = ref_rescale ? 6'(RESCALE_WAIT - 1) : '0;
+    end else if (state_nxt == ST_REACQUIRE && state_change && !fallback) begin
       ref_pend_nxt  = 1'b0;
-      ref_use_nxt   = !nco_rescale_nxt;
+      ref_use_nxt   = 1'b1;
       ref_ready_nxt = 1'b1;
+      ref_wait_nxt  = '0;
       ref_nxt       = nco_est_load_nxt ? est_word : i_nco_freq;
     end
 
@@ -444,6 +461,7 @@ module bgm_acq_ctrl
       ref_pend_nxt  = 1'b0;
       ref_use_nxt   = 1'b0;
       ref_ready_nxt = 1'b0;
+      ref_wait_nxt  = '0;
     end
   end
 
@@ -537,6 +555,8 @@ module bgm_acq_ctrl
       ref_pend_r      <= 1'b0;
       ref_use_r       <= 1'b0;
       ref_ready_r     <= 1'b0;
+      ref_rescaled_r  <= 1'b0;
+      ref_wait_r      <= '0;
       cmp_fill_r      <= '0;
       fallback_ok_r   <= 1'b0;
     end else begin
@@ -565,6 +585,8 @@ module bgm_acq_ctrl
       ref_pend_r      <= ref_pend_nxt;
       ref_use_r       <= ref_use_nxt;
       ref_ready_r     <= ref_ready_nxt;
+      ref_rescaled_r  <= ref_rescaled_nxt;
+      ref_wait_r      <= ref_wait_nxt;
       cmp_fill_r      <= cmp_fill_nxt;
       fallback_ok_r   <= fallback_ok_nxt;
     end

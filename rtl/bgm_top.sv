@@ -395,6 +395,7 @@ module bgm_top
     .i_wr_index      (ring_wr_index),
     .i_nco_freq      (nco_freq),
     .i_nco_scale     (rcfg_pend.nco_scale),
+    .i_rate_ratio    (rcfg_pend.rate_ratio),
     .o_state         (state),
     .o_mark_set      (mark_set),
     .o_mark_clear    (mark_clear),

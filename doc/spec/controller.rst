@@ -298,10 +298,18 @@ any data is delivered. We keep a reference word R, in the same units as ``i_nco_
 - On entry to REACQUIRE after an in-track false lock, R is the converted estimate that the NCO is
   loaded with.
 - On entry to REACQUIRE from HOLD by its timeout, R is ``i_nco_freq`` in the cycle of the decision.
-- On entry to REACQUIRE by a rate epoch, and on a rate epoch in REACQUIRE, no reference is kept and
-  the next VERIFY passes on lock and window alone. The NCO rescales its frequency after that cycle, so
-  a word taken there would be stale.
+- On every rate epoch that pulses ``o_nco_rescale`` (in PULLIN, VERIFY, TRACK, HOLD or REACQUIRE),
+  R = (F · RATE_RATIO)[61:30], with F = ``i_nco_freq`` and ``i_rate_ratio`` taken in the cycle of the
+  decision. This is the rescale that the NCO applies to its own word, so R is the held frequency in
+  the units of the new rate. R is used from 48 cycles after the decision, because the NCO shows its
+  rescaled word 44 cycles after the decision (one cycle to ``o_nco_rescale`` and 43 in the NCO). The
+  NCO also scales its 24 fraction bits, so R can differ from the rescaled NCO word by up to 4 LSB.
+- A verify fallback keeps R, whether it is ready or still pending.
 - A clear or a disable drops the reference.
+
+``i_rate_ratio`` is ``RATE_RATIO`` (R_old / R_new, UQ2.30) from the pending configuration, as the NCO
+loads it at the epoch. The controller's multiplier serves one load at a time, and a new load replaces
+one still pending.
 
 The compare is a three-stage pipeline, with one 32-bit add in each stage: D = ``i_nco_freq`` − R (32-bit
 wrap), then abs(D), then abs(D) > ``FALSE_LOCK_THRESH``. It is valid once VERIFY has held for three cycles with
@@ -412,11 +420,23 @@ error at 10 Mbps, a rate epoch in TRACK and a periodic run with ramp preload, ch
 - Lock in PULLIN before the reference is ready with a zero window, where VERIFY waits for the compare.
 - VERIFY from REACQUIRE after a hold timeout, with the NCO moved by one word over the threshold (fails)
   and by exactly the threshold (passes).
-- VERIFY after a rate epoch, with the NCO far from the old word, which passes.
+- VERIFY after a rate epoch to half the bit rate, with the NCO at the rescaled word plus the
+  threshold and far from the old word, which passes.
+- A zero window after a rate epoch, with the NCO showing its rescaled word 44 cycles after the
+  decision, where VERIFY waits for the rescaled reference and passes.
+- A rate epoch followed by a loss of lock in REACQUIRE, with the NCO pulled one word beyond the
+  threshold from the rescaled word (fails, counted once) and exactly the threshold (passes).
 
-The bench fails on the controller without the check. Then 150,000 cycles of random inputs and 50,000 cycles of steady lock with
-periodic estimates run with resets in mid-traffic. The bench fails if any arc of the state table, any
-clear arc, a false lock or ten ramp preloads is missing.
+The verify fallback has three directed cases. A loss of lock in VERIFY after an estimate goes to
+REACQUIRE without a pulse, and a second loss goes to ESTIMATE with ``o_est_start``. A fallback whose
+REACQUIRE times out reaches ESTIMATE after exactly ``TO_REACQ`` ticks. A loss in VERIFY after a hold
+timeout goes straight to ESTIMATE.
+
+The bench fails on the controller without the verify check, and on the controller without the
+rescaled reference. Then 150,000 cycles of random inputs and 50,000 cycles of steady lock with
+periodic estimates run with resets in mid-traffic and a random ``RATE_RATIO``. The bench fails if any
+arc of the state table, any clear arc, a false lock, ten ramp preloads or ten verify fallbacks is
+missing.
 
 Known limits:
 

@@ -22,7 +22,8 @@ module fv_acq_ctrl
     input logic        [INDEX_W-1:0] i_rd_index,
     input logic        [INDEX_W-1:0] i_wr_index,
     input logic        [       31:0] i_nco_freq,
-    input logic        [       31:0] i_nco_scale
+    input logic        [       31:0] i_nco_scale,
+    input logic        [       31:0] i_rate_ratio
 );
 
   // RESET IN THE FIRST CYCLE
@@ -66,6 +67,7 @@ module fv_acq_ctrl
       .i_wr_index     (i_wr_index),
       .i_nco_freq     (i_nco_freq),
       .i_nco_scale    (i_nco_scale),
+      .i_rate_ratio   (i_rate_ratio),
       .o_state        (),
       .o_mark_set     (),
       .o_mark_clear   (),

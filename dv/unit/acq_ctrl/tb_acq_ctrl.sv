@@ -8,6 +8,7 @@ module tb_acq_ctrl;
   localparam int RAMP_AT = 18;  // cycles from i_est_done to the ramp result
   localparam int REF_AT = 5;  // cycles from the NCO load decision to the verify reference
   localparam int CMP_DEPTH = 3;  // cycles in VERIFY before the first frequency compare
+  localparam int RESCALE_AT = 48;  // cycles from a rate epoch to the rescaled reference
 
   // DUT
   logic                      clk = 1'b0;
@@ -31,6 +32,7 @@ module tb_acq_ctrl;
   logic        [INDEX_W-1:0] wr_index;
   logic        [       31:0] nco_freq;
   logic        [       31:0] nco_scale;
+  logic        [       31:0] rate_ratio;
 
   logic                      est_collect;
   logic                      est_start;
@@ -82,6 +84,7 @@ module tb_acq_ctrl;
       .i_wr_index     (wr_index),
       .i_nco_freq     (nco_freq),
       .i_nco_scale    (nco_scale),
+      .i_rate_ratio   (rate_ratio),
       .o_state        (state),
       .o_mark_set     (mark_set),
       .o_mark_clear   (mark_clear),
@@ -164,6 +167,12 @@ module tb_acq_ctrl;
     if (value > 64'sd2147483647) return 32'sh7FFF_FFFF;
     if (value < -64'sd2147483648) return 32'sh8000_0000;
     return 32'(value);
+  endfunction
+
+  // Held word times RATE_RATIO (UQ2.30), as the NCO rescales it
+  function automatic logic [31:0] rescaled(logic [31:0] freq, logic [31:0] ratio);
+    longint product = longint'($signed(freq)) * longint'({32'd0, ratio});
+    return product[61:30];
   endfunction
 
   function automatic int log2_floor(logic [31:0] value);
@@ -373,9 +382,14 @@ module tb_acq_ctrl;
       m_ref_wait  = REF_AT;
       m_ref_use   = 1'b1;
       m_ref_ready = 1'b0;
-    end else if (next == ST_REACQUIRE && !fallback && (changed || p.nco_rescale)) begin
+    end else if (p.nco_rescale) begin
+      m_ref_next  = rescaled(nco_freq, rate_ratio);
+      m_ref_wait  = RESCALE_AT;
+      m_ref_use   = 1'b1;
+      m_ref_ready = 1'b0;
+    end else if (next == ST_REACQUIRE && changed && !fallback) begin
       m_ref_wait  = 0;
-      m_ref_use   = !p.nco_rescale;
+      m_ref_use   = 1'b1;
       m_ref_ready = 1'b1;
       m_ref       = p.nco_est_load ? m_word : nco_freq;
     end
@@ -606,6 +620,7 @@ module tb_acq_ctrl;
     wr_index    = '0;
     nco_freq    = '0;
     nco_scale   = 32'd251658;
+    rate_ratio  = 32'h4000_0000;
   endtask
 
   task automatic default_cfg();
@@ -845,6 +860,9 @@ module tb_acq_ctrl;
     tim_epoch   = 1'b0;
     rate_change = 1'b0;
     if (state != ST_REACQUIRE || !nco_rescale || !mark_clear) $fatal(1, "rate change");
+    set_lock(1'b0);
+    step(20);
+    set_lock(1'b1);
     wait_state(ST_TRACK, 40);
 
     // periodic estimates with ramp preload: rate and ramp from two estimates
@@ -898,6 +916,7 @@ module tb_acq_ctrl;
   task automatic verify_check();
     int t0;
     int count;
+    logic [31:0] held;
     logic [31:0] thresh = cfg.false_lock_thresh;
 
     // exactly at the threshold: TRACK
@@ -971,15 +990,84 @@ module tb_acq_ctrl;
     wait_state(ST_TRACK, 40);
     expect_pulse("ev_lock", ev_lock);
 
-    // VERIFY after a rate change is not checked against the old word
+    // rate change to half the bit rate: VERIFY checks against the held word times RATE_RATIO,
+    // not against the old word
+    rate_ratio  = 32'h8000_0000;
+    held        = nco_freq;
     rate_change = 1'b1;
     tim_epoch   = 1'b1;
     step();
     tim_epoch   = 1'b0;
     rate_change = 1'b0;
-    if (state != ST_REACQUIRE) $fatal(1, "rate change");
-    nco_freq = nco_freq + 32'd100_000_000;
+    if (state != ST_REACQUIRE || !nco_rescale) $fatal(1, "rate change");
+    nco_freq = rescaled(held, rate_ratio) + thresh;
+    set_lock(1'b0);
+    step(20);
+    set_lock(1'b1);
     wait_state(ST_TRACK, 40);
+    expect_pulse("ev_lock", ev_lock);
+
+    // zero window, NCO showing the rescaled word 44 cycles after the decision: the compare
+    // waits for it
+    cfg.verify_window = 16'd0;
+    rate_ratio  = 32'h2000_0000;
+    held        = nco_freq;
+    rate_change = 1'b1;
+    tim_epoch   = 1'b1;
+    step();
+    tim_epoch   = 1'b0;
+    rate_change = 1'b0;
+    set_lock(1'b0);
+    step(20);
+    set_lock(1'b1);
+    step(23);
+    if (state != ST_VERIFY) $fatal(1, "VERIFY left before the rescaled reference");
+    nco_freq = rescaled(held, rate_ratio) - thresh;
+    wait_state(ST_TRACK, 20);
+    cfg.verify_window = 16'd4;
+
+    // rate change followed by a loss of lock, the loop pulled one word past the threshold:
+    // ESTIMATE with a false lock
+    count       = false_locks;
+    rate_ratio  = 32'h5555_5555;
+    held        = nco_freq;
+    rate_change = 1'b1;
+    tim_epoch   = 1'b1;
+    step();
+    tim_epoch   = 1'b0;
+    rate_change = 1'b0;
+    set_lock(1'b0);
+    step(20);
+    if (state != ST_REACQUIRE) $fatal(1, "left REACQUIRE without lock");
+    nco_freq = rescaled(held, rate_ratio) + thresh + 1;
+    step(10);
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    wait_state(ST_ESTIMATE, 40);
+    expect_pulse("ev_false_lock", ev_false_lock);
+    step();
+    if (false_locks != count + 1) $fatal(1, "rescaled verify failure not counted once");
+
+    // the same within the threshold: TRACK
+    enable = 1'b0;
+    step(2);
+    acquire(-32'sd300_000_000);
+    rate_ratio  = 32'h6000_0000;
+    held        = nco_freq;
+    rate_change = 1'b1;
+    tim_epoch   = 1'b1;
+    step();
+    tim_epoch   = 1'b0;
+    rate_change = 1'b0;
+    set_lock(1'b0);
+    step(20);
+    nco_freq = rescaled(held, rate_ratio) - thresh;
+    step(10);
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    wait_state(ST_TRACK, 40);
+    expect_pulse("ev_lock", ev_lock);
+    rate_ratio = 32'h4000_0000;
 
     // clear from HOLD, so that the clear arc of every state is taken whatever the random run does
     set_lock(1'b0);
@@ -1020,6 +1108,7 @@ module tb_acq_ctrl;
       if (($urandom % 5000) == 0) enable = !enable;
       else if (!enable && ($urandom % 50) == 0) enable = 1'b1;
       nco_freq = to_word(est_freq, nco_scale) + 32'(($urandom % (steady ? 2 : 8)) * 400_000);
+      if (($urandom % 400) == 0) rate_ratio = $urandom;
       if (($urandom % 500) == 0 && state != ST_TRACK) begin
         cfg.tick_div     = 16'($urandom % 5);
         cfg.est_periodic = steady || 1'($urandom);
