@@ -180,6 +180,12 @@ module bgm_acq_ctrl
   // IN-TRACK ESTIMATE CHECK
   logic               false_lock;
   logic signed [31:0] est_word;
+  logic               check_mul_start;
+  logic signed [31:0] check_mul_a;
+  logic        [31:0] check_mul_b;
+  logic               mul_valid;
+  logic signed [63:0] mul_p;
+  logic               mul_check_r;  // the check started the multiply in flight
 
   bgm_acq_ctrl_check u_check (
       .i_clk          (i_clk),
@@ -199,7 +205,12 @@ module bgm_acq_ctrl
       .o_est_word     (est_word),
       .o_doppler_rate (o_doppler_rate),
       .o_nco_ramp     (o_nco_ramp),
-      .o_nco_ramp_load(o_nco_ramp_load)
+      .o_nco_ramp_load(o_nco_ramp_load),
+      .o_mul_start    (check_mul_start),
+      .o_mul_a        (check_mul_a),
+      .o_mul_b        (check_mul_b),
+      .i_mul_valid    (mul_valid && mul_check_r),
+      .i_mul_p        (mul_p)
   );
 
   // VERIFY FREQUENCY COMPARE
@@ -398,12 +409,6 @@ module bgm_acq_ctrl
   logic               ref_rescaled_nxt;
   logic        [ 5:0] ref_wait_nxt;
   logic               ref_take;
-  logic               ref_mul_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [63:0] ref_mul_p;  // only the 32-bit word is kept
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        [ 1:0] ref_inflight_r;
-  logic        [ 1:0] ref_inflight_nxt;
   logic               ref_pend_r;
   logic               ref_pend_nxt;
   logic               ref_use_nxt;
@@ -413,21 +418,51 @@ module bgm_acq_ctrl
   assign ref_load    = state_r == ST_ESTIMATE && state_nxt == ST_PULLIN;
   assign ref_rescale = nco_rescale_nxt;
 
-  bgm_acq_ctrl_mul u_ref_mul (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(ref_load || ref_rescale),
-      .i_a    (ref_load ? i_est_freq : i_nco_freq),
-      .i_b    (ref_load ? i_nco_scale : i_rate_ratio),
-      .o_valid(ref_mul_valid),
-      .o_p    (ref_mul_p)
-  );
+  // SHARED MULTIPLIER
+  // The reference loads come only with a state change or in REACQUIRE, and the check starts only
+  // in TRACK without one, so the two never compete. A start replaces the multiply in flight.
+  logic               ctrl_mul_start;
+  logic               mul_start;
+  logic signed [31:0] mul_a;
+  logic        [31:0] mul_b;
 
-  // Results arrive in order, so only the last of overlapping loads is taken.
-  assign ref_take = ref_mul_valid && ref_pend_r && ref_inflight_r == 2'd1;
+  assign ctrl_mul_start = ref_load || ref_rescale;
+  assign mul_start      = ctrl_mul_start || check_mul_start;
 
   always_comb begin
-    ref_inflight_nxt = ref_inflight_r + {1'b0, ref_load || ref_rescale} - {1'b0, ref_mul_valid};
+    if (ref_load) begin
+      mul_a = i_est_freq;
+      mul_b = i_nco_scale;
+    end else if (ref_rescale) begin
+      mul_a = i_nco_freq;
+      mul_b = i_rate_ratio;
+    end else begin
+      mul_a = check_mul_a;
+      mul_b = check_mul_b;
+    end
+  end
+
+  bgm_acq_ctrl_mul u_mul (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(mul_start),
+      .i_a    (mul_a),
+      .i_b    (mul_b),
+      .o_valid(mul_valid),
+      .o_p    (mul_p)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mul_check_r <= 1'b0;
+    end else if (mul_start) begin
+      mul_check_r <= !ctrl_mul_start;
+    end
+  end
+
+  assign ref_take = mul_valid && !mul_check_r && ref_pend_r;
+
+  always_comb begin
     ref_pend_nxt     = ref_pend_r;
     ref_use_nxt      = ref_use_r;
     ref_ready_nxt    = ref_ready_r;
@@ -438,7 +473,7 @@ module bgm_acq_ctrl
     if (ref_take) begin
       ref_pend_nxt  = 1'b0;
       ref_ready_nxt = 1'b1;
-      ref_nxt       = ref_rescaled_r ? ref_mul_p[61:30] : ref_mul_p[55:24];
+      ref_nxt       = ref_rescaled_r ? mul_p[61:30] : mul_p[55:24];
     end
 
     // The NCO shows its rescaled word 44 cycles after the decision. The rescaled reference is
@@ -551,7 +586,6 @@ module bgm_acq_ctrl
       est_start_r     <= 1'b0;
       job_periodic_r  <= 1'b0;
       period_count_r  <= '0;
-      ref_inflight_r  <= '0;
       ref_pend_r      <= 1'b0;
       ref_use_r       <= 1'b0;
       ref_ready_r     <= 1'b0;
@@ -581,7 +615,6 @@ module bgm_acq_ctrl
       est_start_r     <= est_start_nxt;
       job_periodic_r  <= job_periodic_nxt;
       period_count_r  <= period_count_nxt;
-      ref_inflight_r  <= ref_inflight_nxt;
       ref_pend_r      <= ref_pend_nxt;
       ref_use_r       <= ref_use_nxt;
       ref_ready_r     <= ref_ready_nxt;
@@ -708,8 +741,8 @@ module bgm_acq_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_timeout |-> $past(timeout))
   else $error("timeout event without a timeout");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ref_inflight_r != 2'd3)
-  else $error("more verify reference loads in flight than the multiplier holds");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ctrl_mul_start && check_mul_start))
+  else $error("controller and check started the multiplier together");
 `endif
 `endif
 

@@ -17,7 +17,14 @@ module bgm_acq_ctrl_check (
     output logic signed [31:0] o_est_word,
     output logic signed [31:0] o_doppler_rate,
     output logic signed [31:0] o_nco_ramp,
-    output logic               o_nco_ramp_load
+    output logic               o_nco_ramp_load,
+
+    // SHARED MULTIPLIER
+    output logic               o_mul_start,
+    output logic signed [31:0] o_mul_a,
+    output logic        [31:0] o_mul_b,
+    input  logic               i_mul_valid,  // result of our own start
+    input  logic signed [63:0] i_mul_p
 );
 
   localparam logic [31:0] FIVE_THIRDS = 32'd109227;  // 5/3 in Q1.16
@@ -35,14 +42,9 @@ module bgm_acq_ctrl_check (
 
   calc_e              calc_r;
   calc_e              calc_nxt;
-  logic               mul_go_r;
-  logic               mul_go_nxt;
-  logic signed [31:0] mul_a_r;
-  logic signed [31:0] mul_a_nxt;
-  logic        [31:0] mul_b_r;
-  logic        [31:0] mul_b_nxt;
-  logic               mul_valid;
-  logic signed [63:0] mul_p;
+  logic               mul_go;
+  logic signed [31:0] mul_a;
+  logic        [31:0] mul_b;
   logic signed [31:0] est_word_r;  // estimate in frequency-word units
   logic signed [31:0] est_word_nxt;
   logic signed [31:0] diff_r;
@@ -87,25 +89,14 @@ module bgm_acq_ctrl_check (
     end
   end
 
-  bgm_acq_ctrl_mul u_mul (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(mul_go_r),
-      .i_a    (mul_a_r),
-      .i_b    (mul_b_r),
-      .o_valid(mul_valid),
-      .o_p    (mul_p)
-  );
-
-
   // CHECK SEQUENCE
   assign o_false_lock = calc_r == CALC_CMP && mag_r > i_thresh;
 
   always_comb begin
     calc_nxt         = calc_r;
-    mul_go_nxt       = 1'b0;
-    mul_a_nxt        = mul_a_r;
-    mul_b_nxt        = mul_b_r;
+    mul_go           = 1'b0;
+    mul_a            = i_est_freq;
+    mul_b            = i_nco_scale;
     est_word_nxt     = est_word_r;
     diff_nxt         = diff_r;
     mag_nxt          = mag_r;
@@ -121,18 +112,16 @@ module bgm_acq_ctrl_check (
     case (calc_r)
       CALC_IDLE: begin
         if (i_start) begin
-          mul_a_nxt        = i_est_freq;
-          mul_b_nxt        = i_nco_scale;
-          mul_go_nxt       = 1'b1;
+          mul_go           = 1'b1;
           cur_periodic_nxt = i_periodic;
           calc_nxt         = CALC_FREQ;
         end
       end
 
       CALC_FREQ: begin
-        if (mul_valid) begin
-          est_word_nxt = mul_p[55:24];
-          diff_nxt     = mul_p[55:24] - i_nco_freq;
+        if (i_mul_valid) begin
+          est_word_nxt = i_mul_p[55:24];
+          diff_nxt     = i_mul_p[55:24] - i_nco_freq;
           calc_nxt     = CALC_ABS;
         end
       end
@@ -151,9 +140,8 @@ module bgm_acq_ctrl_check (
           if (hist_valid_r) begin
             doppler_nxt = delta_r;
             if (i_ramp_preload && cur_periodic_r) begin
-              mul_a_nxt  = delta_r;
-              mul_b_nxt  = i_nco_scale;
-              mul_go_nxt = 1'b1;
+              mul_a      = delta_r;
+              mul_go     = 1'b1;
               calc_nxt   = CALC_RATE;
             end
           end
@@ -161,22 +149,22 @@ module bgm_acq_ctrl_check (
       end
 
       CALC_RATE: begin
-        if (mul_valid) begin
-          shifted_nxt = mul_p >>> period_log2_r;
+        if (i_mul_valid) begin
+          shifted_nxt = i_mul_p >>> period_log2_r;
           calc_nxt    = CALC_SAT;
         end
       end
 
       CALC_SAT: begin
-        mul_a_nxt  = sat32(shifted_r);
-        mul_b_nxt  = FIVE_THIRDS;
-        mul_go_nxt = 1'b1;
+        mul_a      = sat32(shifted_r);
+        mul_b      = FIVE_THIRDS;
+        mul_go     = 1'b1;
         calc_nxt   = CALC_RAMP;
       end
 
       CALC_RAMP: begin
-        if (mul_valid) begin
-          ramp_nxt      = sat32(mul_p >>> 16);
+        if (i_mul_valid) begin
+          ramp_nxt      = sat32(i_mul_p >>> 16);
           ramp_load_nxt = 1'b1;
           calc_nxt      = CALC_IDLE;
         end
@@ -192,7 +180,7 @@ module bgm_acq_ctrl_check (
     // Leaving TRACK drops the check and the estimate history.
     if (!i_active) begin
       calc_nxt       = CALC_IDLE;
-      mul_go_nxt     = 1'b0;
+      mul_go         = 1'b0;
       hist_valid_nxt = 1'b0;
       ramp_load_nxt  = 1'b0;
     end
@@ -203,8 +191,6 @@ module bgm_acq_ctrl_check (
 
   // DATAPATH REGISTERS
   always_ff @(posedge i_clk) begin
-    mul_a_r       <= mul_a_nxt;
-    mul_b_r       <= mul_b_nxt;
     est_word_r    <= est_word_nxt;
     diff_r        <= diff_nxt;
     mag_r         <= mag_nxt;
@@ -217,7 +203,6 @@ module bgm_acq_ctrl_check (
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       calc_r         <= CALC_IDLE;
-      mul_go_r       <= 1'b0;
       hist_valid_r   <= 1'b0;
       cur_periodic_r <= 1'b0;
       doppler_r      <= '0;
@@ -225,7 +210,6 @@ module bgm_acq_ctrl_check (
       ramp_load_r    <= 1'b0;
     end else begin
       calc_r         <= calc_nxt;
-      mul_go_r       <= mul_go_nxt;
       hist_valid_r   <= hist_valid_nxt;
       cur_periodic_r <= cur_periodic_nxt;
       doppler_r      <= doppler_nxt;
@@ -238,6 +222,9 @@ module bgm_acq_ctrl_check (
   assign o_doppler_rate  = doppler_r;
   assign o_nco_ramp      = ramp_r;
   assign o_nco_ramp_load = ramp_load_r;
+  assign o_mul_start     = mul_go;
+  assign o_mul_a         = mul_a;
+  assign o_mul_b         = mul_b;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -3,9 +3,8 @@ Acquisition controller
 
 The controller steps the demodulator through presence, estimate, pull-in, verify, track, hold and
 reacquire. It is ``bgm_acq_ctrl``, with the in-track estimate check in ``bgm_acq_ctrl_check`` and a
-pipelined 32 by 32 multiply in ``bgm_acq_ctrl_mul``. Two multipliers are placed, one in the check and
-one for the verify reference. It is event driven: its inputs are levels and
-pulses from the presence detector, the estimator, the two lock detectors, the Farrow and the ring, and
+shift-and-add 32 by 32 multiply in ``bgm_acq_ctrl_mul`` that the verify reference and the check share.
+It is event driven: its inputs are levels and pulses from the presence detector, the estimator, the two lock detectors, the Farrow and the ring, and
 its outputs are mode levels and one-cycle pulses to those units. Every state has a bound on the time it
 can hold, and a clear or a disable returns it to IDLE at once.
 
@@ -293,7 +292,7 @@ Costas loop that has locked to a wrong frequency (for example a quarter of the b
 any data is delivered. We keep a reference word R, in the same units as ``i_nco_freq``:
 
 - On the ESTIMATE to PULLIN step, R = (EST_FREQ · NCO_SCALE)[55:24], with ``i_est_freq`` and
-  ``i_nco_scale`` taken in the cycle of the decision. R is ready five cycles after that cycle. A new
+  ``i_nco_scale`` taken in the cycle of the decision. R is ready 34 cycles after that cycle. A new
   load before then replaces the pending one.
 - On entry to REACQUIRE after an in-track false lock, R is the converted estimate that the NCO is
   loaded with.
@@ -344,14 +343,14 @@ False lock, Doppler rate and ramp preload
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 A valid in-track result is converted to frequency-word units exactly as the NCO loads it:
-W = (EST_FREQ · NCO_SCALE)[55:24], with ``i_nco_scale`` taken in the cycle of ``i_est_done``. Five cycles
-after ``i_est_done`` the controller forms D = W − ``i_nco_freq`` (32-bit wrap), and in the seventh cycle it
-compares the magnitude of D with ``FALSE_LOCK_THRESH``. Above it, the loop has false-locked and the controller enters
-REACQUIRE in the eighth cycle with ``o_nco_est_load``, so the NCO restarts from this estimate. An invalid
-in-track result is ignored and not counted.
+W = (EST_FREQ · NCO_SCALE)[55:24], with ``i_nco_scale`` taken in the cycle of ``i_est_done``. 33 cycles
+after ``i_est_done`` the controller forms D = W − ``i_nco_freq`` (32-bit wrap), and 35 cycles after it
+compares the magnitude of D with ``FALSE_LOCK_THRESH``. Above it, the loop has false-locked and the
+controller enters REACQUIRE in the next cycle with ``o_nco_est_load``, so the NCO restarts from this
+estimate. An invalid in-track result is ignored and not counted.
 
 Otherwise W is kept, and when an earlier in-track result is kept as well, ``o_doppler_rate`` takes
-W − W_previous from the eighth cycle on. Its unit is one frequency-word LSB per estimate interval, which
+W − W_previous from 36 cycles after ``i_est_done`` on. Its unit is one frequency-word LSB per estimate interval, which
 is ``EST_PERIOD`` microseconds for periodic reruns. At 10 Mbps one LSB is 9.3 mHz, so 3 kHz/s over 8.192
 ms reads about 2,640. The history is dropped on leaving TRACK, on an invalid result and on a dropped
 period slot, and ``o_doppler_rate`` returns to 0 on ``i_clear``.
@@ -368,10 +367,26 @@ which needs no divider. The controller computes it as
    ramp = sat32(sat32((Δ · NCO_SCALE) >>> P) · 109,227 >>> 16)
 
 with P the index of the highest set bit of ``EST_PERIOD`` and 109,227 = 5/3 in Q1.16 (relative error
-3·10^-6). ``o_nco_ramp_load`` pulses with ``o_nco_ramp`` 19 cycles after ``i_est_done``. A period that is
+3·10^-6). ``o_nco_ramp_load`` pulses with ``o_nco_ramp`` 103 cycles after ``i_est_done``. A period that is
 not a power of two is rounded down to one, which overstates the ramp by up to a factor of two. A rerun
 on request starts the next period count afresh, so a periodic result that follows it spans the same
 interval to within one microsecond.
+
+The check takes one result at a time. A valid result that arrives while it is still working (up to
+103 cycles after the previous one) is ignored, which never happens with estimates that each take a
+full collection.
+
+Shared multiplier
+^^^^^^^^^^^^^^^^^
+
+``bgm_acq_ctrl_mul`` forms the signed-by-unsigned 64-bit product one multiplier bit per cycle, with a
+single 33-bit add in each cycle, so it needs no pipelining at 360 MHz. The result is valid 33 cycles
+after the start. A start replaces a multiply in flight, and only the latest start delivers a result.
+
+The controller starts it for the reference on the ESTIMATE to PULLIN step and on a rate epoch. The
+check starts it for W and twice for the ramp, and only in TRACK without a state change. The two
+never start together, which an assertion checks, and a result goes to whichever of the two made the
+latest start.
 
 Bounds
 ^^^^^^

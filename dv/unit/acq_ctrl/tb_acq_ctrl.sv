@@ -4,9 +4,10 @@ module tb_acq_ctrl;
 
   localparam int WATCHDOG = 300000;
   localparam int RANDOM_CYCLES = 150000;
-  localparam int CHECK_AT = 7;  // cycles from i_est_done to the false-lock decision
-  localparam int RAMP_AT = 18;  // cycles from i_est_done to the ramp result
-  localparam int REF_AT = 5;  // cycles from the NCO load decision to the verify reference
+  localparam int MUL_AT = 33;  // cycles from a multiplier start to its result
+  localparam int CHECK_AT = MUL_AT + 2;  // cycles from i_est_done to the false-lock decision
+  localparam int RAMP_AT = 3 * MUL_AT + 3;  // cycles from i_est_done to the ramp result
+  localparam int REF_AT = MUL_AT + 1;  // cycles from the NCO load decision to the verify reference
   localparam int CMP_DEPTH = 3;  // cycles in VERIFY before the first frequency compare
   localparam int RESCALE_AT = 48;  // cycles from a rate epoch to the rescaled reference
 
@@ -443,12 +444,12 @@ module tb_acq_ctrl;
         m_cur_periodic = m_job_periodic;
       end
     end else begin
-      if (m_calc_age == 5) begin
+      if (m_calc_age == MUL_AT) begin
         product = longint'(m_est_freq_at_done) * longint'({32'd0, m_scale_at_done});
         m_word  = product[55:24];
         m_diff  = product[55:24] - nco_freq;
       end
-      if (m_calc_age == 6) m_delta = m_word - m_prev_word;
+      if (m_calc_age == MUL_AT + 1) m_delta = m_word - m_prev_word;
       if (m_calc_age == CHECK_AT) begin
         m_chain = 1'b0;
         if (!false_lock) begin
@@ -693,7 +694,7 @@ module tb_acq_ctrl;
     wait_state(ST_PULLIN, 3);
     expect_pulse("nco_est_load", nco_est_load);
     nco_freq = to_word(32'sd715_827_883, nco_scale);
-    step(5);
+    step(REF_AT - 4);  // reference ready before VERIFY
     car_lock = 1'b1;
     step(3);
     if (state != ST_PULLIN) $fatal(1, "VERIFY on carrier lock alone");
@@ -711,7 +712,7 @@ module tb_acq_ctrl;
     step();
     est_request = 1'b0;
     run_estimate(1'b1, 32'sd715_827_883);
-    step(20);
+    step(CHECK_AT + 13);
     if (state != ST_TRACK) $fatal(1, "left TRACK on a good estimate");
 
     // rerun, estimate 40 kHz away at 10 Mbps: false lock
@@ -719,7 +720,7 @@ module tb_acq_ctrl;
     step();
     est_request = 1'b0;
     run_estimate(1'b1, 32'sd715_827_883 + 32'sd286_331_153);
-    wait_state(ST_REACQUIRE, 12);
+    wait_state(ST_REACQUIRE, CHECK_AT + 5);
     expect_pulse("ev_false_lock", ev_false_lock);
     expect_pulse("nco_est_load", nco_est_load);
     expect_pulse("mark_clear", mark_clear);
@@ -869,23 +870,25 @@ module tb_acq_ctrl;
     cfg.est_periodic = 1'b1;
     cfg.ramp_preload = 1'b1;
     cfg.false_lock_thresh = 32'hFFFF_FFFF;
+    cfg.est_period = 32'd64;  // longer than the check sequence
     for (int n = 0; n < 3; n++) begin
       run_estimate(1'b1, 32'sd715_827_883 + n * 32'sd71_583);
     end
-    step(30);
+    step(RAMP_AT + 10);
     if (doppler_rate != $signed(
             to_word(32'sd715_971_049, nco_scale) - to_word(32'sd715_899_466, nco_scale)
         ))
       $fatal(1, "doppler rate %0d", doppler_rate);
     if (ramp_loads != 2) $fatal(1, "%0d ramp preloads, expected 2", ramp_loads);
     // 5/3 * delta * NCO_SCALE / EST_PERIOD in F_ext LSB per sample, within the 5/3 rounding
-    ideal_ramp = longint'(doppler_rate) * 251658 * 5 / 3 / 16;
+    ideal_ramp = longint'(doppler_rate) * 251658 * 5 / 3 / longint'(cfg.est_period);
     if (last_ramp - ideal_ramp > ideal_ramp / 50000 + 2 ||
         ideal_ramp - last_ramp > ideal_ramp / 50000 + 2)
       $fatal(1, "ramp preload %0d for rate %0d", last_ramp, doppler_rate);
     cfg.est_periodic = 1'b0;
     cfg.ramp_preload = 1'b0;
     cfg.false_lock_thresh = 32'd2_147_484;
+    cfg.est_period = 32'd16;
 
     // clear from TRACK
     clear = 1'b1;
@@ -909,6 +912,7 @@ module tb_acq_ctrl;
     run_estimate(1'b1, freq);
     wait_state(ST_PULLIN, 3);
     nco_freq = to_word(freq, nco_scale) + offset;
+    step(REF_AT);  // reference ready before VERIFY
     set_lock(1'b1);
     wait_state(ST_VERIFY, 3);
   endtask
@@ -945,7 +949,7 @@ module tb_acq_ctrl;
     wait_state(ST_VERIFY, 3);
     step();
     if (state != ST_VERIFY) $fatal(1, "VERIFY left before the frequency compare");
-    wait_state(ST_ESTIMATE, 12);
+    wait_state(ST_ESTIMATE, REF_AT + 6);
     expect_pulse("ev_false_lock", ev_false_lock);
     cfg.verify_window = 16'd4;
     enable = 1'b0;
