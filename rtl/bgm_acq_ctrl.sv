@@ -392,28 +392,28 @@ module bgm_acq_ctrl
   // One loss of lock in VERIFY per estimate load goes back to REACQUIRE, where the loops pull in
   // again from the NCO words they reached. A second loss runs a new estimate.
   always_comb begin
-    fallback_ok_nxt = fallback_ok_r;
-    if (nco_est_load_nxt) begin
-      fallback_ok_nxt = 1'b1;
+    fallback_ok_nxt = fallback_ok_r || nco_est_load_nxt;
+    if (fallback || nco_rescale_nxt) begin
+      fallback_ok_nxt = 1'b0;
     end
-    if (fallback || nco_rescale_nxt || !(state_nxt inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE})) begin
+    if (!(state_nxt inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE})) begin
       fallback_ok_nxt = 1'b0;
     end
   end
 
   // VERIFY FREQUENCY REFERENCE
   // The word the NCO was loaded with, or the held word times RATE_RATIO after a rate epoch.
-  logic               ref_load;
-  logic               ref_rescale;
-  logic               ref_rescaled_r;
-  logic               ref_rescaled_nxt;
-  logic        [ 5:0] ref_wait_nxt;
-  logic               ref_take;
-  logic               ref_pend_r;
-  logic               ref_pend_nxt;
-  logic               ref_use_nxt;
-  logic               ref_ready_nxt;
-  logic        [31:0] ref_nxt;
+  logic        ref_load;
+  logic        ref_rescale;
+  logic        ref_rescaled_r;
+  logic        ref_rescaled_nxt;
+  logic [ 5:0] ref_wait_nxt;
+  logic        ref_take;
+  logic        ref_pend_r;
+  logic        ref_pend_nxt;
+  logic        ref_use_nxt;
+  logic        ref_ready_nxt;
+  logic [31:0] ref_nxt;
 
   assign ref_load    = state_r == ST_ESTIMATE && state_nxt == ST_PULLIN;
   assign ref_rescale = nco_rescale_nxt;
@@ -678,7 +678,7 @@ module bgm_acq_ctrl
   logic               track_lost_r;
   logic               idle_go_r;
 
-  assign in_chain   = state_r inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE};
+  assign in_chain = state_r inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE};
   assign stay_chain = in_chain && state_nxt inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE} &&
       !nco_rescale_nxt;
 

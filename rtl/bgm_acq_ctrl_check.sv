@@ -140,9 +140,9 @@ module bgm_acq_ctrl_check (
           if (hist_valid_r) begin
             doppler_nxt = delta_r;
             if (i_ramp_preload && cur_periodic_r) begin
-              mul_a      = delta_r;
-              mul_go     = 1'b1;
-              calc_nxt   = CALC_RATE;
+              mul_a    = delta_r;
+              mul_go   = 1'b1;
+              calc_nxt = CALC_RATE;
             end
           end
         end
@@ -156,10 +156,10 @@ module bgm_acq_ctrl_check (
       end
 
       CALC_SAT: begin
-        mul_a      = sat32(shifted_r);
-        mul_b      = FIVE_THIRDS;
-        mul_go     = 1'b1;
-        calc_nxt   = CALC_RAMP;
+        mul_a    = sat32(shifted_r);
+        mul_b    = FIVE_THIRDS;
+        mul_go   = 1'b1;
+        calc_nxt = CALC_RAMP;
       end
 
       CALC_RAMP: begin

@@ -58,6 +58,7 @@ module bgm_acq_ctrl_mul (
 `ifndef FORMAL
   logic signed [31:0] a_check_r;
   logic        [31:0] b_check_r;
+  logic signed [63:0] expected;
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
@@ -66,8 +67,9 @@ module bgm_acq_ctrl_mul (
     end
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> o_p == 64'(a_check_r) * $signed({32'd0, b_check_r}))
+  assign expected = 64'(a_check_r) * $signed({32'd0, b_check_r});
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_p == expected)
   else $error("multiply result");
 `endif
 `endif
