@@ -711,6 +711,8 @@ module bgm_acq_ctrl
   assert property (@(posedge i_clk) !i_rst_n || !(state_r == ST_REACQUIRE && stay_r > TIMED_BOUND));
   ap_chain_bound :
   assert property (@(posedge i_clk) !i_rst_n || !(in_chain && chain_r > CHAIN_BOUND));
+  ap_mul_owner :
+  assert property (@(posedge i_clk) !i_rst_n || !(check_mul_start && (ctrl_mul_start || ref_pend_r)));
   ap_track_reaction :
   assert property (@(posedge i_clk) !i_rst_n || !(track_lost_r && state_r == ST_TRACK));
   ap_idle_exit :
@@ -741,8 +743,6 @@ module bgm_acq_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_timeout |-> $past(timeout))
   else $error("timeout event without a timeout");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ctrl_mul_start && check_mul_start))
-  else $error("controller and check started the multiplier together");
 `endif
 `endif
 

@@ -385,8 +385,8 @@ after the start. A start replaces a multiply in flight, and only the latest star
 
 The controller starts it for the reference on the ESTIMATE to PULLIN step and on a rate epoch. The
 check starts it for W and twice for the ramp, and only in TRACK without a state change. The two
-never start together, which an assertion checks, and a result goes to whichever of the two made the
-latest start.
+never start together, and the check never starts while a reference load is pending. The formal proof
+covers both. A result goes to whichever of the two made the latest start.
 
 Bounds
 ^^^^^^
@@ -412,12 +412,12 @@ Bounds
        verify fallback).
 
 Each bound is an assertion in the RTL, written as a clocked ``assert property`` of one expression over a
-cycles-in-state counter, so that both Verilator and the formal flow read it. ``formal/acq_ctrl`` proves
-all of them with ``abc pdr`` (an unbounded proof) on the controller with 3-bit timeouts and a 2-bit tick
-divider, where the timed bound is 7 · 3 = 21 cycles and the group bound 4 · 22 = 88 cycles. The proof takes under a minute. Lowering either
-stated bound by one cycle makes it fail, and so does a fallback flag that the fallback does not clear. Run it with
-``cd formal/acq_ctrl && sby -f -d ../../build/formal_acq2 acq_ctrl.sby``. The bound was proved
-again, unchanged, with the verify frequency check in place.
+cycles-in-state or cycles-in-group counter, so that both Verilator and the formal flow read it.
+``formal/acq_ctrl`` proves all of them with ``abc pdr`` (an unbounded proof) on the controller with
+3-bit timeouts and a 2-bit tick divider. There a timed state is left within 7 · 3 + 1 = 22 cycles and
+the group within 4 · 22 = 88 cycles. Lowering the VERIFY bound or the group bound by one cycle makes
+the proof fail, and so does a fallback that leaves its flag set. The proof is run by
+``make formal FORMAL_SBY=formal/acq_ctrl/acq_ctrl.sby`` (12 assertions, 156 s on a loaded machine).
 
 Verification
 ^^^^^^^^^^^^
@@ -460,3 +460,8 @@ Known limits:
   with the bit rate, which also changes ``FARROW_RATIO`` or ``DLOG2``, and the rate epoch then sends the
   controller to REACQUIRE anyway.
 - The ramp preload assumes a power-of-two ``EST_PERIOD``.
+- The 48-cycle wait for the rescaled reference follows the NCO's rescale latency of 43 clocks. A
+  slower NCO rescale would let the compare judge the old word and fail a good lock.
+- A VERIFY entered straight after an estimate load or a rate epoch waits for its reference, up to
+  37 or 51 cycles after the decision. A ``TO_VERIFY`` shorter than that (a few ticks at a small
+  ``TICK_DIV``) ends such a VERIFY by its timeout. The reset values leave a wide margin.
