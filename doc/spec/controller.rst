@@ -312,7 +312,7 @@ one still pending.
 
 The compare is a three-stage pipeline, with one 32-bit add in each stage: D = ``i_nco_freq`` − R (32-bit
 wrap), then abs(D), then abs(D) > ``FALSE_LOCK_THRESH``. It is valid once VERIFY has held for three cycles with
-R ready, and it then judges ``i_nco_freq`` of three cycles earlier. At the window, VERIFY waits for a
+R ready (after a rate epoch, from 48 cycles after the decision), and it then judges ``i_nco_freq`` of three cycles earlier. At the window, VERIFY waits for a
 valid compare. If abs(D) is at most ``FALSE_LOCK_THRESH`` it goes to TRACK as before. Otherwise it goes to
 ESTIMATE and pulses ``o_ev_false_lock``. When the reference was ready at entry, VERIFY therefore lasts
 at least four cycles, which every window of one microsecond or more already gives.
@@ -417,7 +417,7 @@ cycles-in-state or cycles-in-group counter, so that both Verilator and the forma
 3-bit timeouts and a 2-bit tick divider. There a timed state is left within 7 · 3 + 1 = 22 cycles and
 the group within 4 · 22 = 88 cycles. Lowering the VERIFY bound or the group bound by one cycle makes
 the proof fail, and so does a fallback that leaves its flag set. The proof is run by
-``make formal FORMAL_SBY=formal/acq_ctrl/acq_ctrl.sby`` (12 assertions, 156 s on a loaded machine).
+``make formal FORMAL_SBY=formal/acq_ctrl/acq_ctrl.sby`` (13 assertions, 65 s on a loaded machine).
 
 Verification
 ^^^^^^^^^^^^
@@ -452,6 +452,29 @@ rescaled reference. Then 150,000 cycles of random inputs and 50,000 cycles of st
 periodic estimates run with resets in mid-traffic and a random ``RATE_RATIO``. The bench fails if any
 arc of the state table, any clear arc, a false lock, ten ramp preloads or ten verify fallbacks is
 missing.
+
+The multiplier checks every product against the simulator's own 64-bit product in the bench runs.
+
+.. list-table:: Results of the last runs
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Run
+     - Result
+     - Target
+   * - Cycle model, directed walk and random inputs
+     - passed, with 258 false locks, 17 ramp preloads and 472 verify fallbacks
+     - ``make unit-acq_ctrl``
+   * - Bounds, group bound and multiplier ownership, 13 assertions
+     - proved, unbounded
+     - ``make formal``
+   * - Acquisition at 4 Mbps and 5 dB, 16 seeds
+     - 16 of 16 in TRACK within 2.5 ms (1.90 to 2.29 ms after the onset). Seeds 0 and 15 take the
+       verify fallback and reach TRACK 2.17 and 2.01 ms after the onset.
+     - ``make top-acq``
+   * - Default top-level cases
+     - 18 of 18 passed
+     - ``make top-all``
 
 Known limits:
 
