@@ -32,6 +32,7 @@ module bgm_acq_ctrl
     input logic [INDEX_W-1:0] i_wr_index,
     input logic [       31:0] i_nco_freq,
     input logic [       31:0] i_nco_scale,
+    input logic [       31:0] i_rate_ratio,
 
     // CONTROL OUTPUTS
     output bgm_state_e         o_state,
@@ -60,6 +61,7 @@ module bgm_acq_ctrl
 );
 
   localparam logic [TO_W-1:0] TIMER_MAX = '1;
+  localparam int RESCALE_WAIT = 48;  // decision to rescaled reference, NCO rescale takes 44
 
   // MICROSECOND TICK
   // The tick divider restarts at every state entry, so a timeout of T lands exactly
@@ -178,6 +180,12 @@ module bgm_acq_ctrl
   // IN-TRACK ESTIMATE CHECK
   logic               false_lock;
   logic signed [31:0] est_word;
+  logic               check_mul_start;
+  logic signed [31:0] check_mul_a;
+  logic        [31:0] check_mul_b;
+  logic               mul_valid;
+  logic signed [63:0] mul_p;
+  logic               mul_check_r;  // the check started the multiply in flight
 
   bgm_acq_ctrl_check u_check (
       .i_clk          (i_clk),
@@ -197,13 +205,20 @@ module bgm_acq_ctrl
       .o_est_word     (est_word),
       .o_doppler_rate (o_doppler_rate),
       .o_nco_ramp     (o_nco_ramp),
-      .o_nco_ramp_load(o_nco_ramp_load)
+      .o_nco_ramp_load(o_nco_ramp_load),
+      .o_mul_start    (check_mul_start),
+      .o_mul_a        (check_mul_a),
+      .o_mul_b        (check_mul_b),
+      .i_mul_valid    (mul_valid && mul_check_r),
+      .i_mul_p        (mul_p)
   );
 
   // VERIFY FREQUENCY COMPARE
   // One 32-bit add per stage: difference, magnitude, threshold.
   logic        ref_use_r;
   logic        ref_ready_r;
+  logic [ 5:0] ref_wait_r;
+  logic        ref_armed;
   logic [31:0] ref_r;
   logic [31:0] freq_diff_r;
   logic [31:0] freq_mag_r;
@@ -218,8 +233,10 @@ module bgm_acq_ctrl
     freq_far_r  <= freq_mag_r > i_cfg.false_lock_thresh;
   end
 
+  assign ref_armed = ref_ready_r && ref_wait_r == '0;
+
   always_comb begin
-    if (state_change || state_r != ST_VERIFY || !ref_ready_r) begin
+    if (state_change || state_r != ST_VERIFY || !ref_armed) begin
       cmp_fill_nxt = '0;
     end else begin
       cmp_fill_nxt = (cmp_fill_r == 2'd3) ? cmp_fill_r : cmp_fill_r + 1'b1;
@@ -235,6 +252,9 @@ module bgm_acq_ctrl
   logic mark_clear_nxt;
   logic mark_oldest_nxt;
   logic blind_retry;
+  logic fallback;
+  logic fallback_ok_r;
+  logic fallback_ok_nxt;
   logic rewind_req_nxt;
   logic nco_est_load_nxt;
   logic nco_rescale_nxt;
@@ -248,6 +268,7 @@ module bgm_acq_ctrl
     state_nxt         = state_r;
     mark_set_nxt      = 1'b0;
     blind_retry       = 1'b0;
+    fallback          = 1'b0;
     rewind_req_nxt    = 1'b0;
     nco_est_load_nxt  = 1'b0;
     nco_rescale_nxt   = 1'b0;
@@ -307,6 +328,9 @@ module bgm_acq_ctrl
           if (rate_epoch) begin
             nco_rescale_nxt = 1'b1;
             state_nxt       = ST_REACQUIRE;
+          end else if (!lock && fallback_ok_r) begin
+            fallback  = 1'b1;
+            state_nxt = ST_REACQUIRE;
           end else if (!lock) begin
             state_nxt = ST_ESTIMATE;
           end else if (window_done && freq_checked && ref_use_r && freq_far_r) begin
@@ -364,59 +388,107 @@ module bgm_acq_ctrl
     end
   end
 
+  // VERIFY FALLBACK
+  // One loss of lock in VERIFY per estimate load goes back to REACQUIRE, where the loops pull in
+  // again from the NCO words they reached. A second loss runs a new estimate.
+  always_comb begin
+    fallback_ok_nxt = fallback_ok_r || nco_est_load_nxt;
+    if (fallback || nco_rescale_nxt) begin
+      fallback_ok_nxt = 1'b0;
+    end
+    if (!(state_nxt inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE})) begin
+      fallback_ok_nxt = 1'b0;
+    end
+  end
+
   // VERIFY FREQUENCY REFERENCE
-  // The word the NCO was loaded with. A rate change rescales the NCO after REACQUIRE entry, so
-  // no reference is kept then and VERIFY passes on lock alone.
-  logic               ref_load;
-  logic               ref_take;
-  logic               ref_mul_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [63:0] ref_mul_p;  // only the integer word is kept
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        [ 1:0] ref_inflight_r;
-  logic        [ 1:0] ref_inflight_nxt;
-  logic               ref_pend_r;
-  logic               ref_pend_nxt;
-  logic               ref_use_nxt;
-  logic               ref_ready_nxt;
-  logic        [31:0] ref_nxt;
+  // The word the NCO was loaded with, or the held word times RATE_RATIO after a rate epoch.
+  logic        ref_load;
+  logic        ref_rescale;
+  logic        ref_rescaled_r;
+  logic        ref_rescaled_nxt;
+  logic [ 5:0] ref_wait_nxt;
+  logic        ref_take;
+  logic        ref_pend_r;
+  logic        ref_pend_nxt;
+  logic        ref_use_nxt;
+  logic        ref_ready_nxt;
+  logic [31:0] ref_nxt;
 
-  assign ref_load = state_r == ST_ESTIMATE && state_nxt == ST_PULLIN;
+  assign ref_load    = state_r == ST_ESTIMATE && state_nxt == ST_PULLIN;
+  assign ref_rescale = nco_rescale_nxt;
 
-  bgm_acq_ctrl_mul u_ref_mul (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(ref_load),
-      .i_a    (i_est_freq),
-      .i_b    (i_nco_scale),
-      .o_valid(ref_mul_valid),
-      .o_p    (ref_mul_p)
-  );
+  // SHARED MULTIPLIER
+  // The reference loads come only with a state change or in REACQUIRE, and the check starts only
+  // in TRACK without one, so the two never compete. A start replaces the multiply in flight.
+  logic               ctrl_mul_start;
+  logic               mul_start;
+  logic signed [31:0] mul_a;
+  logic        [31:0] mul_b;
 
-  // Results arrive in order, so only the last of overlapping loads is taken.
-  assign ref_take = ref_mul_valid && ref_pend_r && ref_inflight_r == 2'd1;
+  assign ctrl_mul_start = ref_load || ref_rescale;
+  assign mul_start      = ctrl_mul_start || check_mul_start;
 
   always_comb begin
-    ref_inflight_nxt = ref_inflight_r + {1'b0, ref_load} - {1'b0, ref_mul_valid};
+    if (ref_load) begin
+      mul_a = i_est_freq;
+      mul_b = i_nco_scale;
+    end else if (ref_rescale) begin
+      mul_a = i_nco_freq;
+      mul_b = i_rate_ratio;
+    end else begin
+      mul_a = check_mul_a;
+      mul_b = check_mul_b;
+    end
+  end
+
+  bgm_acq_ctrl_mul u_mul (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(mul_start),
+      .i_a    (mul_a),
+      .i_b    (mul_b),
+      .o_valid(mul_valid),
+      .o_p    (mul_p)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mul_check_r <= 1'b0;
+    end else if (mul_start) begin
+      mul_check_r <= !ctrl_mul_start;
+    end
+  end
+
+  assign ref_take = mul_valid && !mul_check_r && ref_pend_r;
+
+  always_comb begin
     ref_pend_nxt     = ref_pend_r;
     ref_use_nxt      = ref_use_r;
     ref_ready_nxt    = ref_ready_r;
+    ref_rescaled_nxt = ref_rescaled_r;
+    ref_wait_nxt     = (ref_wait_r == '0) ? ref_wait_r : ref_wait_r - 1'b1;
     ref_nxt          = ref_r;
 
     if (ref_take) begin
       ref_pend_nxt  = 1'b0;
       ref_ready_nxt = 1'b1;
-      ref_nxt       = ref_mul_p[55:24];
+      ref_nxt       = ref_rescaled_r ? mul_p[61:30] : mul_p[55:24];
     end
 
-    if (ref_load) begin
-      ref_pend_nxt  = 1'b1;
-      ref_use_nxt   = 1'b1;
-      ref_ready_nxt = 1'b0;
-    end else if (state_nxt == ST_REACQUIRE && (state_change || nco_rescale_nxt)) begin
+    // The NCO shows its rescaled word 44 cycles after the decision. The rescaled reference is
+    // held back a little longer so that the compare never judges the old word.
+    if (ref_load || ref_rescale) begin
+      ref_pend_nxt     = 1'b1;
+      ref_use_nxt      = 1'b1;
+      ref_ready_nxt    = 1'b0;
+      ref_rescaled_nxt = ref_rescale;
+      ref_wait_nxt     = ref_rescale ? 6'(RESCALE_WAIT - 1) : '0;
+    end else if (state_nxt == ST_REACQUIRE && state_change && !fallback) begin
       ref_pend_nxt  = 1'b0;
-      ref_use_nxt   = !nco_rescale_nxt;
+      ref_use_nxt   = 1'b1;
       ref_ready_nxt = 1'b1;
+      ref_wait_nxt  = '0;
       ref_nxt       = nco_est_load_nxt ? est_word : i_nco_freq;
     end
 
@@ -424,6 +496,7 @@ module bgm_acq_ctrl
       ref_pend_nxt  = 1'b0;
       ref_use_nxt   = 1'b0;
       ref_ready_nxt = 1'b0;
+      ref_wait_nxt  = '0;
     end
   end
 
@@ -513,11 +586,13 @@ module bgm_acq_ctrl
       est_start_r     <= 1'b0;
       job_periodic_r  <= 1'b0;
       period_count_r  <= '0;
-      ref_inflight_r  <= '0;
       ref_pend_r      <= 1'b0;
       ref_use_r       <= 1'b0;
       ref_ready_r     <= 1'b0;
+      ref_rescaled_r  <= 1'b0;
+      ref_wait_r      <= '0;
       cmp_fill_r      <= '0;
+      fallback_ok_r   <= 1'b0;
     end else begin
       state_r         <= state_nxt;
       tick_count_r    <= tick_count_nxt;
@@ -540,11 +615,13 @@ module bgm_acq_ctrl
       est_start_r     <= est_start_nxt;
       job_periodic_r  <= job_periodic_nxt;
       period_count_r  <= period_count_nxt;
-      ref_inflight_r  <= ref_inflight_nxt;
       ref_pend_r      <= ref_pend_nxt;
       ref_use_r       <= ref_use_nxt;
       ref_ready_r     <= ref_ready_nxt;
+      ref_rescaled_r  <= ref_rescaled_nxt;
+      ref_wait_r      <= ref_wait_nxt;
       cmp_fill_r      <= cmp_fill_nxt;
+      fallback_ok_r   <= fallback_ok_nxt;
     end
   end
 
@@ -589,17 +666,31 @@ module bgm_acq_ctrl
   localparam logic [STAY_W-1:0] TIMED_BOUND =
       STAY_W'((2 ** TO_W - 1) * ((TICK_W > 0) ? (2 ** TICK_W - 1) : 1));
 
-  logic [STAY_W-1:0] stay_r;
-  logic              track_lost_r;
-  logic              idle_go_r;
+  // At most four timed states pass between entering the PULLIN, VERIFY and REACQUIRE chain and
+  // leaving it, unless a rate epoch restarts the chain.
+  localparam int CHAIN_W = STAY_W + 2;
+  localparam logic [CHAIN_W-1:0] CHAIN_BOUND = {TIMED_BOUND, 2'b11};  // 4 * (TIMED_BOUND + 1) - 1
+
+  logic [ STAY_W-1:0] stay_r;
+  logic [CHAIN_W-1:0] chain_r;
+  logic               in_chain;
+  logic               stay_chain;
+  logic               track_lost_r;
+  logic               idle_go_r;
+
+  assign in_chain = state_r inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE};
+  assign stay_chain = in_chain && state_nxt inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE} &&
+      !nco_rescale_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stay_r       <= '0;
+      chain_r      <= '0;
       track_lost_r <= 1'b0;
       idle_go_r    <= 1'b0;
     end else begin
       stay_r       <= state_change ? '0 : (stay_r == '1) ? stay_r : stay_r + 1'b1;
+      chain_r      <= !stay_chain ? '0 : (chain_r == '1) ? chain_r : chain_r + 1'b1;
       track_lost_r <= state_r == ST_TRACK && !lock && !hold_off;
       idle_go_r    <= state_r == ST_IDLE && i_enable && !i_clear;
     end
@@ -618,6 +709,10 @@ module bgm_acq_ctrl
   assert property (@(posedge i_clk) !i_rst_n || !(state_r == ST_HOLD && stay_r > TIMED_BOUND));
   ap_reacq_bound :
   assert property (@(posedge i_clk) !i_rst_n || !(state_r == ST_REACQUIRE && stay_r > TIMED_BOUND));
+  ap_chain_bound :
+  assert property (@(posedge i_clk) !i_rst_n || !(in_chain && chain_r > CHAIN_BOUND));
+  ap_mul_owner :
+  assert property (@(posedge i_clk) !i_rst_n || !(check_mul_start && (ctrl_mul_start || ref_pend_r)));
   ap_track_reaction :
   assert property (@(posedge i_clk) !i_rst_n || !(track_lost_r && state_r == ST_TRACK));
   ap_idle_exit :
@@ -648,8 +743,6 @@ module bgm_acq_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_timeout |-> $past(timeout))
   else $error("timeout event without a timeout");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ref_inflight_r != 2'd3)
-  else $error("more verify reference loads in flight than the multiplier holds");
 `endif
 `endif
 

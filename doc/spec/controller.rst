@@ -3,9 +3,8 @@ Acquisition controller
 
 The controller steps the demodulator through presence, estimate, pull-in, verify, track, hold and
 reacquire. It is ``bgm_acq_ctrl``, with the in-track estimate check in ``bgm_acq_ctrl_check`` and a
-pipelined 32 by 32 multiply in ``bgm_acq_ctrl_mul``. Two multipliers are placed, one in the check and
-one for the verify reference. It is event driven: its inputs are levels and
-pulses from the presence detector, the estimator, the two lock detectors, the Farrow and the ring, and
+shift-and-add 32 by 32 multiply in ``bgm_acq_ctrl_mul`` that the verify reference and the check share.
+It is event driven: its inputs are levels and pulses from the presence detector, the estimator, the two lock detectors, the Farrow and the ring, and
 its outputs are mode levels and one-cycle pulses to those units. Every state has a bound on the time it
 can hold, and a clear or a disable returns it to IDLE at once.
 
@@ -183,6 +182,10 @@ assumed. When ``i_clear`` is high or ``i_enable`` is low the next state is IDLE,
      - REACQUIRE
      - ``o_nco_rescale``
    * -
+     - no lock, fallback allowed (see below)
+     - REACQUIRE
+     -
+   * -
      - no lock
      - ESTIMATE
      - ``o_est_start``
@@ -255,6 +258,32 @@ Further rules:
   window wins. When an estimate
   result meets the ESTIMATE timeout, the result wins.
 
+Verify fallback
+^^^^^^^^^^^^^^^
+
+At 5 dB the loops can lock early in PULLIN on a timing lock that noise has produced, and then lose
+lock in VERIFY. A new estimate costs about 1.7 ms at 4 Mbps with 2,048 points, while the frequency
+reached in PULLIN is usually still good. A loss of lock in VERIFY therefore goes back to REACQUIRE
+when the estimate is recent. REACQUIRE loads nothing, so the loops pull in again from the frequency
+and ramp words that the NCO holds, and the verify reference is kept. The next VERIFY checks the
+frequency against the same estimate.
+
+The rule is kept in one flag:
+
+- It is set by every ``o_nco_est_load``, that is on the ESTIMATE to PULLIN step and on an in-track
+  false lock.
+- It is cleared by the fallback itself, by a rate epoch and on any step to a state other than
+  PULLIN, VERIFY or REACQUIRE (a clear or a disable included).
+
+A loss of lock in VERIFY takes the fallback only while the flag is set, so there is at most one
+fallback per estimate load. The estimate is then at most ``TO_PULLIN`` + ``TO_VERIFY`` old (or
+``TO_REACQ`` + ``TO_VERIFY`` after an in-track false lock), and at most four timed states pass
+between entering PULLIN, VERIFY or REACQUIRE from another state and leaving that group. Without a rate
+epoch the controller reaches TRACK or starts a new estimate within four state bounds, that is within
+4 · (T · max(``TICK_DIV``, 1) + 1) cycles with T the largest of ``TO_PULLIN``, ``TO_VERIFY`` and
+``TO_REACQ``. A rate epoch restarts the count. At the reset values the fallback adds at most
+``TO_VERIFY`` + ``TO_REACQ`` = 1 ms before the new estimate.
+
 Verify frequency check
 ^^^^^^^^^^^^^^^^^^^^^^
 
@@ -263,19 +292,27 @@ Costas loop that has locked to a wrong frequency (for example a quarter of the b
 any data is delivered. We keep a reference word R, in the same units as ``i_nco_freq``:
 
 - On the ESTIMATE to PULLIN step, R = (EST_FREQ · NCO_SCALE)[55:24], with ``i_est_freq`` and
-  ``i_nco_scale`` taken in the cycle of the decision. R is ready five cycles after that cycle. A new
+  ``i_nco_scale`` taken in the cycle of the decision. R is ready 34 cycles after that cycle. A new
   load before then replaces the pending one.
 - On entry to REACQUIRE after an in-track false lock, R is the converted estimate that the NCO is
   loaded with.
 - On entry to REACQUIRE from HOLD by its timeout, R is ``i_nco_freq`` in the cycle of the decision.
-- On entry to REACQUIRE by a rate epoch, and on a rate epoch in REACQUIRE, no reference is kept and
-  the next VERIFY passes on lock and window alone. The NCO rescales its frequency after that cycle, so
-  a word taken there would be stale.
+- On every rate epoch that pulses ``o_nco_rescale`` (in PULLIN, VERIFY, TRACK, HOLD or REACQUIRE),
+  R = (F · RATE_RATIO)[61:30], with F = ``i_nco_freq`` and ``i_rate_ratio`` taken in the cycle of the
+  decision. This is the rescale that the NCO applies to its own word, so R is the held frequency in
+  the units of the new rate. R is used from 48 cycles after the decision, because the NCO shows its
+  rescaled word 44 cycles after the decision (one cycle to ``o_nco_rescale`` and 43 in the NCO). The
+  NCO also scales its 24 fraction bits, so R can differ from the rescaled NCO word by up to 4 LSB.
+- A verify fallback keeps R, whether it is ready or still pending.
 - A clear or a disable drops the reference.
+
+``i_rate_ratio`` is ``RATE_RATIO`` (R_old / R_new, UQ2.30) from the pending configuration, as the NCO
+loads it at the epoch. The controller's multiplier serves one load at a time, and a new load replaces
+one still pending.
 
 The compare is a three-stage pipeline, with one 32-bit add in each stage: D = ``i_nco_freq`` − R (32-bit
 wrap), then abs(D), then abs(D) > ``FALSE_LOCK_THRESH``. It is valid once VERIFY has held for three cycles with
-R ready, and it then judges ``i_nco_freq`` of three cycles earlier. At the window, VERIFY waits for a
+R ready (after a rate epoch, from 48 cycles after the decision), and it then judges ``i_nco_freq`` of three cycles earlier. At the window, VERIFY waits for a
 valid compare. If abs(D) is at most ``FALSE_LOCK_THRESH`` it goes to TRACK as before. Otherwise it goes to
 ESTIMATE and pulses ``o_ev_false_lock``. When the reference was ready at entry, VERIFY therefore lasts
 at least four cycles, which every window of one microsecond or more already gives.
@@ -306,14 +343,14 @@ False lock, Doppler rate and ramp preload
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 A valid in-track result is converted to frequency-word units exactly as the NCO loads it:
-W = (EST_FREQ · NCO_SCALE)[55:24], with ``i_nco_scale`` taken in the cycle of ``i_est_done``. Five cycles
-after ``i_est_done`` the controller forms D = W − ``i_nco_freq`` (32-bit wrap), and in the seventh cycle it
-compares the magnitude of D with ``FALSE_LOCK_THRESH``. Above it, the loop has false-locked and the controller enters
-REACQUIRE in the eighth cycle with ``o_nco_est_load``, so the NCO restarts from this estimate. An invalid
-in-track result is ignored and not counted.
+W = (EST_FREQ · NCO_SCALE)[55:24], with ``i_nco_scale`` taken in the cycle of ``i_est_done``. 33 cycles
+after ``i_est_done`` the controller forms D = W − ``i_nco_freq`` (32-bit wrap), and 35 cycles after it
+compares the magnitude of D with ``FALSE_LOCK_THRESH``. Above it, the loop has false-locked and the
+controller enters REACQUIRE in the next cycle with ``o_nco_est_load``, so the NCO restarts from this
+estimate. An invalid in-track result is ignored and not counted.
 
 Otherwise W is kept, and when an earlier in-track result is kept as well, ``o_doppler_rate`` takes
-W − W_previous from the eighth cycle on. Its unit is one frequency-word LSB per estimate interval, which
+W − W_previous from 36 cycles after ``i_est_done`` on. Its unit is one frequency-word LSB per estimate interval, which
 is ``EST_PERIOD`` microseconds for periodic reruns. At 10 Mbps one LSB is 9.3 mHz, so 3 kHz/s over 8.192
 ms reads about 2,640. The history is dropped on leaving TRACK, on an invalid result and on a dropped
 period slot, and ``o_doppler_rate`` returns to 0 on ``i_clear``.
@@ -330,10 +367,26 @@ which needs no divider. The controller computes it as
    ramp = sat32(sat32((Δ · NCO_SCALE) >>> P) · 109,227 >>> 16)
 
 with P the index of the highest set bit of ``EST_PERIOD`` and 109,227 = 5/3 in Q1.16 (relative error
-3·10^-6). ``o_nco_ramp_load`` pulses with ``o_nco_ramp`` 19 cycles after ``i_est_done``. A period that is
+3·10^-6). ``o_nco_ramp_load`` pulses with ``o_nco_ramp`` 103 cycles after ``i_est_done``. A period that is
 not a power of two is rounded down to one, which overstates the ramp by up to a factor of two. A rerun
 on request starts the next period count afresh, so a periodic result that follows it spans the same
 interval to within one microsecond.
+
+The check takes one result at a time. A valid result that arrives while it is still working (up to
+103 cycles after the previous one) is ignored, which never happens with estimates that each take a
+full collection.
+
+Shared multiplier
+^^^^^^^^^^^^^^^^^
+
+``bgm_acq_ctrl_mul`` forms the signed-by-unsigned 64-bit product one multiplier bit per cycle, with a
+single 33-bit add in each cycle, so it needs no pipelining at 360 MHz. The result is valid 33 cycles
+after the start. A start replaces a multiply in flight, and only the latest start delivers a result.
+
+The controller starts it for the reference on the ESTIMATE to PULLIN step and on a rate epoch. The
+check starts it for W and twice for the ramp, and only in TRACK without a state change. The two
+never start together, and the check never starts while a reference load is pending. The formal proof
+covers both. A result goes to whichever of the two made the latest start.
 
 Bounds
 ^^^^^^
@@ -354,14 +407,17 @@ Bounds
        after a false-lock decision.
    * - IDLE
      - Left in the cycle after ``i_enable`` is high with ``i_clear`` low.
+   * - PULLIN, VERIFY and REACQUIRE together
+     - Left within four state bounds of entering the group, unless a rate epoch occurs (see the
+       verify fallback).
 
 Each bound is an assertion in the RTL, written as a clocked ``assert property`` of one expression over a
-cycles-in-state counter, so that both Verilator and the formal flow read it. ``formal/acq_ctrl`` proves
-all of them with ``abc pdr`` (an unbounded proof) on the controller with 3-bit timeouts and a 2-bit tick
-divider, where the timed bound is 7 · 3 = 21 cycles. The proof takes a few seconds, and lowering the
-stated bound by one cycle makes it fail. Run it with
-``cd formal/acq_ctrl && sby -f -d ../../build/formal_acq2 acq_ctrl.sby``. The bound was proved
-again, unchanged, with the verify frequency check in place.
+cycles-in-state or cycles-in-group counter, so that both Verilator and the formal flow read it.
+``formal/acq_ctrl`` proves all of them with ``abc pdr`` (an unbounded proof) on the controller with
+3-bit timeouts and a 2-bit tick divider. There a timed state is left within 7 · 3 + 1 = 22 cycles and
+the group within 4 · 22 = 88 cycles. Lowering the VERIFY bound or the group bound by one cycle makes
+the proof fail, and so does a fallback that leaves its flag set. The proof is run by
+``make formal FORMAL_SBY=formal/acq_ctrl/acq_ctrl.sby`` (13 assertions, 65 s on a loaded machine).
 
 Verification
 ^^^^^^^^^^^^
@@ -379,11 +435,46 @@ error at 10 Mbps, a rate epoch in TRACK and a periodic run with ramp preload, ch
 - Lock in PULLIN before the reference is ready with a zero window, where VERIFY waits for the compare.
 - VERIFY from REACQUIRE after a hold timeout, with the NCO moved by one word over the threshold (fails)
   and by exactly the threshold (passes).
-- VERIFY after a rate epoch, with the NCO far from the old word, which passes.
+- VERIFY after a rate epoch to half the bit rate, with the NCO at the rescaled word plus the
+  threshold and far from the old word, which passes.
+- A zero window after a rate epoch, with the NCO showing its rescaled word 44 cycles after the
+  decision, where VERIFY waits for the rescaled reference and passes.
+- A rate epoch followed by a loss of lock in REACQUIRE, with the NCO pulled one word beyond the
+  threshold from the rescaled word (fails, counted once) and exactly the threshold (passes).
 
-The bench fails on the controller without the check. Then 150,000 cycles of random inputs and 50,000 cycles of steady lock with
-periodic estimates run with resets in mid-traffic. The bench fails if any arc of the state table, any
-clear arc, a false lock or ten ramp preloads is missing.
+The verify fallback has three directed cases. A loss of lock in VERIFY after an estimate goes to
+REACQUIRE without a pulse, and a second loss goes to ESTIMATE with ``o_est_start``. A fallback whose
+REACQUIRE times out reaches ESTIMATE after exactly ``TO_REACQ`` ticks. A loss in VERIFY after a hold
+timeout goes straight to ESTIMATE.
+
+The bench fails on the controller without the verify check, and on the controller without the
+rescaled reference. Then 150,000 cycles of random inputs and 50,000 cycles of steady lock with
+periodic estimates run with resets in mid-traffic and a random ``RATE_RATIO``. The bench fails if any
+arc of the state table, any clear arc, a false lock, ten ramp preloads or ten verify fallbacks is
+missing.
+
+The multiplier checks every product against the simulator's own 64-bit product in the bench runs.
+
+.. list-table:: Results of the last runs
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Run
+     - Result
+     - Target
+   * - Cycle model, directed walk and random inputs
+     - passed, with 258 false locks, 17 ramp preloads and 472 verify fallbacks
+     - ``make unit-acq_ctrl``
+   * - Bounds, group bound and multiplier ownership, 13 assertions
+     - proved, unbounded
+     - ``make formal``
+   * - Acquisition at 4 Mbps and 5 dB, 16 seeds
+     - 16 of 16 in TRACK within 2.5 ms (1.90 to 2.29 ms after the onset). Seeds 0 and 15 take the
+       verify fallback and reach TRACK 2.17 and 2.01 ms after the onset.
+     - ``make top-acq``
+   * - Default top-level cases
+     - 18 of 18 passed
+     - ``make top-all``
 
 Known limits:
 
@@ -392,3 +483,8 @@ Known limits:
   with the bit rate, which also changes ``FARROW_RATIO`` or ``DLOG2``, and the rate epoch then sends the
   controller to REACQUIRE anyway.
 - The ramp preload assumes a power-of-two ``EST_PERIOD``.
+- The 48-cycle wait for the rescaled reference follows the NCO's rescale latency of 43 clocks. A
+  slower NCO rescale would let the compare judge the old word and fail a good lock.
+- A VERIFY entered straight after an estimate load or a rate epoch waits for its reference, up to
+  37 or 51 cycles after the decision. A ``TO_VERIFY`` shorter than that (a few ticks at a small
+  ``TICK_DIV``) ends such a VERIFY by its timeout. The reset values leave a wide margin.

@@ -4,10 +4,12 @@ module tb_acq_ctrl;
 
   localparam int WATCHDOG = 300000;
   localparam int RANDOM_CYCLES = 150000;
-  localparam int CHECK_AT = 7;  // cycles from i_est_done to the false-lock decision
-  localparam int RAMP_AT = 18;  // cycles from i_est_done to the ramp result
-  localparam int REF_AT = 5;  // cycles from the NCO load decision to the verify reference
+  localparam int MUL_AT = 33;  // cycles from a multiplier start to its result
+  localparam int CHECK_AT = MUL_AT + 2;  // cycles from i_est_done to the false-lock decision
+  localparam int RAMP_AT = 3 * MUL_AT + 3;  // cycles from i_est_done to the ramp result
+  localparam int REF_AT = MUL_AT + 1;  // cycles from the NCO load decision to the verify reference
   localparam int CMP_DEPTH = 3;  // cycles in VERIFY before the first frequency compare
+  localparam int RESCALE_AT = 48;  // cycles from a rate epoch to the rescaled reference
 
   // DUT
   logic                      clk = 1'b0;
@@ -31,6 +33,7 @@ module tb_acq_ctrl;
   logic        [INDEX_W-1:0] wr_index;
   logic        [       31:0] nco_freq;
   logic        [       31:0] nco_scale;
+  logic        [       31:0] rate_ratio;
 
   logic                      est_collect;
   logic                      est_start;
@@ -82,6 +85,7 @@ module tb_acq_ctrl;
       .i_wr_index     (wr_index),
       .i_nco_freq     (nco_freq),
       .i_nco_scale    (nco_scale),
+      .i_rate_ratio   (rate_ratio),
       .o_state        (state),
       .o_mark_set     (mark_set),
       .o_mark_clear   (mark_clear),
@@ -157,11 +161,19 @@ module tb_acq_ctrl;
   logic        [       31:0] m_nco_d2;
   logic        [       31:0] m_nco_d3;
   logic        [       31:0] m_thresh_prev;
+  logic                      m_fallback_ok;  // a loss of lock in VERIFY may go to REACQUIRE
+  int                        fallbacks = 0;
 
   function automatic logic signed [31:0] sat(longint value);
     if (value > 64'sd2147483647) return 32'sh7FFF_FFFF;
     if (value < -64'sd2147483648) return 32'sh8000_0000;
     return 32'(value);
+  endfunction
+
+  // Held word times RATE_RATIO (UQ2.30), as the NCO rescales it
+  function automatic logic [31:0] rescaled(logic [31:0] freq, logic [31:0] ratio);
+    longint product = longint'($signed(freq)) * longint'({32'd0, ratio});
+    return product[61:30];
   endfunction
 
   function automatic int log2_floor(logic [31:0] value);
@@ -192,6 +204,7 @@ module tb_acq_ctrl;
     m_ref_ready    = 1'b0;
     m_ref_wait     = 0;
     m_fill         = 0;
+    m_fallback_ok  = 1'b0;
   endtask
 
   task automatic m_step();
@@ -217,6 +230,7 @@ module tb_acq_ctrl;
     longint     product;
     logic       checked;
     logic       far;
+    logic       fallback;
 
     // compare history runs through reset
     far = $unsigned(m_nco_d3 - m_ref) > m_thresh_prev &&
@@ -242,6 +256,7 @@ module tb_acq_ctrl;
     checked  = !m_ref_use || m_fill == CMP_DEPTH;
 
     p        = '0;
+    fallback = 1'b0;
     next     = m_state;
     hold_off = rewind_busy || $signed(rd_index - m_live_index) < 0;
     lock_now = car_lock && tim_lock;
@@ -305,6 +320,9 @@ module tb_acq_ctrl;
           if (tim_epoch && rate_change) begin
             p.nco_rescale = 1'b1;
             next = ST_REACQUIRE;
+          end else if (!lock_now && m_fallback_ok) begin
+            fallback = 1'b1;
+            next = ST_REACQUIRE;
           end else if (!lock_now) begin
             next = ST_ESTIMATE;
           end else if (m_timer >= cfg.verify_window && checked && m_ref_use && far) begin
@@ -365,9 +383,14 @@ module tb_acq_ctrl;
       m_ref_wait  = REF_AT;
       m_ref_use   = 1'b1;
       m_ref_ready = 1'b0;
-    end else if (next == ST_REACQUIRE && (changed || p.nco_rescale)) begin
+    end else if (p.nco_rescale) begin
+      m_ref_next  = rescaled(nco_freq, rate_ratio);
+      m_ref_wait  = RESCALE_AT;
+      m_ref_use   = 1'b1;
+      m_ref_ready = 1'b0;
+    end else if (next == ST_REACQUIRE && changed && !fallback) begin
       m_ref_wait  = 0;
-      m_ref_use   = !p.nco_rescale;
+      m_ref_use   = 1'b1;
       m_ref_ready = 1'b1;
       m_ref       = p.nco_est_load ? m_word : nco_freq;
     end
@@ -376,6 +399,10 @@ module tb_acq_ctrl;
       m_ref_use   = 1'b0;
       m_ref_ready = 1'b0;
     end
+    if (p.nco_est_load) m_fallback_ok = 1'b1;
+    if (fallback || p.nco_rescale || !(next inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE}))
+      m_fallback_ok = 1'b0;
+    if (fallback) fallbacks++;
     if (changed || m_state != ST_VERIFY || !m_ref_ready) m_fill = 0;
     else if (m_fill < CMP_DEPTH) m_fill++;
 
@@ -417,12 +444,12 @@ module tb_acq_ctrl;
         m_cur_periodic = m_job_periodic;
       end
     end else begin
-      if (m_calc_age == 5) begin
+      if (m_calc_age == MUL_AT) begin
         product = longint'(m_est_freq_at_done) * longint'({32'd0, m_scale_at_done});
         m_word  = product[55:24];
         m_diff  = product[55:24] - nco_freq;
       end
-      if (m_calc_age == 6) m_delta = m_word - m_prev_word;
+      if (m_calc_age == MUL_AT + 1) m_delta = m_word - m_prev_word;
       if (m_calc_age == CHECK_AT) begin
         m_chain = 1'b0;
         if (!false_lock) begin
@@ -594,6 +621,7 @@ module tb_acq_ctrl;
     wr_index    = '0;
     nco_freq    = '0;
     nco_scale   = 32'd251658;
+    rate_ratio  = 32'h4000_0000;
   endtask
 
   task automatic default_cfg();
@@ -666,7 +694,7 @@ module tb_acq_ctrl;
     wait_state(ST_PULLIN, 3);
     expect_pulse("nco_est_load", nco_est_load);
     nco_freq = to_word(32'sd715_827_883, nco_scale);
-    step(5);
+    step(REF_AT - 4);  // reference ready before VERIFY
     car_lock = 1'b1;
     step(3);
     if (state != ST_PULLIN) $fatal(1, "VERIFY on carrier lock alone");
@@ -684,7 +712,7 @@ module tb_acq_ctrl;
     step();
     est_request = 1'b0;
     run_estimate(1'b1, 32'sd715_827_883);
-    step(20);
+    step(CHECK_AT + 13);
     if (state != ST_TRACK) $fatal(1, "left TRACK on a good estimate");
 
     // rerun, estimate 40 kHz away at 10 Mbps: false lock
@@ -692,7 +720,7 @@ module tb_acq_ctrl;
     step();
     est_request = 1'b0;
     run_estimate(1'b1, 32'sd715_827_883 + 32'sd286_331_153);
-    wait_state(ST_REACQUIRE, 12);
+    wait_state(ST_REACQUIRE, CHECK_AT + 5);
     expect_pulse("ev_false_lock", ev_false_lock);
     expect_pulse("nco_est_load", nco_est_load);
     expect_pulse("mark_clear", mark_clear);
@@ -788,9 +816,31 @@ module tb_acq_ctrl;
     wait_state(ST_VERIFY, 3);
     step(2);
     tim_lock = 1'b0;
+    wait_state(ST_REACQUIRE, 2);
+    if (ev_timeout || ev_false_lock || est_start || nco_est_load || nco_rescale || mark_clear ||
+        mark_set || mark_oldest)
+      $fatal(1, "pulse on the verify fallback");
+    step(3);
+    tim_lock = 1'b1;
+    wait_state(ST_VERIFY, 2);
+    step(2);
+    tim_lock = 1'b0;
     wait_state(ST_ESTIMATE, 2);
     if (ev_timeout) $fatal(1, "verify loss counted as a timeout");
+    expect_pulse("est_start", est_start);
+
+    // verify fallback, then the reacquire timeout starts an estimate
     tim_lock = 1'b1;
+    run_estimate(1'b1, 32'sd5);
+    wait_state(ST_VERIFY, 5);
+    step(2);
+    set_lock(1'b0);
+    wait_state(ST_REACQUIRE, 2);
+    t0 = cycle;
+    wait_state(ST_ESTIMATE, 60);
+    expect_pulse("ev_timeout", ev_timeout);
+    if (cycle - t0 != 14 * 3 + 1) $fatal(1, "reacquire after a fallback took %0d cycles", cycle - t0);
+    set_lock(1'b1);
     cfg.verify_window = 16'd40;
     run_estimate(1'b1, 32'sd5);
     wait_state(ST_VERIFY, 5);
@@ -811,29 +861,34 @@ module tb_acq_ctrl;
     tim_epoch   = 1'b0;
     rate_change = 1'b0;
     if (state != ST_REACQUIRE || !nco_rescale || !mark_clear) $fatal(1, "rate change");
+    set_lock(1'b0);
+    step(20);
+    set_lock(1'b1);
     wait_state(ST_TRACK, 40);
 
     // periodic estimates with ramp preload: rate and ramp from two estimates
     cfg.est_periodic = 1'b1;
     cfg.ramp_preload = 1'b1;
     cfg.false_lock_thresh = 32'hFFFF_FFFF;
+    cfg.est_period = 32'd64;  // longer than the check sequence
     for (int n = 0; n < 3; n++) begin
       run_estimate(1'b1, 32'sd715_827_883 + n * 32'sd71_583);
     end
-    step(30);
+    step(RAMP_AT + 10);
     if (doppler_rate != $signed(
             to_word(32'sd715_971_049, nco_scale) - to_word(32'sd715_899_466, nco_scale)
         ))
       $fatal(1, "doppler rate %0d", doppler_rate);
     if (ramp_loads != 2) $fatal(1, "%0d ramp preloads, expected 2", ramp_loads);
     // 5/3 * delta * NCO_SCALE / EST_PERIOD in F_ext LSB per sample, within the 5/3 rounding
-    ideal_ramp = longint'(doppler_rate) * 251658 * 5 / 3 / 16;
+    ideal_ramp = longint'(doppler_rate) * 251658 * 5 / 3 / longint'(cfg.est_period);
     if (last_ramp - ideal_ramp > ideal_ramp / 50000 + 2 ||
         ideal_ramp - last_ramp > ideal_ramp / 50000 + 2)
       $fatal(1, "ramp preload %0d for rate %0d", last_ramp, doppler_rate);
     cfg.est_periodic = 1'b0;
     cfg.ramp_preload = 1'b0;
     cfg.false_lock_thresh = 32'd2_147_484;
+    cfg.est_period = 32'd16;
 
     // clear from TRACK
     clear = 1'b1;
@@ -857,6 +912,7 @@ module tb_acq_ctrl;
     run_estimate(1'b1, freq);
     wait_state(ST_PULLIN, 3);
     nco_freq = to_word(freq, nco_scale) + offset;
+    step(REF_AT);  // reference ready before VERIFY
     set_lock(1'b1);
     wait_state(ST_VERIFY, 3);
   endtask
@@ -864,6 +920,7 @@ module tb_acq_ctrl;
   task automatic verify_check();
     int t0;
     int count;
+    logic [31:0] held;
     logic [31:0] thresh = cfg.false_lock_thresh;
 
     // exactly at the threshold: TRACK
@@ -892,7 +949,7 @@ module tb_acq_ctrl;
     wait_state(ST_VERIFY, 3);
     step();
     if (state != ST_VERIFY) $fatal(1, "VERIFY left before the frequency compare");
-    wait_state(ST_ESTIMATE, 12);
+    wait_state(ST_ESTIMATE, REF_AT + 6);
     expect_pulse("ev_false_lock", ev_false_lock);
     cfg.verify_window = 16'd4;
     enable = 1'b0;
@@ -912,6 +969,19 @@ module tb_acq_ctrl;
     enable = 1'b0;
     step(2);
 
+    // a loss in VERIFY after a hold timeout has no recent estimate to fall back on
+    acquire(32'sd400_000_000);
+    set_lock(1'b0);
+    wait_state(ST_HOLD, 2);
+    wait_state(ST_REACQUIRE, 40);
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    step(2);
+    set_lock(1'b0);
+    wait_state(ST_ESTIMATE, 2);
+    enable = 1'b0;
+    step(2);
+
     // the same with the NCO moved by exactly the threshold: TRACK
     acquire(32'sd400_000_000);
     set_lock(1'b0);
@@ -924,15 +994,84 @@ module tb_acq_ctrl;
     wait_state(ST_TRACK, 40);
     expect_pulse("ev_lock", ev_lock);
 
-    // VERIFY after a rate change is not checked against the old word
+    // rate change to half the bit rate: VERIFY checks against the held word times RATE_RATIO,
+    // not against the old word
+    rate_ratio  = 32'h8000_0000;
+    held        = nco_freq;
     rate_change = 1'b1;
     tim_epoch   = 1'b1;
     step();
     tim_epoch   = 1'b0;
     rate_change = 1'b0;
-    if (state != ST_REACQUIRE) $fatal(1, "rate change");
-    nco_freq = nco_freq + 32'd100_000_000;
+    if (state != ST_REACQUIRE || !nco_rescale) $fatal(1, "rate change");
+    nco_freq = rescaled(held, rate_ratio) + thresh;
+    set_lock(1'b0);
+    step(20);
+    set_lock(1'b1);
     wait_state(ST_TRACK, 40);
+    expect_pulse("ev_lock", ev_lock);
+
+    // zero window, NCO showing the rescaled word 44 cycles after the decision: the compare
+    // waits for it
+    cfg.verify_window = 16'd0;
+    rate_ratio  = 32'h2000_0000;
+    held        = nco_freq;
+    rate_change = 1'b1;
+    tim_epoch   = 1'b1;
+    step();
+    tim_epoch   = 1'b0;
+    rate_change = 1'b0;
+    set_lock(1'b0);
+    step(20);
+    set_lock(1'b1);
+    step(23);
+    if (state != ST_VERIFY) $fatal(1, "VERIFY left before the rescaled reference");
+    nco_freq = rescaled(held, rate_ratio) - thresh;
+    wait_state(ST_TRACK, 20);
+    cfg.verify_window = 16'd4;
+
+    // rate change followed by a loss of lock, the loop pulled one word past the threshold:
+    // ESTIMATE with a false lock
+    count       = false_locks;
+    rate_ratio  = 32'h5555_5555;
+    held        = nco_freq;
+    rate_change = 1'b1;
+    tim_epoch   = 1'b1;
+    step();
+    tim_epoch   = 1'b0;
+    rate_change = 1'b0;
+    set_lock(1'b0);
+    step(20);
+    if (state != ST_REACQUIRE) $fatal(1, "left REACQUIRE without lock");
+    nco_freq = rescaled(held, rate_ratio) + thresh + 1;
+    step(10);
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    wait_state(ST_ESTIMATE, 40);
+    expect_pulse("ev_false_lock", ev_false_lock);
+    step();
+    if (false_locks != count + 1) $fatal(1, "rescaled verify failure not counted once");
+
+    // the same within the threshold: TRACK
+    enable = 1'b0;
+    step(2);
+    acquire(-32'sd300_000_000);
+    rate_ratio  = 32'h6000_0000;
+    held        = nco_freq;
+    rate_change = 1'b1;
+    tim_epoch   = 1'b1;
+    step();
+    tim_epoch   = 1'b0;
+    rate_change = 1'b0;
+    set_lock(1'b0);
+    step(20);
+    nco_freq = rescaled(held, rate_ratio) - thresh;
+    step(10);
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    wait_state(ST_TRACK, 40);
+    expect_pulse("ev_lock", ev_lock);
+    rate_ratio = 32'h4000_0000;
 
     // clear from HOLD, so that the clear arc of every state is taken whatever the random run does
     set_lock(1'b0);
@@ -973,6 +1112,7 @@ module tb_acq_ctrl;
       if (($urandom % 5000) == 0) enable = !enable;
       else if (!enable && ($urandom % 50) == 0) enable = 1'b1;
       nco_freq = to_word(est_freq, nco_scale) + 32'(($urandom % (steady ? 2 : 8)) * 400_000);
+      if (($urandom % 400) == 0) rate_ratio = $urandom;
       if (($urandom % 500) == 0 && state != ST_TRACK) begin
         cfg.tick_div     = 16'($urandom % 5);
         cfg.est_periodic = steady || 1'($urandom);
@@ -1030,9 +1170,11 @@ module tb_acq_ctrl;
         transitions[ST_HOLD][ST_TRACK] == 0 || transitions[ST_HOLD][ST_REACQUIRE] == 0 ||
         transitions[ST_REACQUIRE][ST_VERIFY] == 0 || transitions[ST_REACQUIRE][ST_ESTIMATE] == 0)
       $fatal(1, "a transition of the state table was never taken");
-    if (false_locks == 0 || ramp_loads < 10)
-      $fatal(1, "false locks %0d, ramp loads %0d", false_locks, ramp_loads);
-    $display("false locks %0d, ramp preloads %0d", false_locks, ramp_loads);
+    if (false_locks == 0 || ramp_loads < 10 || fallbacks < 10)
+      $fatal(1, "false locks %0d, ramp loads %0d, verify fallbacks %0d", false_locks, ramp_loads,
+             fallbacks);
+    $display("false locks %0d, ramp preloads %0d, verify fallbacks %0d", false_locks, ramp_loads,
+             fallbacks);
     $display("transitions seen:");
     for (int a = 0; a < 8; a++) begin
       for (int b = 0; b < 8; b++) begin
