@@ -196,7 +196,8 @@ abort is shorter, and its last beat is padded with soft value 0.
        threshold
    * - 8
      - NOTRACK
-     - The controller was not in TRACK (for example in HOLD) for some bit of the frame
+     - The controller was not in TRACK (for example in HOLD), or the carrier or timing lock detector
+       was low, for some bit of the frame
    * - 10:9
      - ROT
      - Rotation of the leading marker: 0 as sent, 1 inverted, 2 odd bits inverted, 3 even bits

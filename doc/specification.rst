@@ -172,7 +172,8 @@ follow it.
      - Bits of this sample may be delivered (controller in TRACK or HOLD, not a settle pass)
    * - notrack
      - replay
-     - The controller was not in TRACK when the ring read this sample
+     - The controller was not in TRACK, or the carrier or timing lock detector was low, when the ring
+       read this sample
    * - settle, rewind
      - replay
      - Settle pass of a rewind, and first sample after a reader jump

@@ -50,7 +50,7 @@ package bgm_pkg;
     logic strobe;  // on-time bit instant, set by the Farrow
     logic rewind;  // first sample after a ring reader jump
     logic settle;  // settle pass of a rewind, loop integrators frozen
-    logic notrack;  // controller was not in TRACK when the ring read this sample
+    logic notrack;  // not in TRACK, or a lock detector low, when the ring read this sample
     logic dlv;  // bits from this sample may be delivered
     logic epoch;  // first sample of a configuration epoch
     logic gap;  // ring overrun dropped samples before this one

@@ -27,6 +27,8 @@ module bgm_replay
     input  logic                        i_rewind_req,
     input  logic                        i_deliver,
     input  logic                        i_track,
+    input  logic                        i_car_lock,
+    input  logic                        i_tim_lock,
     output logic                        o_rewind_busy,
     output logic                        o_rewind_done,
     output logic                        o_overrun,
@@ -156,6 +158,7 @@ module bgm_replay
   logic push;
   logic settle;
   logic dlv;
+  logic notrack;
   logic [INDEX_W-1:0] rd_adv;
   logic [INDEX_W-1:0] oldest_index;
   logic [INDEX_W-1:0] floor_index;
@@ -251,6 +254,11 @@ module bgm_replay
 
     take = i_rd_take;
     dlv = i_deliver && !settle;
+
+    // The controller ignores a loss of lock while replaying, so the lock levels are taken here
+    // directly. Bits read with either detector low are flagged even though the state is TRACK.
+    notrack = !i_track || !i_car_lock || !i_tim_lock;
+
     rd_adv = rd_index_r + INDEX_W'(take);
     pop = ({1'b0, offset} + {1'b0, take}) >= 3'd4;
 
@@ -265,7 +273,7 @@ module bgm_replay
     o_rd_smp0.flags.rewind = rewind_pend_r;
     o_rd_smp0.flags.settle = settle;
     o_rd_smp0.flags.dlv = dlv;
-    o_rd_smp0.flags.notrack = !i_track;
+    o_rd_smp0.flags.notrack = notrack;
 
     o_rd_smp1 = '0;
     o_rd_smp1.i = slot1.i;
@@ -274,7 +282,7 @@ module bgm_replay
     o_rd_smp1.flags.epoch = slot1.epoch;
     o_rd_smp1.flags.settle = settle;
     o_rd_smp1.flags.dlv = dlv;
-    o_rd_smp1.flags.notrack = !i_track;
+    o_rd_smp1.flags.notrack = notrack;
   end
 
   // MARK AND REWIND CONTROL

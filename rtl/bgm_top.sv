@@ -239,6 +239,8 @@ module bgm_top
     .i_rewind_req   (rewind_req),
     .i_deliver      (deliver),
     .i_track        (track),
+    .i_car_lock     (car_lock),
+    .i_tim_lock     (tim_lock),
     .o_rewind_busy  (rewind_busy),
     .o_rewind_done  (rewind_done),
     .o_overrun      (ring_overrun),

@@ -116,7 +116,7 @@ sample has been taken.
    * - dlv
      - ``i_deliver`` and not settle.
    * - notrack
-     - Not ``i_track``.
+     - ``i_track`` low, or ``i_car_lock`` or ``i_tim_lock`` low.
    * - settle
      - The sample belongs to the settle pass of a rewind.
    * - rewind
@@ -126,6 +126,20 @@ sample has been taken.
 
 The first undelivered sample is one past the last sample taken with dlv set, or 0 if none has
 been delivered since the clear.
+
+The controller ignores a loss of lock while the reader replays after a rewind, and stays in TRACK
+until the reader is back at the live point. The ring therefore takes the two lock levels
+(``i_car_lock``, ``i_tim_lock``) directly into notrack. A bit read with either detector low
+flags its frame NOTRACK, as a bit read in HOLD does. We use NOTRACK rather than LOWQ because its
+frame status already stands for loops that are not known to be locked, while LOWQ belongs to the
+detector's quality measure. Outside replay a lock loss in TRACK moves the controller to HOLD one clock later,
+so the lock terms change nothing there but that one clock.
+
+Note that the lock levels judge samples read earlier. With the suggested settings the carrier detector
+averages over 64 bits and the timing detector decides at the end of each 256-bit window, while the
+frame status reaches back only ``FLAG_LAG`` = 256 bits. The first bits of a fade are therefore
+left to LOWQ from the detector, and this flag covers the stretch in which the loops have lost
+lock.
 
 Mark
 ----

@@ -20,7 +20,9 @@ module fv_replay
     input logic                 i_mark_oldest,
     input logic                 i_rewind_req,
     input logic                 i_deliver,
-    input logic                 i_track
+    input logic                 i_track,
+    input logic                 i_car_lock,
+    input logic                 i_tim_lock
 );
 
   logic [1:0] rd_count;
@@ -56,6 +58,8 @@ module fv_replay
       .i_rewind_req   (i_rewind_req),
       .i_deliver      (i_deliver),
       .i_track        (i_track),
+      .i_car_lock     (i_car_lock),
+      .i_tim_lock     (i_tim_lock),
       .o_rewind_busy  (rewind_busy),
       .o_rewind_done  (rewind_done),
       .o_overrun      (overrun),

@@ -43,6 +43,8 @@ module tb_replay_env
   logic rewind_req;
   logic deliver;
   logic track;
+  logic car_lock;
+  logic tim_lock;
   logic rewind_busy;
   logic rewind_done;
   logic overrun;
@@ -73,6 +75,8 @@ module tb_replay_env
       .i_rewind_req   (rewind_req),
       .i_deliver      (deliver),
       .i_track        (track),
+      .i_car_lock     (car_lock),
+      .i_tim_lock     (tim_lock),
       .o_rewind_busy  (rewind_busy),
       .o_rewind_done  (rewind_done),
       .o_overrun      (overrun),
@@ -160,6 +164,7 @@ module tb_replay_env
   int n_reset;
   int n_drain;
   int n_lost_clean;  // lost-head rewinds with a free-running reader
+  longint n_unlocked;  // samples presented in TRACK with a lock detector low
 
   task automatic fail(input string msg);
     $fatal(1, "[replay %0d] cycle %0t: %s (rd %0d wr %0d state %0d)", DEPTH, $time, msg, r_rd,
@@ -375,7 +380,7 @@ module tb_replay_env
     flags.rewind = first && r_rew;
     flags.settle = (r_state == M_SETTLE);
     flags.dlv = deliver && (r_state != M_SETTLE);
-    flags.notrack = !track;
+    flags.notrack = !track || !car_lock || !tim_lock;
     if (index >= r_wr) fail("sample presented before it was written");
     if (smp.i != RING_W'(index)) fail($sformatf("sample I %0d for index %0d", smp.i, index));
     if (smp.q != RING_W'(index >> RING_W)) fail($sformatf("sample Q for index %0d", index));
@@ -394,6 +399,7 @@ module tb_replay_env
     if ((r_state == M_SETTLE) && (count > r_settle_left)) fail("settle pass overran");
     if (r_rd + count > r_commit * 4) fail("uncommitted sample presented");
     if (count >= 1) check_sample(rd_smp0, r_rd, 1'b1);
+    if ((count >= 1) && track && !(car_lock && tim_lock)) n_unlocked++;
     if (count >= 2) check_sample(rd_smp1, r_rd + 1, 1'b0);
 
     // Progress whenever a committed sample waits and reading is allowed
@@ -460,6 +466,8 @@ module tb_replay_env
     if (deliver_request >= 0) deliver = deliver_request[0];
     deliver_request = -1;
     if (chance(5)) track = !track;
+    if (chance(car_lock ? 3 : 20)) car_lock = !car_lock;
+    if (chance(tim_lock ? 3 : 20)) tim_lock = !tim_lock;
     cfg.replay_en = !chance(30);
     cfg.dlog2 = chance(30) ? 3'd0 : 3'(1 + rand_below(6));
     settle_len = 16'(rand_below(4) == 0 ? 0 : rand_below(settle_pick + 1));
@@ -661,6 +669,8 @@ module tb_replay_env
     rewind_req = 1'b0;
     deliver = 1'b0;
     track = 1'b0;
+    car_lock = 1'b0;
+    tim_lock = 1'b0;
     ref_reset();
     repeat (3) @(negedge i_clk);
     rst_n = 1'b1;
@@ -676,8 +686,9 @@ module tb_replay_env
              DEPTH, n_pass2, n_epoch_carry, n_take2, n_dlv);
     $display("[replay %0d] clears %0d, resets %0d, drains %0d, clean lost heads %0d", DEPTH,
              n_clear, n_reset, n_drain, n_lost_clean);
+    $display("[replay %0d] presented in TRACK without lock %0d", DEPTH, n_unlocked);
     if ((n_overrun == 0) || (n_pass2 == 0) || (n_head_lost == 0) || (n_drain == 0) ||
-        (n_take2 == 0) || (n_lost_clean == 0)) begin
+        (n_take2 == 0) || (n_lost_clean == 0) || (n_unlocked == 0)) begin
       fail("a required event was never reached");
     end
 
