@@ -144,7 +144,8 @@ lock.
 Mark
 ----
 
-The mark is an absolute index with a valid bit. It records where a rewind should start.
+The mark is an absolute index with a valid bit. It records where a rewind should start. With it
+the ring keeps the lead, the distance from the mark to the presence decision it was backdated from.
 
 .. list-table::
    :header-rows: 1
@@ -152,9 +153,11 @@ The mark is an absolute index with a valid bit. It records where a rewind should
    * - Request
      - Effect at the next clock edge
    * - ``i_mark_set``
-     - mark = ``o_wr_index`` minus ``i_mark_backdate``, or 0 if that is negative. Valid.
+     - mark = ``o_wr_index`` minus ``i_mark_backdate``, or 0 if that is negative. Valid. The lead
+       is ``i_mark_backdate``.
    * - ``i_mark_oldest``
-     - mark = the later of the oldest sample in the RAM and the first undelivered sample. Valid.
+     - mark = the later of the oldest sample in the RAM and the first undelivered sample. Valid. The
+       lead is 0.
    * - ``i_mark_clear``
      - Not valid.
    * - ``i_rewind_req`` with no rewind running
@@ -171,7 +174,11 @@ Two-pass rewind
 A rewind is started by an ``i_rewind_req`` pulse while no rewind is running. It takes place only
 if the mark is valid, ``replay_en`` is set and ``dlog2`` is at least 1 (both from ``i_cfg``).
 Otherwise ``o_rewind_done`` pulses in the next clock and nothing else happens. Requests made while
-``o_rewind_busy`` is high are ignored. ``i_settle_len`` is sampled with the request.
+``o_rewind_busy`` is high are ignored.
+
+The settle pass has *S* samples, with *S* = ``i_settle_len`` plus the lead of the mark, limited to
+65,535. *S* is 0 when ``i_settle_len`` is 0. ``i_settle_len`` is sampled with the request, and the
+lead is the one held before that clock.
 
 With the request in clock *t*, the sequence is as follows:
 
@@ -179,13 +186,13 @@ With the request in clock *t*, the sequence is as follows:
    ``o_rewind_busy`` is high from here until pass 2 starts, and ``o_rd_count`` is 0 in this
    clock and the next.
 #. Clock *t*\ +2: the target is clamped to the floor. The floor is sample
-   4(*c* − 16,384 + 2 + *L*), or 0 while that is negative, where *L* is ``i_settle_len``/4
-   rounded down and limited to 8,192 words (half the ring). It lies two words plus the settle
+   4(*c* − 16,384 + 2 + *L*), or 0 while that is negative, where *L* is *S*/4 rounded down and
+   limited to 8,192 words (half the ring). It lies two words plus the settle
    pass above the oldest word in the RAM. If the target is below the floor it is raised to the
    floor, the head is lost, and ``o_head_lost`` pulses in clock *t*\ +3. The reader jumps to the
    target. If an overrun moves the reader in this clock, the clamp is retried in the next clock.
-#. Pass 1 (settle): the reader presents ``i_settle_len`` samples from the target, all with settle
-   set and dlv clear, the first with rewind set. ``o_rd_count`` never runs past the end of the
+#. Pass 1 (settle): the reader presents *S* samples from the target, all with settle set and dlv
+   clear, the first with rewind set. ``o_rd_count`` never runs past the end of the
    pass.
 #. In the clock after the last settle sample is taken, the reader jumps to the target again.
 #. Pass 2: ``o_rewind_done`` pulses and ``o_rewind_busy`` drops in the next clock. The first
@@ -199,6 +206,16 @@ writer ends in the overrun described below.
 With ``i_settle_len`` = 0, pass 1 is skipped. The jump in clock *t*\ +2 is then the pass-2 jump,
 and ``o_rewind_done`` pulses in clock *t*\ +3.
 
+The lead keeps the settle pass on signal at low bit rates. The mark lies up to one presence window
+before the onset, and at 1 Mbps that window (1,024 samples at the suggested setting, 182 µs at
+5.625 MS/s) is longer than a settle pass of 100 µs (562 samples). Without the lead the whole settle
+pass could be noise, and pass 2 would then re-acquire the onset with the track gains. With it, the
+pass ends at least ``i_settle_len`` samples past the presence decision. The signal is
+present from the onset, which is before the decision, so at least the last ``i_settle_len``
+samples of the pass carry signal. Delivery still starts at the mark, so no bit after the onset is
+lost. The NCO and the Farrow restart pass 2 from their own settle-pass start and net correction,
+whatever the length of the pass. A blind-retry mark has no presence decision, and its lead is 0.
+
 The first undelivered sample never moves back, and the target is never before it, so the
 indices of samples read with dlv set strictly increase across rewinds.
 
@@ -206,9 +223,9 @@ During pass 1 the target word is protected as if the reader were still on it. If
 reaches it, the overrun ends the rewind: ``o_rewind_done`` pulses together with ``o_overrun``,
 the reader continues live from the restart point, and the next sample carries gap but not
 rewind. The floor keeps the settle pass clear of the writer after a lost head. With D of 2 or
-more and ``i_settle_len`` up to 32,768, a consumer that takes one sample per clock ends pass 1
-before the writer has used half of the room above the floor, so an abort needs a consumer that
-holds the reader back.
+more, a consumer that takes one sample per clock ends pass 1 before the writer has filled the room
+above the floor, which is at least min(*S*, 32,768) samples while the writer adds at most *S*/2.
+An abort therefore needs a consumer that holds the reader back.
 
 The floor is added up in clock *t*\ +1 and then advanced with every commit, so the clamp
 compare in clock *t*\ +2 has no adder in front of it. At the minimum depth of 16 samples the
