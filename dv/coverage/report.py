@@ -76,6 +76,7 @@ PLAN_ROWS = [
     "rate_change",
     "dropout",
     "noise",
+    "disable",
     "apb",
 ]
 

@@ -13,6 +13,9 @@ module bgm_tb_cover (
   logic irq_read;
   logic soft_reset_write;
   logic commit_write;
+  logic ctrl_write;
+  logic disable_write;
+  logic enabled_r;  // ENABLE last written as 1
   bgm_state_e status_state;
 
   assign apb_done = tb_if.psel && tb_if.penable && tb_if.pready;
@@ -22,6 +25,8 @@ module bgm_tb_cover (
   assign irq_read = apb_done && !tb_if.pwrite && tb_if.paddr == REG_IRQ_STATUS;
   assign commit_write = apb_done && tb_if.pwrite && tb_if.paddr == REG_CTRL &&
       tb_if.pwdata[CTRL_COMMIT];
+  assign ctrl_write = apb_done && tb_if.pwrite && tb_if.paddr == REG_CTRL && !tb_if.pslverr;
+  assign disable_write = ctrl_write && !tb_if.pwdata[CTRL_ENABLE] && enabled_r;
   assign status_state = bgm_state_e'(tb_if.prdata[STATUS_STATE_LSB+:3]);
 
   // FRAME ENDS
@@ -31,19 +36,23 @@ module bgm_tb_cover (
 
   // HISTORY
   // A hardware reset clears the history. A backward step of the ring reader counts as a rewind
-  // only in VERIFY or TRACK, because a soft reset may also move the reader.
+  // only in VERIFY or TRACK, because a soft reset may also move the reader, and a drop to index 0
+  // is the clear of a soft reset or disable. A rewind jumps back twice, once for the settle pass
+  // and once for delivery, so the point keeps the index of the first jump.
   bgm_state_e last_state_r;  // state of the last STATUS read
   logic state_known_r;
   logic hold_from_track_r;  // HOLD entered from TRACK and not left yet
   logic close_pending_r;  // soft reset written, no frame closed since
   logic commit_pending_r;  // commit written after the first poll, not yet seen applied
   logic rst_n_d;
+  logic disable_write_d;
   logic rewound_r;  // ring reader jumped back and has not passed the jump point again
   logic [INDEX_W-1:0] jump_from_r;
   logic [INDEX_W-1:0] rd_index_d;
 
   always_ff @(posedge clk) begin
     rst_n_d <= tb_if.rst_n;
+    disable_write_d <= disable_write;
     rd_index_d <= ring_rd_index;
     if (!tb_if.rst_n) begin
       last_state_r      <= ST_IDLE;
@@ -53,11 +62,14 @@ module bgm_tb_cover (
       commit_pending_r  <= 1'b0;
       rewound_r         <= 1'b0;
       jump_from_r       <= '0;
+      enabled_r         <= 1'b0;
     end else begin
-      if (soft_reset_write) rewound_r <= 1'b0;
+      if (ctrl_write) enabled_r <= tb_if.pwdata[CTRL_ENABLE];
+      if (soft_reset_write || disable_write || (ring_rd_index == '0 && rd_index_d != '0))
+        rewound_r <= 1'b0;
       else if (ring_rd_index < rd_index_d && last_state_r inside {ST_VERIFY, ST_TRACK}) begin
-        rewound_r   <= 1'b1;
-        jump_from_r <= rd_index_d;
+        rewound_r <= 1'b1;
+        if (!rewound_r) jump_from_r <= rd_index_d;
       end else if (ring_rd_index >= jump_from_r) rewound_r <= 1'b0;
       if (status_read) begin
         state_known_r <= 1'b1;
@@ -146,6 +158,8 @@ module bgm_tb_cover (
   cover property (@(posedge clk) frame_end && close_pending_r && tb_if.tuser[USER_ABORT]);
   c_hw_reset_first_cycle_access :
   cover property (@(posedge clk) !rst_n_d && tb_if.rst_n && tb_if.psel && !tb_if.penable);
+  c_disable_first_cycle_access :
+  cover property (@(posedge clk) disable_write_d && tb_if.psel && !tb_if.penable);
   c_rate_change_commit_applied :
   cover property (@(posedge clk)
       status_read && commit_pending_r && !tb_if.prdata[STATUS_COMMIT_BUSY]);
