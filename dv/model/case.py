@@ -15,6 +15,16 @@ import scenario
 
 US = gmsk.F_CLK * 1e-6  # clocks per microsecond
 
+# Bit positions of TUSER, IRQ_STATUS and STATUS, and the controller state codes
+USER_BITS = {"ABORT": 0, "SLIP": 1, "MISSED": 2, "OVR": 3, "GAP": 4, "LOWQ": 5, "PARITY": 6, "EXCURSION": 7,
+             "NOTRACK": 8}
+IRQ_BITS = {"LOCK": 0, "LOCK_LOSS": 1, "SLIP": 2, "OVERFLOW": 3, "OVR_BURST": 4, "FRAME_LOCK": 5, "FRAME_LOSS": 6,
+            "FALSE_LOCK": 7, "EST_FAIL": 8, "TIMEOUT": 9, "EST_DONE": 10, "HEAD_LOST": 11, "COMMIT_DONE": 12,
+            "CLOSE_DONE": 13}
+STATUS_BITS = {"PRESENCE": 3, "CAR_LOCK": 4, "TIM_LOCK": 5, "FRAME_LOCK": 6, "BUSY": 7, "COMMIT_BUSY": 8,
+               "REWIND": 9}
+STATES = {"IDLE": 0, "PRESENCE": 1, "ESTIMATE": 2, "PULLIN": 3, "VERIFY": 4, "TRACK": 5, "HOLD": 6, "REACQUIRE": 7}
+
 
 def to_sample(seconds):
     return int(round(seconds * gmsk.F_CLK))
@@ -91,6 +101,11 @@ def main(case_path, folder):
             actions.append((at, "hw_reset %d" % act.get("cycles", 4)))
         elif kind == "disable":
             actions.append((at, "apb %03x %08x" % (program.REG["CTRL"], 0)))
+        elif kind == "disable_close":
+            actions.append((at, "disable"))
+        elif kind in ("write", "refused"):
+            offset = program.REG[act["reg"]] if "reg" in act else int(act["offset"])
+            actions.append((at, "%s %03x %08x" % ("apb" if kind == "write" else "refused", offset, act["value"])))
         elif kind == "est_request":
             actions.append((at, "apb %03x %08x" % (program.REG["CTRL"], program.CTRL_ENABLE | program.CTRL_EST_REQUEST)))
     old_rate = case["rate_bps"]
@@ -134,6 +149,8 @@ def main(case_path, folder):
     if onset is not None and exp.get("first_frame_after_onset", False):
         first = next(r[0] for r in rows if r[1] >= int(round(onset * US)))
         checks.append(("first_frame", first))
+        if exp.get("first_frame_good", False):
+            checks.append(("first_good", first))
     if "lock_within_us" in exp:
         checks.append(("lock_by", int(round((onset + exp["lock_within_us"]) * US))))
     if exp.get("no_lock", False):
@@ -155,6 +172,24 @@ def main(case_path, folder):
         for d in case.get("dropouts", []):
             end = d["at_us"] + d["length_us"]
             checks.append(("relock", "%d %d" % (int(round(end * US)), int(round((end + exp["relock_within_us"]) * US)))))
+    if "recovery_within_us" in exp:
+        for d in case.get("dropouts", []):
+            end = d["at_us"] + d["length_us"]
+            checks.append(("recovery", "%d %d %d" % (int(round(d["at_us"] * US)), int(round(end * US)),
+                                                     int(round((end + exp["recovery_within_us"]) * US)))))
+        for r in case.get("rate_changes", []):
+            at = int(round(r["at_us"] * US))
+            checks.append(("recovery", "%d %d %d" % (at, at, int(round((r["at_us"] + exp["recovery_within_us"]) * US)))))
+    for name in exp.get("user_seen", []):
+        checks.append(("user_seen", USER_BITS[name]))
+    for name in exp.get("irq_seen", []):
+        checks.append(("irq_seen", IRQ_BITS[name]))
+    for name, from_us, to_us in exp.get("no_state", []):
+        checks.append(("no_state", "%d %d %d" % (STATES[name], int(round(from_us * US)), int(round(to_us * US)))))
+    if "status_final" in exp:
+        mask = sum(1 << STATUS_BITS[name] for name in exp["status_final"])
+        value = sum(int(bit) << STATUS_BITS[name] for name, bit in exp["status_final"].items())
+        checks.append(("status_final", "%08x %08x" % (mask, value)))
     for at_us, count in exp.get("good_after", []):
         checks.append(("good_after", "%d %d" % (int(round(at_us * US)), count)))
     for name, (low, high) in exp.get("counters", {}).items():

@@ -144,9 +144,9 @@ package bgm_tb_pkg;
         act.at   = at;
         act.kind = key;
         case (key)
-          "apb": void'($fscanf(fd, "%h %h", act.arg0, act.arg1));
+          "apb", "refused": void'($fscanf(fd, "%h %h", act.arg0, act.arg1));
           "ready", "stall", "hw_reset": void'($fscanf(fd, "%d", act.arg0));
-          "soft_reset": ;
+          "soft_reset", "disable": ;
           default: $fatal(1, "actions.txt: unknown action %s", key);
         endcase
         actions.push_back(act);
@@ -173,7 +173,9 @@ package bgm_tb_pkg;
         case (key)
           "counter": void'($fscanf(fd, "%h %d %d", chk.arg0, chk.arg1, chk.arg2));
           "relock", "good_after": void'($fscanf(fd, "%d %d", chk.arg0, chk.arg1));
-          "carrier": void'($fscanf(fd, "%d %d %d", chk.arg0, chk.arg1, chk.arg2));
+          "status_final": void'($fscanf(fd, "%h %h", chk.arg0, chk.arg1));
+          "carrier", "recovery", "no_state":
+          void'($fscanf(fd, "%d %d %d", chk.arg0, chk.arg1, chk.arg2));
           default: void'($fscanf(fd, "%d", chk.arg0));
         endcase
         checks.push_back(chk);
@@ -216,11 +218,13 @@ package bgm_tb_pkg;
     endtask
 
     // One transfer. With release_reset the setup phase goes out on the clock edge that also
-    // releases i_rst_n, so the DUT sees it in its first cycle out of reset.
+    // releases i_rst_n, so the DUT sees it in its first cycle out of reset. With back_to_back it
+    // goes out on the edge that ends the previous access, so it falls in the cycle right after it.
     task transfer(bit write, logic [APB_AW-1:0] addr, logic [APB_DW-1:0] wdata,
-                  output logic [APB_DW-1:0] rdata, output bit err, input bit release_reset = 0);
+                  output logic [APB_DW-1:0] rdata, output bit err, input bit release_reset = 0,
+                  input bit back_to_back = 0);
       int waits = 0;
-      if (!release_reset) @(vif.cb);
+      if (!release_reset && !back_to_back) @(vif.cb);
       if (release_reset) vif.rst_n <= 1'b1;
       vif.cb.psel <= 1'b1;
       vif.cb.penable <= 1'b0;
@@ -256,6 +260,16 @@ package bgm_tb_pkg;
       transfer(0, addr, '0, data, err);
       lock.put();
       if (err) tb_error($sformatf("APB read %03h answered PSLVERR", addr));
+    endtask
+
+    task write_refused(logic [APB_AW-1:0] addr, logic [APB_DW-1:0] data);
+      logic [APB_DW-1:0] rdata;
+      bit err;
+      lock.get();
+      transfer(1, addr, data, rdata, err);
+      lock.put();
+      if (!err) tb_error($sformatf("APB write %03h = %08h was not refused with PSLVERR", addr, data));
+      else $display("APB write %03h = %08h refused with PSLVERR", addr, data);
     endtask
   endclass
 
@@ -401,6 +415,28 @@ package bgm_tb_pkg;
       return -1;
     endfunction
 
+    function bit all_locks(int n);
+      return state(n) == ST_TRACK && status[n][STATUS_CAR_LOCK] && status[n][STATUS_TIM_LOCK] &&
+          status[n][STATUS_FRAME_LOCK];
+    endfunction
+
+    // First poll at or after a sample from which every later poll shows TRACK with all locks
+    function longint steady_lock_from(longint from);
+      longint found = -1;
+      foreach (at[n]) begin
+        if (at[n] < from) continue;
+        if (!all_locks(n)) found = -1;
+        else if (found < 0) found = at[n];
+      end
+      return found;
+    endfunction
+
+    function int last_before(longint upto);
+      int found = -1;
+      foreach (at[n]) if (at[n] < upto) found = n;
+      return found;
+    endfunction
+
     function bit locked_between(longint from, longint upto);
       foreach (at[n]) begin
         if (at[n] >= from && at[n] <= upto && state(n) == ST_TRACK && status[n][STATUS_FRAME_LOCK])
@@ -428,6 +464,7 @@ package bgm_tb_pkg;
     int      matched_good[int];
     bit      exact;
     bit      align_onset;  // bits from the onset on must all arrive (replay in use)
+    logic    [AXIS_UW-1:0] user_seen = '0;  // OR of the status of every frame
 
     function new(bgm_case test_case);
       bgm_check chk;
@@ -490,6 +527,7 @@ package bgm_tb_pkg;
     function void received(bgm_rx_frame rx);
       int errs;
       int j;
+      user_seen |= rx.user;
       if (rx.flagged()) begin
         flagged++;
         flagged_since_reset++;
@@ -630,6 +668,32 @@ package bgm_tb_pkg;
       if (id !== BLOCK_ID) tb_error($sformatf("ID read right after soft reset gave %08h", id));
     endtask
 
+    // Clear ENABLE and read CTRL back in the cycle right after the write, then wait for the close
+    task disable_close();
+      logic [31:0] ctrl;
+      logic [31:0] status;
+      logic [31:0] id;
+      bit write_err;
+      bit read_err;
+      int polls = 0;
+      apb.lock.get();
+      apb.transfer(1, REG_CTRL, '0, ctrl, write_err);
+      apb.transfer(0, REG_CTRL, '0, ctrl, read_err, 0, 1);
+      apb.lock.put();
+      if (write_err || read_err) tb_error("CTRL write or read around the disable answered PSLVERR");
+      if (ctrl[CTRL_ENABLE] || !ctrl[CTRL_SOFT_RESET])
+        tb_error($sformatf("CTRL read right after the disable gave %08h", ctrl));
+      do begin
+        apb.read(REG_STATUS, status);
+        polls++;
+      end while (status[STATUS_BUSY] && polls < 100000);
+      if (status[STATUS_BUSY]) tb_error("STATUS.BUSY stayed set after the disable");
+      if (status[STATUS_STATE_LSB+:3] != ST_IDLE)
+        tb_error($sformatf("controller in %s after the disable closed", state_name(status)));
+      apb.read(REG_ID, id);
+      if (id !== BLOCK_ID) tb_error($sformatf("ID read right after the disable gave %08h", id));
+    endtask
+
     // Sleep until the sample driver reaches a sample, without waking every clock
     task wait_sample(longint at);
       while (smp.index < at) begin
@@ -645,6 +709,8 @@ package bgm_tb_pkg;
         $display("[%0d] action %s %0h %0h", smp.index, act.kind, act.arg0, act.arg1);
         case (act.kind)
           "apb":        apb.write(12'(act.arg0), act.arg1);
+          "refused":    apb.write_refused(12'(act.arg0), act.arg1);
+          "disable":    disable_close();
           "ready":      sink.ready_percent = act.arg0;
           "stall":      sink.stall_left = longint'(act.arg0);
           "soft_reset": soft_reset();
@@ -731,6 +797,10 @@ package bgm_tb_pkg;
                        chk.arg0
                        ));
           end
+          "first_good": begin
+            if (!sb.matched_good.exists(int'(chk.arg0)))
+              tb_error($sformatf("first frame after the onset (%0d) was not delivered good", chk.arg0));
+          end
           "lock_by": begin
             if (lock_at < 0 || lock_at > chk.arg0)
               tb_error($sformatf("TRACK at sample %0d, required by %0d", lock_at, chk.arg0));
@@ -788,6 +858,45 @@ package bgm_tb_pkg;
             check_frequency("NCO in TRACK", poll.nco_at, real'($signed(poll.nco_freq
                             )) * 4.0 * real'(chk.arg2) / 2.0 ** 32, chk,
                             NCO_TOLERANCE_HZ + NCO_TOLERANCE_RATE * real'(chk.arg2));
+          end
+          "recovery": begin
+            int prior = poll.last_before(chk.arg0);
+            longint back = poll.steady_lock_from(chk.arg1);
+            if (prior < 0 || !poll.all_locks(prior))
+              tb_error($sformatf("no TRACK with all locks before the fault at sample %0d", chk.arg0));
+            if (back < 0) tb_error($sformatf("locks and frame sync never returned after sample %0d",
+                                             chk.arg1));
+            else begin
+              $display("recovery: locks and frame sync back at sample %0d, %0d samples after %0d", back,
+                       back - chk.arg1, chk.arg1);
+              if (back > chk.arg2)
+                tb_error($sformatf("locks and frame sync back at sample %0d, required by %0d", back,
+                                   chk.arg2));
+            end
+          end
+          "no_state": begin
+            foreach (poll.at[n]) begin
+              if (poll.at[n] >= chk.arg1 && poll.at[n] <= chk.arg2 &&
+                  poll.state(n) == bgm_state_e'(chk.arg0[2:0])) begin
+                tb_error($sformatf("STATUS shows %s at sample %0d, not allowed from %0d to %0d",
+                                   state_name(poll.status[n]), poll.at[n], chk.arg1, chk.arg2));
+                break;
+              end
+            end
+          end
+          "status_final": begin
+            apb.read(REG_STATUS, value);
+            if ((value & chk.arg0[31:0]) != chk.arg1[31:0])
+              tb_error($sformatf("STATUS at the end is %08h, expected %08h under mask %08h", value,
+                                 chk.arg1, chk.arg0));
+          end
+          "user_seen": begin
+            if (!sb.user_seen[chk.arg0[3:0]])
+              tb_error($sformatf("no frame ended with TUSER bit %0d set", chk.arg0));
+          end
+          "irq_seen": begin
+            if (!irq_seen[chk.arg0[4:0]])
+              tb_error($sformatf("IRQ_STATUS bit %0d was never seen set", chk.arg0));
           end
           "max_ber_ppm": begin
             if (sb.bits_checked == 0 || sb.bit_errors * 1000000 > chk.arg0 * sb.bits_checked)
