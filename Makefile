@@ -117,7 +117,7 @@ TOP_RUN     = ../obj/Vtb_bgm_top +verilator+rand+reset+2 +case=.
 TOP_OPT    := -MAKEFLAGS "OPT_FAST=-O2"
 JOBS       ?= $(shell nproc)
 
-.PHONY: top-all top-targets top-acq top-falselock top-ber top-jitter model-yardstick
+.PHONY: top-all top-targets top-acq top-falselock top-ber top-jitter top-recovery model-yardstick
 
 $(TOP_TB): $(TOP_F) $(TOP_SRCS) $(TOP_TB_F) $(filter %.sv,$(shell cat $(TOP_TB_F)))
 	@mkdir -p $(BUILD)/top
@@ -145,16 +145,16 @@ top-all: $(TOP_TB)
 # MEASURED TARGETS
 # Seeded case sets outside the default suite. Each writes its cases, runs them $(JOBS) at a time
 # and judges the logs (BER against the float model, acquisition 15 of 16, no false lock 16 of 16,
-# phase-error variance against the MCRB).
+# phase-error variance against the MCRB, recovery from a dropout on every seed).
 model-yardstick: $(BUILD)/model/yardstick.json
 
 $(BUILD)/model/yardstick.json: $(wildcard dv/model/*.py)
 	$(PYTHON) dv/model/yardstick.py $(BUILD)/model
 
-top-targets: top-acq top-falselock top-jitter top-ber
+top-targets: top-acq top-falselock top-jitter top-ber top-recovery
 
 top-ber: $(BUILD)/model/yardstick.json
-top-acq top-falselock top-ber top-jitter: $(TOP_TB)
+top-acq top-falselock top-ber top-jitter top-recovery: $(TOP_TB)
 	rm -rf $(BUILD)/top/$@
 	$(PYTHON) dv/model/targets.py write $(@:top-%=%) $(BUILD)/top/$@
 	@ls -d $(BUILD)/top/$@/*/ | xargs -P $(JOBS) -I{} sh -c \

@@ -168,6 +168,48 @@ Test plan
    * - Noise alone
      - ``noise_2ms``
      - No TRACK and no ``IRQ_STATUS.LOCK`` in 2 ms, with blind retries every 300 µs
+   * - Disable in mid-traffic, access in the first cycle after it
+     - ``disable_10m``
+     - ``CTRL`` read in the cycle after the write shows ``ENABLE`` clear and the close running, open
+       frame closed with ABORT, ``BUSY`` clears with the controller in IDLE, ``ID`` read at once,
+       ``CLOSE_DONE`` set, reacquisition and good frames after the block is enabled again
+   * - Ring overrun under a long stall
+     - ``backpressure_overrun_10m``
+     - 2.2 ms stall in TRACK. A frame ends with ABORT and GAP, ``IRQ_STATUS.OVERFLOW`` is set and
+       ``CNT_OVERFLOW`` reads 4 to 10, no unflagged loss, good frames afterwards. About seven overruns
+       are expected, one when the ring and the output credit are used up and then one per 4,096
+       samples.
+   * - 60° phase step in track
+     - ``corner_excursion_10m``
+     - Frames spanning the step flagged, one of them with EXCURSION, good frames afterwards
+   * - Refused register accesses
+     - ``apb_refused_10m``
+     - In TRACK a commit, then while it is pending a second ``CTRL`` write with ``COMMIT`` set and
+       ``ENABLE`` clear, writes to ``STATUS`` and ``ID`` and to the unmapped offset 0x0FC. Each is
+       answered with ``PSLVERR`` and dropped, so delivery goes on with good frames.
+   * - Commit in traffic
+     - ``corner_commit_track_10m``, ``corner_commit_rate_change_4m``
+     - A commit in TRACK completes (``COMMIT_BUSY`` clear at the end, and a second commit 700 µs later
+       is accepted), without and with a rate change
+   * - Carrier residual at 1 Mbps
+     - ``loop_residual_1m``
+     - A 700 Hz frequency step between the end of the estimate window and pull-in, with replay off,
+       so that the loop starts 700 Hz from the signal. Lock and good frames.
+   * - Onset late in a presence window
+     - ``loop_late_onset_1m``
+     - 1 Mbps with the onset at 0.92 of a 182 µs presence window. The first frame after the onset is
+       delivered good and no bit is lost.
+   * - Rate change, then VERIFY after REACQUIRE
+     - ``loop_rate_change_verify_4m``
+     - 4 to 2 Mbps at a frame boundary, committed half a frame before. The block relocks from the
+       rescaled NCO without an ESTIMATE, ``CNT_EST_FAIL`` stays zero, good frames at the new rate.
+   * - Fade in the replayed stretch
+     - ``loop_fade_replay_4m``
+     - 4 Mbps, 12 dB, a 30 dB fade of 150 µs between onset and lock. No good frame with wrong bits and
+       the first frame after the onset delivered.
+
+The last six cases fail on the RTL as committed and are listed with their reasons in
+``dv/known_issues.txt``.
 
 Cover points
 ------------
@@ -231,7 +273,7 @@ coverage build writes the data file when a run ends in ``$fatal``.
    * - ``c_backpressure_user_gap``
      - Backpressure
      - A frame ends with ``TUSER.GAP``
-     - none, see ``dv/coverage/unhit.txt``
+     - ``backpressure_overrun_10m``
    * - ``c_hw_reset_first_cycle_access``
      - Hardware reset
      - ``PSEL`` is high in the first cycle after reset
@@ -259,7 +301,7 @@ coverage build writes the data file when a run ends in ``$fatal``.
    * - ``c_phase_jump_user_excursion``
      - Phase jump
      - A frame ends with ``TUSER.EXCURSION``
-     - none, see ``dv/coverage/unhit.txt``
+     - ``corner_excursion_10m``
    * - ``c_agc_burst_user_ovr``
      - AGC burst
      - A frame ends with ``TUSER.OVR``
@@ -268,7 +310,7 @@ coverage build writes the data file when a run ends in ``$fatal``.
      - Rate change
      - A commit written after the first status poll is followed by a STATUS read with
        ``COMMIT_BUSY`` clear
-     - ``corner_rate_change_4m``
+     - none, see ``dv/coverage/unhit.txt``
    * - ``c_dropout_state_hold``
      - Dropout
      - A STATUS read shows HOLD
@@ -301,10 +343,14 @@ coverage build writes the data file when a run ends in ``$fatal``.
      - Noise alone
      - An ``IRQ_STATUS`` read shows ``TIMEOUT`` (a blind retry)
      - ``noise_2ms``
+   * - ``c_disable_first_cycle_access``
+     - Disable
+     - ``PSEL`` is high in the cycle after a write that clears ``ENABLE`` on a running block
+     - ``disable_10m``
    * - ``c_apb_pslverr``
-     - (none)
+     - Refused accesses
      - An APB access ends with ``PSLVERR``
-     - none, see ``dv/coverage/unhit.txt``
+     - ``apb_refused_10m``
 
 Measured targets
 ----------------
@@ -326,14 +372,22 @@ them in parallel and judges the logs.
        estimate. A seed passes with TRACK within 2.5 ms of the true onset and the first frame after the
        onset delivered. 15 of 16 must pass.
    * - ``make top-jitter``
-     - 10 Mbps at 5, 7 and 10 dB. The phase-error variance in track must be within 2 times
-       B_L·T/(Eb/N0), with B_L·T = 0.005 as programmed.
+     - 1, 10 and 90 Mbps at 5, 7 and 10 dB, 60,000 bits per point. The phase-error variance in track
+       must be within 2 times B_L·T/(Eb/N0), with B_L·T = 0.005 as programmed.
    * - ``make top-falselock``
      - 16 seeds of 2 ms of noise with blind retries every 300 µs. All 16 must stay out of TRACK.
+   * - ``make top-recovery``
+     - A 100 µs dropout in TRACK at 1, 4, 10 and 90 Mbps, 16 seeds each, at 10 dB with offsets
+       uniform in ±200 kHz and ramps in ±3 kHz/s. Every seed must show TRACK with carrier, timing
+       and frame lock within 0.5 ms of the signal's return, holding to the end of the run, and every
+       frame that spans the dropout must be flagged. The run reports the worst return time per rate.
    * - ``make model-yardstick``
      - The float model's BER curves and jitter ratios, into ``build/model/yardstick.json``
 
-Dropout recovery is measured by the default case ``dropout_4m``.
+The recovery runs poll ``STATUS`` every 5 µs, which is the resolution of the return time. A seed
+must also show TRACK with all three locks at the last poll before the dropout, so a seed that is still
+acquiring fails rather than passing unmeasured. Each run goes on for twice the bound after the signal
+returns, plus one frame and its flag lag, so that a late return is still measured.
 
 Float model results
 -------------------

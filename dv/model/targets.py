@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Seeded case sets for the measured targets, and their verdicts from the bench logs.
 
-Usage: targets.py write|judge acq|falselock|ber|jitter FOLDER
+Usage: targets.py write|judge acq|falselock|ber|jitter|recovery FOLDER
 """
 import glob
 import json
@@ -23,7 +23,22 @@ SEEDS = range(16)
 BER_POINTS = (5.0, 6.0, 7.0, 8.0)
 BER_BITS = 200000
 JITTER_POINTS = (5.0, 7.0, 10.0)
+JITTER_RATES = (10e6, 90e6, 1e6)
 JITTER_BITS = 60000
+RECOVERY_RATES = (1e6, 4e6, 10e6, 90e6)
+RECOVERY_US = 500.0
+DROPOUT_US = 100.0
+
+# Per rate: onset, frame length, estimate size, and the dropout start, which leaves room for a
+# slow acquisition before it. The estimate is 2,048 points at 1 Mbps, where 1,024 has no margin.
+# Recovery runs at 10 dB, where a long frame can carry a bit error, so good frames are held to a
+# BER limit rather than to exact bits.
+RATE_SETUP = {
+    1e6: {"onset_us": 1520, "frame_len": 512, "est_points": 2048, "dropout_us": 4600},
+    4e6: {"onset_us": 430, "frame_len": 1024, "est_points": 1024, "dropout_us": 2000},
+    10e6: {"onset_us": 250, "frame_len": 2048, "est_points": 1024, "dropout_us": 1800},
+    90e6: {"onset_us": 90, "frame_len": 8192, "est_points": 1024, "dropout_us": 1800},
+}
 
 
 # CASE SETS
@@ -60,14 +75,40 @@ def ber_cases():
 
 
 def jitter_cases():
-    for ebn0 in JITTER_POINTS:
-        yield "e%02d" % ebn0, {
-            "seed": 4000 + int(ebn0), "rate_bps": 10e6, "duration_us": 2900 + JITTER_BITS / 10.0, "onset_us": 250,
-            "ebn0_db": ebn0, "freq_hz": 10e3, "phase_deg": 50, "timing_offset": 0.2,
-            "frame_len": 2048, "est_points": 2048, "expect": {"exact_bits": 0, "min_good_frames": 1}}
+    for index, rate in enumerate(JITTER_RATES):
+        setup = RATE_SETUP[rate]
+        lead = setup["onset_us"] + 2650 if rate < 4e6 else 2900
+        for ebn0 in JITTER_POINTS:
+            yield "r%02d_e%02d" % (rate / 1e6, ebn0), {
+                "seed": 4000 + 1000 * index + int(ebn0), "rate_bps": rate,
+                "duration_us": lead + JITTER_BITS / rate * 1e6, "onset_us": setup["onset_us"],
+                "ebn0_db": ebn0, "freq_hz": 10e3, "phase_deg": 50, "timing_offset": 0.2,
+                "frame_len": setup["frame_len"], "est_points": 2048, "expect": {"exact_bits": 0, "min_good_frames": 1}}
 
 
-SETS = {"acq": acq_cases, "falselock": falselock_cases, "ber": ber_cases, "jitter": jitter_cases}
+def recovery_cases():
+    rng = np.random.default_rng(2031)
+    for rate in RECOVERY_RATES:
+        setup = RATE_SETUP[rate]
+        back = setup["dropout_us"] + DROPOUT_US
+        # Room for twice the bound, so that a seed that misses it still shows by how much, and for
+        # the frame that follows and its flag lag
+        tail = RECOVERY_US + (setup["frame_len"] + 256) / rate * 1e6 + 50.0
+        for seed in SEEDS:
+            yield "r%02d_seed%02d" % (rate / 1e6, seed), {
+                "seed": 5000 + 100 * RECOVERY_RATES.index(rate) + seed, "rate_bps": rate,
+                "duration_us": back + RECOVERY_US + tail, "onset_us": setup["onset_us"] + 5 * seed,
+                "ebn0_db": 10.0, "freq_hz": float(rng.uniform(-200e3, 200e3)),
+                "ramp_hz_s": float(rng.uniform(-3e3, 3e3)), "phase_deg": float(rng.uniform(0, 360)),
+                "timing_offset": float(rng.uniform(0, 1)), "frame_len": setup["frame_len"],
+                "est_points": setup["est_points"],
+                "dropouts": [{"at_us": setup["dropout_us"], "length_us": DROPOUT_US}],
+                "expect": {"exact_bits": 0, "max_ber": 1e-3, "first_frame_after_onset": False,
+                           "min_good_frames": 1, "flag_dropouts": True, "recovery_within_us": RECOVERY_US}}
+
+
+SETS = {"acq": acq_cases, "falselock": falselock_cases, "ber": ber_cases, "jitter": jitter_cases,
+        "recovery": recovery_cases}
 
 
 def write(kind, folder):
@@ -153,6 +194,34 @@ def judge_jitter(folder):
     return ok
 
 
+def judge_recovery(folder):
+    ok = True
+    for rate in RECOVERY_RATES:
+        worst = None
+        passed = 0
+        for seed in SEEDS:
+            name = "r%02d_seed%02d" % (rate / 1e6, seed)
+            sub = os.path.join(folder, name)
+            res = run_result(sub)
+            path = os.path.join(sub, "run.log")
+            text = open(path).read() if os.path.exists(path) else ""
+            back = re.search(r"recovery: locks and frame sync back at sample \d+, (\d+) samples after", text)
+            figure = int(back.group(1)) / program.F_CLK * 1e6 if back else None
+            if figure is not None:
+                worst = figure if worst is None else max(worst, figure)
+            else:
+                worst = float("inf")
+            passed += int(res["passed"])
+            print("%s %s, recovery %s" % (name, "pass" if res["passed"] else "FAIL",
+                                          "%.1f us" % figure if figure is not None else "not seen"))
+        good = passed == len(SEEDS)
+        print("%g Mbps: %d of %d seeds passed, worst recovery %s (bound %.0f us): %s" % (
+            rate / 1e6, passed, len(SEEDS), "%.1f us" % worst if worst != float("inf") else "not seen",
+            RECOVERY_US, "pass" if good else "FAIL"))
+        ok = ok and good
+    return ok
+
+
 def judge(kind, folder):
     if kind == "acq":
         return judge_count(folder, 15)
@@ -160,6 +229,8 @@ def judge(kind, folder):
         return judge_count(folder, 16)
     if kind == "ber":
         return judge_ber(folder)
+    if kind == "recovery":
+        return judge_recovery(folder)
     return judge_jitter(folder)
 
 
