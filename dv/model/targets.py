@@ -31,8 +31,8 @@ DROPOUT_US = 100.0
 
 # Per rate: onset, frame length, estimate size, and the dropout start, which leaves room for a
 # slow acquisition before it. The estimate is 2,048 points at 1 Mbps, where 1,024 has no margin.
-# Recovery runs at 10 dB, where a long frame can carry a bit error, so good frames are held to a
-# BER limit rather than to exact bits.
+# Recovery runs at 10 dB, where a long frame can carry a bit error, so a good frame only has to
+# match its transmitted frame within the scoreboard's tolerance rather than exactly.
 RATE_SETUP = {
     1e6: {"onset_us": 1520, "frame_len": 512, "est_points": 2048, "dropout_us": 4600},
     4e6: {"onset_us": 430, "frame_len": 1024, "est_points": 1024, "dropout_us": 2000},
@@ -103,8 +103,8 @@ def recovery_cases():
                 "timing_offset": float(rng.uniform(0, 1)), "frame_len": setup["frame_len"],
                 "est_points": setup["est_points"],
                 "dropouts": [{"at_us": setup["dropout_us"], "length_us": DROPOUT_US}],
-                "expect": {"exact_bits": 0, "max_ber": 1e-3, "first_frame_after_onset": False,
-                           "min_good_frames": 1, "flag_dropouts": True, "recovery_within_us": RECOVERY_US}}
+                "expect": {"exact_bits": 0, "first_frame_after_onset": False, "min_good_frames": 1,
+                           "flag_dropouts": True, "recovery_within_us": RECOVERY_US}}
 
 
 SETS = {"acq": acq_cases, "falselock": falselock_cases, "ber": ber_cases, "jitter": jitter_cases,
@@ -195,9 +195,13 @@ def judge_jitter(folder):
 
 
 def judge_recovery(folder):
+    """Every seed must pass. The worst return time is taken over the seeds that were locked when
+    the dropout began. A return not seen within the run counts as the worst."""
     ok = True
     for rate in RECOVERY_RATES:
         worst = None
+        missed = 0
+        unlocked = 0
         passed = 0
         for seed in SEEDS:
             name = "r%02d_seed%02d" % (rate / 1e6, seed)
@@ -207,17 +211,31 @@ def judge_recovery(folder):
             text = open(path).read() if os.path.exists(path) else ""
             back = re.search(r"recovery: locks and frame sync back at sample \d+, (\d+) samples after", text)
             figure = int(back.group(1)) / program.F_CLK * 1e6 if back else None
-            if figure is not None:
-                worst = figure if worst is None else max(worst, figure)
-            else:
-                worst = float("inf")
             passed += int(res["passed"])
-            print("%s %s, recovery %s" % (name, "pass" if res["passed"] else "FAIL",
-                                          "%.1f us" % figure if figure is not None else "not seen"))
+            if not text:
+                note = "no run log"
+            elif "no TRACK with all locks before the fault" in text:
+                unlocked += 1
+                note = "not locked when the dropout began"
+            elif figure is None:
+                missed += 1
+                note = "locks and frame sync not back within the run"
+            else:
+                worst = figure if worst is None else max(worst, figure)
+                note = "back after %.1f us" % figure
+            print("%s %s, %s" % (name, "pass" if res["passed"] else "FAIL", note))
         good = passed == len(SEEDS)
-        print("%g Mbps: %d of %d seeds passed, worst recovery %s (bound %.0f us): %s" % (
-            rate / 1e6, passed, len(SEEDS), "%.1f us" % worst if worst != float("inf") else "not seen",
-            RECOVERY_US, "pass" if good else "FAIL"))
+        if missed:
+            figure_text = "not back within the run on %d seeds" % missed
+        elif worst is None:
+            figure_text = "none measured"
+        else:
+            figure_text = "%.1f us" % worst
+        print("%g Mbps: %d of %d seeds passed, %d not locked when the dropout began, worst return %s "
+              "(bound %.0f us): %s" % (rate / 1e6, passed, len(SEEDS), unlocked, figure_text, RECOVERY_US,
+                                       "pass" if good else "FAIL"))
+        if missed and worst is not None:
+            print("%g Mbps: worst return among the seeds that came back: %.1f us" % (rate / 1e6, worst))
         ok = ok and good
     return ok
 
