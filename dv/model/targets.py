@@ -25,6 +25,7 @@ BER_BITS = 200000
 JITTER_POINTS = (5.0, 7.0, 10.0)
 JITTER_RATES = (10e6, 90e6, 1e6)
 JITTER_BITS = 60000
+JITTER_MIN_SAMPLES = 40000  # live samples after the last reader jump, ten thousand bits
 RECOVERY_RATES = (1e6, 4e6, 10e6, 90e6)
 RECOVERY_US = 500.0
 DROPOUT_US = 100.0
@@ -179,6 +180,11 @@ def judge_jitter(folder):
         # Use the live stretch after the last reader jump, skipping its first 20,000 samples
         jumps = np.nonzero(np.diff(index) < 0)[0]
         first = (jumps[-1] + 1 if jumps.size else 0) + 20000
+        if index.size - first < JITTER_MIN_SAMPLES:
+            print("%s: %d phase samples after the last reader jump, fewer than %d: FAIL" % (
+                name, max(index.size - first, 0), JITTER_MIN_SAMPLES))
+            ok = False
+            continue
         d = program.rate_plan(case["rate_bps"])["d"]
         segments, chan = scenario.build(case)
         t = index[first:] * d / program.F_CLK
@@ -188,8 +194,8 @@ def judge_jitter(folder):
         bound = program.CAR_TRACK_BLT / 10.0 ** (case["ebn0_db"] / 10.0)
         ratio = np.var(err) / bound
         good = ratio <= 2.0
-        print("%4.1f dB: variance %.3e rad^2, bound %.3e, ratio %.2f: %s" % (case["ebn0_db"], np.var(err), bound, ratio,
-                                                                         "pass" if good else "FAIL"))
+        print("%s: %g Mbps, %4.1f dB: variance %.3e rad^2, bound %.3e, ratio %.2f: %s" % (
+            name, case["rate_bps"] / 1e6, case["ebn0_db"], np.var(err), bound, ratio, "pass" if good else "FAIL"))
         ok = ok and good
     return ok
 
