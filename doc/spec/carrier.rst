@@ -332,7 +332,27 @@ entry. They take 15 (5 in the NCO and 10 here).
 
 The line is a ``bgm_timing_fifo`` of 32 entries, of which 29 are used. Its 704 bits replace the
 3,840 bits of the correction FIFO that the NCO held before, and the second pair of gain products ahead
-of the line takes back part of the saving. The unit has not been synthesized for ASAP7 since.
+of the line takes back part of the saving. The synthesis step of the unit flow that ``make pnr`` runs
+(ORFS for ASAP7) gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - FIFO in the NCO, cells (µm²)
+     - delay line in the carrier unit, cells (µm²)
+   * - ``bgm_carrier_loop``
+     - 12,505 (1,416)
+     - 18,991 (2,128), of which the line 4,473 (602)
+   * - ``bgm_nco``
+     - 56,137 (6,795), of which the FIFO 26,524 (3,443)
+     - 29,425 (3,326)
+   * - both
+     - 68,642 (8,211)
+     - 48,416 (5,454)
+
+At the floorplan step of the same flow, before placement and without wires, the minimum clock period
+of ``bgm_carrier_loop`` was 1,778 ps against the 2,777 ps of 360 MHz.
 
 Loop design
 ^^^^^^^^^^^

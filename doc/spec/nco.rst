@@ -194,5 +194,8 @@ integer model of F_ext and R_ext. The proof runs with
      - proof
      - passed (depth 4)
 
-Not run yet: synthesis timing. The F_ext update is a three-operand 56-bit add in one clock, which is
-the path most likely to need splitting at 360 MHz.
+At the floorplan step of the unit flow that ``make pnr`` runs (ORFS for ASAP7), before placement and
+without wires, the minimum clock period of ``bgm_nco`` was 1,453 ps against the 2,777 ps of 360 MHz,
+with 30 % of the period taken by the port budget on ``i_corr`` and ``i_smp``. Synthesis gave 29,425
+cells (3,326 µm²). Not run yet: timing after placement. The F_ext update, a three-operand 56-bit add in
+one clock, is the path most likely to need splitting there.
