@@ -573,28 +573,28 @@ Different readbacks, for example ``FREQ`` and ``RAMP``, are sampled in their own
      - 7:0
      - KP_MANT
      - RWS
-     - 0xD0
+     - 0xC9
      - Proportional gain mantissa
    * -
      -
      - 12:8
      - KP_SHIFT
      - RWS
-     - 0x14
+     - 0x16
      - Proportional gain shift
    * -
      -
      - 23:16
      - KI_MANT
      - RWS
-     - 0xB2
+     - 0xA4
      - Integral gain mantissa
    * -
      -
      - 28:24
      - KI_SHIFT
      - RWS
-     - 0x5
+     - 0x7
      - Integral gain shift
    * - 0x150
      - ``CAR_GAIN_TRACK``
@@ -622,7 +622,7 @@ Different readbacks, for example ``FREQ`` and ``RAMP``, are sampled in their own
      - 28:24
      - KI_SHIFT
      - RWS
-     - 0x5
+     - 0x7
      - Integral gain shift
    * - 0x154
      - ``CAR_GAIN_RAMP``
@@ -995,9 +995,9 @@ The reset values follow from R = 10 Mbps and D = 8, with the formulas of the uni
 - ``EST_SHIFT`` = round(10e6 · 2^31 / 360e6) = 59,652,324. ``EST_BINS`` is ±683, which covers ±200 kHz
   (±400 kHz after squaring) with N = 2,048. ``EST_THRESH`` is 1,283 (14.0 dB), and ``EST_CFG.LEAD`` of
   128 samples (107 µs at 1.2 MS/s) covers the presence decision latency.
-- The carrier gains are the worked examples of the carrier section: pull-in for B_L·T = 0.02 with the
-  every-sample detector (Kp 208·2^-20, Ki 178·2^-5) and track for B_L·T = 0.005 with the per-bit
-  detector (Kp 250·2^-22, Ki 213·2^-5). The ramp path is off because its gain has no design equation yet.
+- The carrier gains are the values suggested in the carrier section: pull-in for B_L·T = 0.008 and
+  ζ = 1 with the every-sample detector (Kp mant 201, shift 22, Ki mant 164, shift 7) and track for
+  B_L·T = 0.005 with the per-bit detector (Kp 250, 22, Ki 213, 7). The ramp path is off because its gain has no design equation yet.
   The carrier lock detector uses window 6, on 32 and off 16, the timing lock detector window 8, on 192
   and off 128, and the excursion detector 38° (0x1B00) with an average over 2^12 samples.
 - The timing gains (``TIM_GAIN_PULL`` 128·2^-10 and 128·2^-18, ``TIM_GAIN_TRACK`` 128·2^-12 and

@@ -434,10 +434,10 @@ The squared detector also needs B_L·T of 0.002 or less in pull-in at 5 dB. At 0
 not settle in any of the four runs tried (two seeds at 10 and 90 Mbps). ``program.py`` therefore
 programs 0.002 and 0.001, which slows timing pull-in to about 0.4 ms at 4 Mbps.
 
-In the float model a carrier pull-in bandwidth of B_L·T = 0.01 or 0.02 with the every-sample detector
-and the 42-sample loop delay did not hold lock at 5 dB on several seeds (the frequency integrator walked
-off), while 0.005 held on all eight seeds tried. ``program.py`` programs 0.005 for pull-in, against the
-register reset value of 0.02.
+The every-sample detector's slope near lock is about 0.60 times the per-bit slope once noise smooths
+it, twice the figure that the first gain design assumed, so pull-in gains designed for B_L·T = 0.02
+ran at about twice that and walked off on small residuals. ``program.py`` and the register reset values
+now design pull-in for B_L·T = 0.008 and ζ = 1 on the measured slope (carrier section).
 
 Status
 ------

@@ -179,8 +179,8 @@ package bgm_regs_pkg;
     32'h1680_0C80,  // TIM_GAIN_TRACK
     32'h1280_0A80,  // TIM_GAIN_PULL
     32'h0000_0000,  // CAR_GAIN_RAMP
-    32'h05D5_16FA,  // CAR_GAIN_TRACK, B_L*T = 0.005 per bit
-    32'h05B2_14D0,  // CAR_GAIN_PULL, B_L*T = 0.02 every sample
+    32'h07D5_16FA,  // CAR_GAIN_TRACK, B_L*T = 0.005 per bit
+    32'h07A4_16C9,  // CAR_GAIN_PULL, B_L*T = 0.008 every sample
     32'h4000_0000,  // RATE_RATIO, 1.0
     32'h0003_D70A,  // NCO_SCALE
     32'h4800_0000,  // FARROW_RATIO, 1.125
