@@ -475,6 +475,9 @@ The multiplier checks every product against the simulator's own 64-bit product i
    * - Default top-level cases
      - 18 of 18 passed
      - ``make top-all``
+   * - False lock, 2 ms of noise, 16 seeds
+     - 16 of 16 without lock. No seed reaches PULLIN, so the fallback is not exercised there.
+     - ``make top-falselock``
 
 Known limits:
 
@@ -483,6 +486,10 @@ Known limits:
   with the bit rate, which also changes ``FARROW_RATIO`` or ``DLOG2``, and the rate epoch then sends the
   controller to REACQUIRE anyway.
 - The ramp preload assumes a power-of-two ``EST_PERIOD``.
+- A lock on noise that passes the estimator gets a second VERIFY through the fallback. The frequency
+  check against the same estimate still applies to it.
+- A rate epoch clears the fallback flag, so a loss of lock in the VERIFY that follows a rate change
+  runs a full estimate. ``make top-corner_rate_change_4m`` takes this path after its rate change.
 - The 48-cycle wait for the rescaled reference follows the NCO's rescale latency of 43 clocks. A
   slower NCO rescale would let the compare judge the old word and fail a good lock.
 - A VERIFY entered straight after an estimate load or a rate epoch waits for its reference, up to
