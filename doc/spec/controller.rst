@@ -380,7 +380,7 @@ Shared multiplier
 ^^^^^^^^^^^^^^^^^
 
 ``bgm_acq_ctrl_mul`` forms the signed-by-unsigned 64-bit product one multiplier bit per cycle, with a
-single 33-bit add in each cycle, so it needs no pipelining at 360 MHz. The result is valid 33 cycles
+single 33-bit add in each cycle, which is the one wide add that a 360 MHz stage allows. The result is valid 33 cycles
 after the start. A start replaces a multiply in flight, and only the latest start delivers a result.
 
 The controller starts it for the reference on the ESTIMATE to PULLIN step and on a rate epoch. The
