@@ -4,9 +4,10 @@ Acquisition controller
 The controller steps the demodulator through presence, estimate, pull-in, verify, track, hold and
 reacquire. It is ``bgm_acq_ctrl``, with the in-track estimate check in ``bgm_acq_ctrl_check`` and a
 shift-and-add 32 by 32 multiply in ``bgm_acq_ctrl_mul`` that the verify reference and the check share.
-It is event driven: its inputs are levels and pulses from the presence detector, the estimator, the two lock detectors, the Farrow and the ring, and
-its outputs are mode levels and one-cycle pulses to those units. Every state has a bound on the time it
-can hold, and a clear or a disable returns it to IDLE at once.
+It is event driven: its inputs are levels and pulses from the presence detector, the estimator, the two
+lock detectors, the Farrow and the ring, and its outputs are mode levels and one-cycle pulses to those
+units. Every state has a bound on the time it can hold, and a clear or a disable returns it to IDLE at
+once.
 
 Timing conventions
 ^^^^^^^^^^^^^^^^^^
@@ -311,11 +312,12 @@ loads it at the epoch. The controller's multiplier serves one load at a time, an
 one still pending.
 
 The compare is a three-stage pipeline, with one 32-bit add in each stage: D = ``i_nco_freq`` − R (32-bit
-wrap), then abs(D), then abs(D) > ``FALSE_LOCK_THRESH``. It is valid once VERIFY has held for three cycles with
-R ready (after a rate epoch, from 48 cycles after the decision), and it then judges ``i_nco_freq`` of three cycles earlier. At the window, VERIFY waits for a
-valid compare. If abs(D) is at most ``FALSE_LOCK_THRESH`` it goes to TRACK as before. Otherwise it goes to
-ESTIMATE and pulses ``o_ev_false_lock``. When the reference was ready at entry, VERIFY therefore lasts
-at least four cycles, which every window of one microsecond or more already gives.
+wrap), then abs(D), then abs(D) > ``FALSE_LOCK_THRESH``. It is valid once VERIFY has held for three
+cycles with R ready (after a rate epoch, from 48 cycles after the decision), and it then judges
+``i_nco_freq`` of three cycles earlier. At the window, VERIFY waits for a valid compare. If abs(D) is at
+most ``FALSE_LOCK_THRESH`` it goes to TRACK as before. Otherwise it goes to ESTIMATE and pulses
+``o_ev_false_lock``. When the reference was ready at entry, VERIFY therefore lasts at least four cycles,
+which every window of one microsecond or more already gives.
 
 A verify failure counts as a false lock. It moves ``CNT_FALSE_LOCK``, like the in-track check, and no
 other counter. It is not a timeout and it does not load the NCO, because the estimate is rerun in
@@ -350,10 +352,10 @@ controller enters REACQUIRE in the next cycle with ``o_nco_est_load``, so the NC
 estimate. An invalid in-track result is ignored and not counted.
 
 Otherwise W is kept, and when an earlier in-track result is kept as well, ``o_doppler_rate`` takes
-W − W_previous from 36 cycles after ``i_est_done`` on. Its unit is one frequency-word LSB per estimate interval, which
-is ``EST_PERIOD`` microseconds for periodic reruns. At 10 Mbps one LSB is 9.3 mHz, so 3 kHz/s over 8.192
-ms reads about 2,640. The history is dropped on leaving TRACK, on an invalid result and on a dropped
-period slot, and ``o_doppler_rate`` returns to 0 on ``i_clear``.
+W − W_previous from 36 cycles after ``i_est_done`` on. Its unit is one frequency-word LSB per estimate
+interval, which is ``EST_PERIOD`` microseconds for periodic reruns. At 10 Mbps one LSB is 9.3 mHz, so
+3 kHz/s over 8.192 ms reads about 2,640. The history is dropped on leaving TRACK, on an invalid result and
+on a dropped period slot, and ``o_doppler_rate`` returns to 0 on ``i_clear``.
 
 With ``ACQ_CFG.RAMP_PRELOAD`` set and a periodic result, the controller also preloads the NCO ramp. The
 ramp in F_ext LSB per sample is Δ·2^24 / (samples per interval), and the 4-sps sample rate follows from
@@ -380,8 +382,9 @@ Shared multiplier
 ^^^^^^^^^^^^^^^^^
 
 ``bgm_acq_ctrl_mul`` forms the signed-by-unsigned 64-bit product one multiplier bit per cycle, with a
-single 33-bit add in each cycle, which is the one wide add that a 360 MHz stage allows. The result is valid 33 cycles
-after the start. A start replaces a multiply in flight, and only the latest start delivers a result.
+single 33-bit add in each cycle, which is the one wide add that a 360 MHz stage allows. The result is
+valid 33 cycles after the start. A start replaces a multiply in flight, and only the latest start
+delivers a result.
 
 The controller starts it for the reference on the ESTIMATE to PULLIN step and on a rate epoch. The
 check starts it for W and twice for the ramp, and only in TRACK without a state change. The two
@@ -415,8 +418,8 @@ Each bound is an assertion in the RTL, written as a clocked ``assert property`` 
 cycles-in-state or cycles-in-group counter, so that both Verilator and the formal flow read it.
 ``formal/acq_ctrl`` proves all of them with ``abc pdr`` (an unbounded proof) on the controller with
 3-bit timeouts and a 2-bit tick divider. There a timed state is left within 7 · 3 + 1 = 22 cycles and
-the group within 4 · 22 = 88 cycles. Lowering the VERIFY bound or the group bound by one cycle makes
-the proof fail, and so does a fallback that leaves its flag set. The proof is run by
+the group within 4 · 22 = 88 cycles. Lowering the VERIFY bound or the group bound by one cycle makes the
+proof fail, and so does a fallback that leaves its flag set. The proof is run by
 ``make formal FORMAL_SBY=formal/acq_ctrl/acq_ctrl.sby`` (13 assertions, 65 s on a loaded machine).
 
 Verification
