@@ -481,6 +481,10 @@ The multiplier checks every product against the simulator's own 64-bit product i
    * - False lock, 2 ms of noise, 16 seeds
      - 16 of 16 without lock. No seed reaches PULLIN, so the fallback is not exercised there.
      - ``make top-falselock``
+   * - Phase-error variance over the bound at 10 Mbps, 5, 7 and 10 dB
+     - 17.20, 1.87 and 1.58 (the 5 dB point misses its target of 2). The 7 dB case takes the verify
+       fallback once before TRACK.
+     - ``make top-jitter``
 
 Known limits:
 
