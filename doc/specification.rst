@@ -234,7 +234,8 @@ Acquisition and recovery
      - ``TO_PULLIN``, then ESTIMATE
    * - VERIFY
      - PULLIN, REACQUIRE
-     - lock held for ``VERIFY_WINDOW``
+     - lock held for ``VERIFY_WINDOW`` and the frequency check passed. The first loss of lock after an
+       estimate load goes to REACQUIRE, a later one to ESTIMATE
      - ``TO_VERIFY``, then ESTIMATE
    * - TRACK
      - VERIFY, HOLD
@@ -245,7 +246,7 @@ Acquisition and recovery
      - lock returns (to TRACK)
      - ``TO_HOLD``, then REACQUIRE
    * - REACQUIRE
-     - HOLD, TRACK
+     - HOLD, TRACK, VERIFY (first loss of lock after an estimate), PULLIN (rate epoch)
      - lock (to VERIFY)
      - ``TO_REACQ``, then ESTIMATE
 
