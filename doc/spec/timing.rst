@@ -246,6 +246,12 @@ The gain is proportional to the signal power P_s at the C0 output:
 With noise, P_s is the C0 output power times the signal share of the AGC output. The S-curve has a
 period of two bits.
 
+The slope depends on the carrier phase error φ as cos 2φ: the replica gives 0.94, 0.77, 0.50, 0 and
+−0.50 of the full slope at 10°, 20°, 30°, 45° and 60°. The detector therefore holds the timing only
+while the carrier is locked. A carrier that is still settling in VERIFY, or a wrong arm parity,
+leaves the timing loop with little or no restoring force, while the square-law detector does not
+depend on the carrier at all.
+
 .. list-table:: Active-arm detector gain, from the S-curve of the NumPy replica in ``dv/unit/timing/gen.py``
    :header-rows: 1
 
@@ -604,10 +610,8 @@ These runs were made on the full receiver with the RTL of this section and the g
 
 With the square-law detector in track the jitter was 17.2 times the bound at 5 dB, from timing slips.
 In the one acquisition seed that fails (seed 8) both loops lock 115 µs into PULLIN, two windows after
-its start. Pull-in has left ν 6.4e-4 off the true rate, which the pull-in gain holds with a strobe
-error near 0.09 bit. The track gain is half as large, so in the first window of VERIFY the strobe
-drifts to about 0.2 bit (m = 30), timing lock drops and the estimate that follows does not finish in
-time. In the eight windows of noise before the onset of this run λ stays at or below 4.03.
+its start, timing lock drops in the first window of VERIFY, and the estimate that follows does not
+finish in time.
 
 Not run yet: signals with noise through ``bgm_timing``, a rate change through an epoch, the clamp of
 the delivery-pass start and synthesis timing.

@@ -286,3 +286,24 @@ with open(OUT / "ted_in.txt", "w") as f_in, open(OUT / "ted_exp.txt", "w") as f_
         lo, hi = (mid, hi) if sum(arm_mean(mid)) < 0 else (lo, mid)
     print(f"active arm: slope {slope[0]:.1f} (I) and {slope[1]:.1f} (Q) LSB per output sample, zero at "
           f"{0.5 * (lo + hi):.4f} bit against {tau0:.4f} bit for the square-law detector")
+
+
+# CARRIER PHASE ERROR
+# The active-arm slope against a static carrier phase error, relative to none.
+def arm_slope_rotated(phase):
+    y_ref = c0_output(tau0, derotate=CARRIER)
+    n = np.arange(40, len(y_ref) - 40, 4)
+    parity = arm_parity(y_ref, n)
+
+    def mean_term(offset):
+        y = c0_output(offset, derotate=CARRIER + phase)
+        i_arm = (np.arange(n.size) + parity) % 2 == 0
+        e = np.where(i_arm, y.real[n - 4], y.imag[n - 4]) * np.where(
+            i_arm, y.real[n] - y.real[n - 8], y.imag[n] - y.imag[n - 8])
+        return e.mean()
+    return mean_term(tau0 + 0.02) - mean_term(tau0 - 0.02)
+
+
+base = arm_slope_rotated(0.0)
+print("active arm: slope at a carrier phase error of " + ", ".join(
+    f"{deg} deg {arm_slope_rotated(np.deg2rad(deg)) / base:.2f}" for deg in (10, 20, 30, 45, 60)))
