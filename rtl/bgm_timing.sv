@@ -26,7 +26,7 @@ module bgm_timing
     output logic                 o_epoch
 );
 
-  localparam int GAIN_STAGES = 3;  // paced stages of bgm_timing_loop
+  localparam int GAIN_STAGES = 4;  // paced stages of bgm_timing_loop
   localparam int FIFO_PRIME = TIM_LOOP_DELAY - GAIN_STAGES;
   localparam int FIFO_DEPTH = 64;  // power of two at or above the primed count
 

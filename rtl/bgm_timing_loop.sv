@@ -25,58 +25,66 @@ module bgm_timing_loop
   localparam int WIDE_W = PROD_W + 2;
   localparam logic signed [31:0] STEP_LIMIT = 32'sd1 <<< 29;  // half an input sample
 
-  // EFFECTIVE GAINS
-  // The error is scaled by the Farrow ratio so that the gains are set in output samples
-  // and do not change with the decimation. Both gears are kept ready because every entry
-  // carries the gear of the detector that formed it.
-  typedef struct packed {
-    logic [EFF_W-1:0] eff;
-    logic [GAIN_SHIFT_W-1:0] shift;
-  } eff_gain_t;
+  // GAIN SELECTION
+  // Every stage below moves only on an output instant, so the delay from push to use counts
+  // output samples and not clocks. The error is scaled by the Farrow ratio so that the gains are
+  // set in output samples and do not change with the decimation.
+  logic strobe_r;
+  logic hold_r;
+  logic signed [15:0] err_r;
+  logic [EFF_W-1:0] kp_eff_r;
+  logic [EFF_W-1:0] ki_eff_r;
+  logic [GAIN_SHIFT_W-1:0] kp_shift_r;
+  logic [GAIN_SHIFT_W-1:0] ki_shift_r;
+  bgm_gain_t kp_sel;
+  bgm_gain_t ki_sel;
 
-  eff_gain_t kp_pull_r;
-  eff_gain_t ki_pull_r;
-  eff_gain_t kp_track_r;
-  eff_gain_t ki_track_r;
+  assign kp_sel = i_track ? i_kp_track : i_kp_pull;
+  assign ki_sel = i_track ? i_ki_track : i_ki_pull;
 
   always_ff @(posedge i_clk) begin
-    kp_pull_r  <= '{eff: i_kp_pull.mant * i_ratio, shift: i_kp_pull.shift};
-    ki_pull_r  <= '{eff: i_ki_pull.mant * i_ratio, shift: i_ki_pull.shift};
-    kp_track_r <= '{eff: i_kp_track.mant * i_ratio, shift: i_kp_track.shift};
-    ki_track_r <= '{eff: i_ki_track.mant * i_ratio, shift: i_ki_track.shift};
+    if (!i_rst_n || i_clear) begin
+      strobe_r <= 1'b0;
+    end else if (i_issue) begin
+      strobe_r <= i_strobe;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_issue) begin
+      hold_r     <= i_hold;
+      err_r      <= i_err;
+      kp_eff_r   <= kp_sel.mant * i_ratio;
+      ki_eff_r   <= ki_sel.mant * i_ratio;
+      kp_shift_r <= kp_sel.shift;
+      ki_shift_r <= ki_sel.shift;
+    end
   end
 
   // PRODUCTS
-  // Every stage below moves only on an output instant, so the delay from push to use counts
-  // output samples and not clocks.
   logic use_p_r;
   logic use_i_r;
   logic signed [PROD_W-1:0] prod_p_r;
   logic signed [PROD_W-1:0] prod_i_r;
-  logic [GAIN_SHIFT_W-1:0] kp_shift_r;
-  logic [GAIN_SHIFT_W-1:0] ki_shift_r;
-  eff_gain_t kp_sel;
-  eff_gain_t ki_sel;
-
-  assign kp_sel = i_track ? kp_track_r : kp_pull_r;
-  assign ki_sel = i_track ? ki_track_r : ki_pull_r;
+  logic [GAIN_SHIFT_W-1:0] kp_shift_d_r;
+  logic [GAIN_SHIFT_W-1:0] ki_shift_d_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       use_p_r <= 1'b0;
       use_i_r <= 1'b0;
     end else if (i_issue) begin
-      use_p_r <= i_strobe;
-      use_i_r <= i_strobe && !i_hold;
+      use_p_r <= strobe_r;
+      use_i_r <= strobe_r && !hold_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_issue) begin
-      prod_p_r   <= i_err * $signed({1'b0, kp_sel.eff});
-      prod_i_r   <= i_err * $signed({1'b0, ki_sel.eff});
-      kp_shift_r <= kp_sel.shift;
-      ki_shift_r <= ki_sel.shift;
+      prod_p_r     <= err_r * $signed({1'b0, kp_eff_r});
+      prod_i_r     <= err_r * $signed({1'b0, ki_eff_r});
+      kp_shift_d_r <= kp_shift_r;
+      ki_shift_d_r <= ki_shift_r;
     end
   end
 
@@ -98,8 +106,8 @@ module bgm_timing_loop
 
   always_ff @(posedge i_clk) begin
     if (i_issue) begin
-      shift_p_r <= (WIDE_W'(prod_p_r) <<< 2) >>> kp_shift_r;
-      shift_i_r <= (WIDE_W'(prod_i_r) <<< 2) >>> ki_shift_r;
+      shift_p_r <= (WIDE_W'(prod_p_r) <<< 2) >>> kp_shift_d_r;
+      shift_i_r <= (WIDE_W'(prod_i_r) <<< 2) >>> ki_shift_d_r;
     end
   end
 
@@ -152,7 +160,7 @@ module bgm_timing_loop
 
   a_held_entry_no_rate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    i_issue && i_hold |=> !use_i_r);
+    i_issue && hold_r |=> !use_i_r);
 `endif
 
 endmodule

@@ -59,7 +59,7 @@ Ports
      - one-clock pulse when an epoch sample has loaded a new configuration
 
 ``i_clear`` empties the history, the interpolator and detector pipelines, the error FIFO (which is
-primed again with K − 3 zeros) and the gain pipeline, zeroes the integrator and drops lock. It keeps the configuration. After
+primed again with K − 4 zeros) and the gain pipeline, zeroes the integrator and drops lock. It keeps the configuration. After
 reset or ``i_clear`` the first output is placed on the fifth sample taken.
 
 Resampler
@@ -105,7 +105,7 @@ Loop corrections
 Every C0 sample pushes one 19-bit entry into a FIFO: the detector error e (16 bits), the strobe flag,
 the detector in use (``i_gear`` when the sample reached the detector) and a hold flag (``i_freeze`` or
 ``flags.settle``). Every output pops one entry. The gains are applied after the FIFO in a pipeline of
-three stages, which moves only when an output is made, so the FIFO is primed with K − 3 zero entries
+four stages, which moves only when an output is made, so the FIFO is primed with K − 4 zero entries
 for a total delay of K = TIM_LOOP_DELAY = 64 outputs at any output spacing. The correction from C0
 sample n is used when output n + K is made. Its proportional part p moves output n + K + 1 and its
 integral part is added to ν from output n + K + 2 on. Both are zero except on strobe samples.
@@ -131,14 +131,15 @@ makes the gains count in output samples:
    Ki = Ki_mant·2^−(22 + Ki_shift) output samples per output sample per LSB of e
 
 An entry takes the pull-in or the track gains by its own detector flag, so each error is scaled by
-the gains designed for its detector. The gains and the ratio are those held when the entry leaves the
-FIFO, three outputs before it is used.
+the gains designed for its detector. The first stage selects the gains and multiplies each mantissa
+by the ratio, the second multiplies by e, the third shifts, and the fourth negates and limits. The gains and the ratio are those held when the entry leaves the
+FIFO, four outputs before it is used.
 
 ``i_rate_reset`` zeroes ν at the next clock edge, and corrections used after that still add to it.
 The controller pulses it on entry to PULLIN, after the integrator has been held, so every entry then
 in flight carries the hold flag.
 
-The C0 filter is outside the unit, so the loop must have at most K − 3 samples in flight from an
+The C0 filter is outside the unit, so the loop must have at most K − 4 samples in flight from an
 ``o_smp`` sample to its push. At one sample per clock that is 8 clocks in this unit (from
 ``i_c0_valid`` to the push), the NCO latency of 5 and the carrier's C0 latency of 9, 22 in all.
 
@@ -463,7 +464,7 @@ Latency
    * - ``i_c0_valid`` to error push
      - 8
    * - error FIFO pop to use by the Farrow
-     - 3 outputs
+     - 4 outputs
    * - end of lock window at ``i_c0`` to ``o_lock``
      - 10
    * - epoch sample taken to ``o_epoch``

@@ -224,8 +224,8 @@ module tb_timing;
   // CORRECTION REFERENCE
   // The correction applied at output J must be the one of the gains formula on the detector entry
   // pushed J - TIM_LOOP_DELAY entries earlier, whatever the spacing of the outputs. The bench forms
-  // it when the entry leaves the FIFO, with the gains then held, and compares it three outputs later.
-  localparam int GAIN_STAGES = 3;
+  // it when the entry leaves the FIFO, with the gains then held, and compares it four outputs later.
+  localparam int GAIN_STAGES = 4;
   typedef struct {
     longint step;
     longint rate;
@@ -236,8 +236,6 @@ module tb_timing;
   int pops;
   int corr_checked;
   int corr_nonzero;
-  bgm_gain_t gain_prev[4];  // kp pull, ki pull, kp track, ki track, as the loop registered them
-  logic [15:0] ratio_prev;
 
   function automatic longint scaled(longint err, bgm_gain_t gain, logic [15:0] ratio);
     return ((err * longint'(gain.mant) * longint'(ratio)) <<< 2) >>> gain.shift;
@@ -271,8 +269,11 @@ module tb_timing;
           if (entry_q.size() == 0) $fatal(1, "output %0d: no detector entry in flight", pops);
           {strobe, track, hold, err} = entry_q.pop_front();
           if (strobe) begin
-            got.step = limit(-scaled(err, gain_prev[track?2:0], ratio_prev), 64'sd1 <<< 29);
-            if (!hold) got.rate = limit(-scaled(err, gain_prev[track?3:1], ratio_prev), 64'sh7fff_ffff);
+            got.step = limit(-scaled(err, track ? dut.kp_track_r : dut.kp_pull_r, dut.ratio_r[31-:16]),
+                             64'sd1 <<< 29);
+            if (!hold)
+              got.rate = limit(-scaled(err, track ? dut.ki_track_r : dut.ki_pull_r, dut.ratio_r[31-:16]),
+                               64'sh7fff_ffff);
           end
         end
         expect_q.push_back(got);
@@ -280,11 +281,6 @@ module tb_timing;
       end
       if (dut.push) entry_q.push_back(dut.push_data);
     end
-    gain_prev[0] <= dut.kp_pull_r;
-    gain_prev[1] <= dut.ki_pull_r;
-    gain_prev[2] <= dut.kp_track_r;
-    gain_prev[3] <= dut.ki_track_r;
-    ratio_prev   <= dut.ratio_r[31-:16];
   end
 
   // OUTPUT CAPTURE
