@@ -114,7 +114,7 @@ module bgm_timing
       .o_rate      (o_rate)
   );
 
-  // ERROR DETECTOR
+  // ERROR DETECTORS
   logic ted_valid;
   logic ted_strobe;
   logic ted_settle;
