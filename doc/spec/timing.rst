@@ -59,7 +59,7 @@ Ports
      - one-clock pulse when an epoch sample has loaded a new configuration
 
 ``i_clear`` empties the history, the interpolator and detector pipelines, the error FIFO (which is
-primed again with K − 3 zeros) and the gain pipeline, zeroes the integrator and drops lock. It keeps the configuration. After
+primed again with K − 4 zeros) and the gain pipeline, zeroes the integrator and drops lock. It keeps the configuration. After
 reset or ``i_clear`` the first output is placed on the fifth sample taken.
 
 Resampler
@@ -105,7 +105,7 @@ Loop corrections
 Every C0 sample pushes one 19-bit entry into a FIFO: the detector error e (16 bits), the strobe flag,
 the detector in use (``i_gear`` when the sample reached the detector) and a hold flag (``i_freeze`` or
 ``flags.settle``). Every output pops one entry. The gains are applied after the FIFO in a pipeline of
-three stages, which moves only when an output is made, so the FIFO is primed with K − 3 zero entries
+four stages, which moves only when an output is made, so the FIFO is primed with K − 4 zero entries
 for a total delay of K = TIM_LOOP_DELAY = 64 outputs at any output spacing. The correction from C0
 sample n is used when output n + K is made. Its proportional part p moves output n + K + 1 and its
 integral part is added to ν from output n + K + 2 on. Both are zero except on strobe samples.
@@ -131,14 +131,15 @@ makes the gains count in output samples:
    Ki = Ki_mant·2^−(22 + Ki_shift) output samples per output sample per LSB of e
 
 An entry takes the pull-in or the track gains by its own detector flag, so each error is scaled by
-the gains designed for its detector. The gains and the ratio are those held when the entry leaves the
-FIFO, three outputs before it is used.
+the gains designed for its detector. The first stage selects the gains and multiplies each mantissa
+by the ratio, the second multiplies by e, the third shifts, and the fourth negates and limits. The gains and the ratio are those held when the entry leaves the
+FIFO, four outputs before it is used.
 
 ``i_rate_reset`` zeroes ν at the next clock edge, and corrections used after that still add to it.
 The controller pulses it on entry to PULLIN, after the integrator has been held, so every entry then
 in flight carries the hold flag.
 
-The C0 filter is outside the unit, so the loop must have at most K − 3 samples in flight from an
+The C0 filter is outside the unit, so the loop must have at most K − 4 samples in flight from an
 ``o_smp`` sample to its push. At one sample per clock that is 8 clocks in this unit (from
 ``i_c0_valid`` to the push), the NCO latency of 5 and the carrier's C0 latency of 9, 22 in all.
 
@@ -245,6 +246,12 @@ The gain is proportional to the signal power P_s at the C0 output:
 
 With noise, P_s is the C0 output power times the signal share of the AGC output. The S-curve has a
 period of two bits.
+
+The slope depends on the carrier phase error φ as cos 2φ: the replica gives 0.94, 0.77, 0.50, 0 and
+−0.50 of the full slope at 10°, 20°, 30°, 45° and 60°. The detector therefore holds the timing only
+while the carrier is locked. A carrier that is still settling in VERIFY, or a wrong arm parity,
+leaves the timing loop with little or no restoring force, while the square-law detector does not
+depend on the carrier at all.
 
 .. list-table:: Active-arm detector gain, from the S-curve of the NumPy replica in ``dv/unit/timing/gen.py``
    :header-rows: 1
@@ -457,7 +464,7 @@ Latency
    * - ``i_c0_valid`` to error push
      - 8
    * - error FIFO pop to use by the Farrow
-     - 3 outputs
+     - 4 outputs
    * - end of lock window at ``i_c0`` to ``o_lock``
      - 10
    * - epoch sample taken to ``o_epoch``
@@ -604,10 +611,8 @@ These runs were made on the full receiver with the RTL of this section and the g
 
 With the square-law detector in track the jitter was 17.2 times the bound at 5 dB, from timing slips.
 In the one acquisition seed that fails (seed 8) both loops lock 115 µs into PULLIN, two windows after
-its start. Pull-in has left ν 6.4e-4 off the true rate, which the pull-in gain holds with a strobe
-error near 0.09 bit. The track gain is half as large, so in the first window of VERIFY the strobe
-drifts to about 0.2 bit (m = 30), timing lock drops and the estimate that follows does not finish in
-time. In the eight windows of noise before the onset of this run λ stays at or below 4.03.
+its start, timing lock drops in the first window of VERIFY, and the estimate that follows does not
+finish in time.
 
 Not run yet: signals with noise through ``bgm_timing``, a rate change through an epoch, the clamp of
 the delivery-pass start and synthesis timing.
