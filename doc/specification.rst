@@ -258,9 +258,8 @@ mark is cleared at enable, soft reset, commit and whenever TRACK or HOLD is left
 Only the first lock after a fresh mark rewinds, and only with ``DECIM.REPLAY_EN`` set and D of 2 or more.
 The rewind runs when TRACK is entered and has two passes:
 
-- The reader jumps to the target and replays ``SETTLE_LEN`` samples plus the presence latency by which
-  the mark was backdated, with delivery off and both loop integrators frozen. The pass then ends
-  ``SETTLE_LEN`` samples after the presence decision, so phase and timing settle on the real signal.
+- The reader jumps to the target and replays ``SETTLE_LEN`` samples with delivery off and both loop
+  integrators frozen, so phase and timing settle on the real signal.
 - The reader jumps to the target again. At the first sample of this pass the NCO phase steps back by
   N·F + N(N-1)/2·R for the N samples it saw in the settle pass, and the Farrow restarts at its settle-pass
   start position plus the net timing correction of that pass. Bits are delivered from here.

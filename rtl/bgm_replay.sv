@@ -107,8 +107,6 @@ module bgm_replay
   logic mark_valid_nxt;
   logic [INDEX_W-1:0] mark_r;
   logic [INDEX_W-1:0] mark_nxt;
-  logic [15:0] lead_r;  // mark to presence decision, zero for an oldest mark
-  logic [15:0] lead_nxt;
   logic [INDEX_W-1:0] target_r;
   logic [INDEX_W-1:0] target_nxt;
   logic [15:0] settle_len_r;
@@ -166,8 +164,6 @@ module bgm_replay
   logic [INDEX_W-1:0] floor_index;
   logic [WORD_INDEX_W-1:0] clamp_sum;
   logic [INDEX_W-1:0] backdated;
-  logic [16:0] span_sum;
-  logic [15:0] settle_span;
   bgm_ring_slot_t slot0;
   bgm_ring_slot_t slot1;
   logic epoch_hit;
@@ -299,22 +295,9 @@ module bgm_replay
       backdated = wr_index_r - INDEX_W'(i_mark_backdate);
     end
 
-    // A backdated mark can lie a whole presence window ahead of the onset, which at low rates is
-    // longer than the settle pass. The pass is lengthened by the backdate so that it runs the full
-    // settle length past the presence decision, where the signal is known to be present.
-    span_sum = {1'b0, i_settle_len} + {1'b0, lead_r};
-    if (i_settle_len == '0) begin
-      settle_span = '0;
-    end else if (span_sum[16]) begin
-      settle_span = '1;
-    end else begin
-      settle_span = span_sum[15:0];
-    end
-
     state_nxt = state_r;
     mark_valid_nxt = mark_valid_r;
     mark_nxt = mark_r;
-    lead_nxt = lead_r;
     target_nxt = target_r;
     settle_len_nxt = settle_len_r;
     settle_left_nxt = settle_left_r;
@@ -334,11 +317,11 @@ module bgm_replay
           if (mark_valid_r && i_cfg.replay_en && (i_cfg.dlog2 != '0)) begin
             state_nxt = RW_MERGE;
             target_nxt = mark_r;
-            settle_len_nxt = settle_span;
-            if (32'(settle_span) > LIFT_LIMIT) begin
+            settle_len_nxt = i_settle_len;
+            if (32'(i_settle_len) > LIFT_LIMIT) begin
               lift_nxt = 16'(LIFT_LIMIT / SAMPLES_PER_WORD);
             end else begin
-              lift_nxt = {2'b00, settle_span[15:2]};
+              lift_nxt = {2'b00, i_settle_len[15:2]};
             end
           end else begin
             done_nxt = 1'b1;
@@ -399,12 +382,10 @@ module bgm_replay
     if (i_mark_oldest) begin
       mark_valid_nxt = 1'b1;
       mark_nxt = index_later(oldest_index, undel_r);
-      lead_nxt = '0;
     end
     if (i_mark_set) begin
       mark_valid_nxt = 1'b1;
       mark_nxt = backdated;
-      lead_nxt = i_mark_backdate;
     end
     if (i_mark_clear) begin
       mark_valid_nxt = 1'b0;
@@ -502,7 +483,6 @@ module bgm_replay
       state_r <= RW_IDLE;
       mark_valid_r <= 1'b0;
       mark_r <= '0;
-      lead_r <= '0;
       target_r <= '0;
       settle_len_r <= '0;
       settle_left_r <= '0;
@@ -538,7 +518,6 @@ module bgm_replay
       state_r <= state_nxt;
       mark_valid_r <= mark_valid_nxt;
       mark_r <= mark_nxt;
-      lead_r <= lead_nxt;
       target_r <= target_nxt;
       settle_len_r <= settle_len_nxt;
       settle_left_r <= settle_left_nxt;

@@ -144,8 +144,7 @@ lock.
 Mark
 ----
 
-The mark is an absolute index with a valid bit. It records where a rewind should start. With it
-the ring keeps the lead, the distance from the mark to the presence decision it was backdated from.
+The mark is an absolute index with a valid bit. It records where a rewind should start.
 
 .. list-table::
    :header-rows: 1
@@ -153,11 +152,9 @@ the ring keeps the lead, the distance from the mark to the presence decision it 
    * - Request
      - Effect at the next clock edge
    * - ``i_mark_set``
-     - mark = ``o_wr_index`` minus ``i_mark_backdate``, or 0 if that is negative. Valid. The lead
-       is ``i_mark_backdate``.
+     - mark = ``o_wr_index`` minus ``i_mark_backdate``, or 0 if that is negative. Valid.
    * - ``i_mark_oldest``
-     - mark = the later of the oldest sample in the RAM and the first undelivered sample. Valid. The
-       lead is 0.
+     - mark = the later of the oldest sample in the RAM and the first undelivered sample. Valid.
    * - ``i_mark_clear``
      - Not valid.
    * - ``i_rewind_req`` with no rewind running
@@ -174,11 +171,7 @@ Two-pass rewind
 A rewind is started by an ``i_rewind_req`` pulse while no rewind is running. It takes place only
 if the mark is valid, ``replay_en`` is set and ``dlog2`` is at least 1 (both from ``i_cfg``).
 Otherwise ``o_rewind_done`` pulses in the next clock and nothing else happens. Requests made while
-``o_rewind_busy`` is high are ignored.
-
-The settle pass has *S* samples, with *S* = ``i_settle_len`` plus the lead of the mark, limited to
-65,535. *S* is 0 when ``i_settle_len`` is 0. ``i_settle_len`` is sampled with the request, and the
-lead is the one held before that clock.
+``o_rewind_busy`` is high are ignored. ``i_settle_len`` is sampled with the request.
 
 With the request in clock *t*, the sequence is as follows:
 
@@ -186,13 +179,13 @@ With the request in clock *t*, the sequence is as follows:
    ``o_rewind_busy`` is high from here until pass 2 starts, and ``o_rd_count`` is 0 in this
    clock and the next.
 #. Clock *t*\ +2: the target is clamped to the floor. The floor is sample
-   4(*c* − 16,384 + 2 + *L*), or 0 while that is negative, where *L* is *S*/4 rounded down and
-   limited to 8,192 words (half the ring). It lies two words plus the settle
+   4(*c* − 16,384 + 2 + *L*), or 0 while that is negative, where *L* is ``i_settle_len``/4
+   rounded down and limited to 8,192 words (half the ring). It lies two words plus the settle
    pass above the oldest word in the RAM. If the target is below the floor it is raised to the
    floor, the head is lost, and ``o_head_lost`` pulses in clock *t*\ +3. The reader jumps to the
    target. If an overrun moves the reader in this clock, the clamp is retried in the next clock.
-#. Pass 1 (settle): the reader presents *S* samples from the target, all with settle set and dlv
-   clear, the first with rewind set. ``o_rd_count`` never runs past the end of the
+#. Pass 1 (settle): the reader presents ``i_settle_len`` samples from the target, all with settle
+   set and dlv clear, the first with rewind set. ``o_rd_count`` never runs past the end of the
    pass.
 #. In the clock after the last settle sample is taken, the reader jumps to the target again.
 #. Pass 2: ``o_rewind_done`` pulses and ``o_rewind_busy`` drops in the next clock. The first
@@ -206,15 +199,26 @@ writer ends in the overrun described below.
 With ``i_settle_len`` = 0, pass 1 is skipped. The jump in clock *t*\ +2 is then the pass-2 jump,
 and ``o_rewind_done`` pulses in clock *t*\ +3.
 
-The lead keeps the settle pass on signal at low bit rates. The mark lies up to one presence window
-before the onset, and at 1 Mbps that window (1,024 samples at the suggested setting, 182 µs at
-5.625 MS/s) is longer than a settle pass of 100 µs (562 samples). Without the lead the whole settle
-pass could be noise, and pass 2 would then re-acquire the onset with the track gains. With it, the
-pass ends at least ``i_settle_len`` samples past the presence decision. The signal is
-present from the onset, which is before the decision, so at least the last ``i_settle_len``
-samples of the pass carry signal. Delivery still starts at the mark, so no bit after the onset is
-lost. The NCO and the Farrow restart pass 2 from their own settle-pass start and net correction,
-whatever the length of the pass. A blind-retry mark has no presence decision, and its lead is 0.
+At 1 Mbps the settle pass can be noise from end to end. The mark lies up to one presence window
+before the onset (1,024 samples at the suggested setting, 182 µs at 5.625 MS/s), and the default
+settle pass of 100 µs is 562 samples, so pass 2 re-acquires the onset with the track gains. We
+tried lengthening a settle pass that ends before the presence decision by the backdate, so that
+it ends ``i_settle_len`` samples past the decision. The loops then settled on signal, but the
+top-level results got worse and the change is not in the design:
+
+* ``make top-clean_1m`` flagged two of four frames NOTRACK (it passes without the change), and
+  ``make top-corner_quarter_rate_1m`` lost the first frame after the onset.
+* Pass 2 still starts at the mark, so the loops cross up to one presence window of noise with the
+  track gains and both integrators running before they reach the onset. What the settle pass
+  gained is lost there, and the lock detectors drop on that stretch.
+* Both loops restart pass 2 at their settle-pass start plus the net correction, with the
+  integrators held. An error of the held frequency or rate therefore enters the restart once for
+  every sample of the pass. Lengthening every pass by the backdate lost the first frame after the
+  onset in ``make top-doppler_4m``.
+
+Holding both integrators in pass 2 until the reader passes the presence decision would keep the
+settled state through the noise. That needs the controller, and only then does a longer settle
+pass pay off.
 
 The first undelivered sample never moves back, and the target is never before it, so the
 indices of samples read with dlv set strictly increase across rewinds.
@@ -223,9 +227,9 @@ During pass 1 the target word is protected as if the reader were still on it. If
 reaches it, the overrun ends the rewind: ``o_rewind_done`` pulses together with ``o_overrun``,
 the reader continues live from the restart point, and the next sample carries gap but not
 rewind. The floor keeps the settle pass clear of the writer after a lost head. With D of 2 or
-more, a consumer that takes one sample per clock ends pass 1 before the writer has filled the room
-above the floor, which is at least min(*S*, 32,768) samples while the writer adds at most *S*/2.
-An abort therefore needs a consumer that holds the reader back.
+more and ``i_settle_len`` up to 32,768, a consumer that takes one sample per clock ends pass 1
+before the writer has used half of the room above the floor, so an abort needs a consumer that
+holds the reader back.
 
 The floor is added up in clock *t*\ +1 and then advanced with every commit, so the clamp
 compare in clock *t*\ +2 has no adder in front of it. At the minimum depth of 16 samples the

@@ -112,7 +112,6 @@ module tb_replay_env
   bit r_dlv_seen;
   bit r_mark_valid;
   longint r_mark;
-  longint r_lead;  // backdate of the mark, zero for an oldest mark
   longint r_target;
   bit r_lost;
   int r_state;
@@ -166,8 +165,6 @@ module tb_replay_env
   int n_drain;
   int n_lost_clean;  // lost-head rewinds with a free-running reader
   longint n_unlocked;  // samples presented in TRACK with a lock detector low
-  int n_lead;  // pass-2 starts after a settle pass lengthened by the backdate
-  bit r_led;
 
   task automatic fail(input string msg);
     $fatal(1, "[replay %0d] cycle %0t: %s (rd %0d wr %0d state %0d)", DEPTH, $time, msg, r_rd,
@@ -184,13 +181,11 @@ module tb_replay_env
     r_dlv_seen = 0;
     r_mark_valid = 0;
     r_mark = 0;
-    r_lead = 0;
     r_target = 0;
     r_lost = 0;
     r_state = M_IDLE;
     r_settle_len = 0;
     r_settle_left = 0;
-    r_led = 0;
     r_gap = 0;
     r_rew = 0;
     r_epoch = 0;
@@ -273,12 +268,9 @@ module tb_replay_env
       M_IDLE: begin
         if (c.rewind_req) begin
           if (r_mark_valid && c.replay_en && (c.dlog2 != 0)) begin
-            r_state  = M_MERGE;
+            r_state = M_MERGE;
             r_target = r_mark;
-            if (c.settle_len == 0) r_settle_len = 0;
-            else if (c.settle_len + r_lead > 65535) r_settle_len = 65535;
-            else r_settle_len = c.settle_len + r_lead;
-            r_led = (c.settle_len != 0) && (r_lead != 0);
+            r_settle_len = c.settle_len;
           end else begin
             exp_done = 1;
             n_no_rewind++;
@@ -327,7 +319,6 @@ module tb_replay_env
           exp_done = 1;
           r_state = M_IDLE;
           n_pass2++;
-          if (r_led) n_lead++;
         end
       end
     endcase
@@ -351,12 +342,10 @@ module tb_replay_env
     if (c.mark_oldest) begin
       r_mark_valid = 1;
       r_mark = later((commit0 >= WORDS) ? (commit0 - WORDS) * 4 : 0, undel0);
-      r_lead = 0;
     end
     if (c.mark_set) begin
       r_mark_valid = 1;
       r_mark = (wr0 < c.backdate) ? 0 : wr0 - c.backdate;
-      r_lead = c.backdate;
     end
     if (c.mark_clear) r_mark_valid = 0;
 
@@ -438,9 +427,6 @@ module tb_replay_env
   bit force_rewind;
   int deliver_request;  // level applied in the next cycle, -1 for none
   int settle_force;  // settle length of the next cycle, -1 for random
-  int backdate_force;  // mark backdate of the next cycle, -1 for random
-  longint settle_end;  // one past the last settle sample taken
-  longint pass2_start;
 
   // ONE CLOCK OF STIMULUS
   task automatic drive_cycle(input bit allow_events);
@@ -472,11 +458,10 @@ module tb_replay_env
     if (hold_credit_low) credit = 1'b0;
     else if (chance(50)) credit = rand_below(100) < credit_on_pct;
     mark_set = force_mark || (allow_events && chance(mark_pct_x10));
-    mark_backdate = 16'(rand_below(4) == 0 ? rand_below(65536) : rand_below(DEPTH / 4));
-    if (backdate_force >= 0) mark_backdate = 16'(backdate_force);
+    mark_backdate = 16'(rand_below(4) == 0 ? rand_below(65536) : rand_below(DEPTH));
     mark_oldest = allow_events && chance(mark_pct_x10 / 4);
-    mark_clear  = allow_events && chance(mark_pct_x10 / 6);
-    rewind_req  = force_rewind || (allow_events && chance(rewind_pct_x10));
+    mark_clear = allow_events && chance(mark_pct_x10 / 6);
+    rewind_req = force_rewind || (allow_events && chance(rewind_pct_x10));
     if (allow_events && chance(deliver_flip_pct_x10)) deliver = !deliver;
     if (deliver_request >= 0) deliver = deliver_request[0];
     deliver_request = -1;
@@ -498,8 +483,6 @@ module tb_replay_env
     else rd_take = 2'(rand_below(int'(rd_count) + 1));
     #1;
     check_presentation();
-    if ((rd_take != 2'd0) && rd_smp0.flags.settle) settle_end = r_rd + longint'(rd_take);
-    if ((rd_take != 2'd0) && rd_smp0.flags.rewind && !rd_smp0.flags.settle) pass2_start = r_rd;
 
     c.rst_n = rst_n;
     c.clear = clear;
@@ -552,9 +535,6 @@ module tb_replay_env
     int aborts;
     int lost;
     int passes;
-    int span;
-    int backdate;
-    longint decision;
     starve = 0;
     hold_credit_low = 0;
     take_greedy = 0;
@@ -604,21 +584,16 @@ module tb_replay_env
 
       // Lost head with a reader that is never held back must reach pass 2 without an overrun.
       // The settle pass is long enough to outlast a floor only two words above the oldest word.
-      // Part of it comes from the backdate of the mark.
       4: begin
         spacing = 1;
         credit_on_pct = 100;
         credit = 1;
         take_greedy = 1;
         deliver_request = 0;
-        span = (DEPTH >= 4096) ? 1600 : DEPTH / 2;
-        backdate = int'(rand_below(span / 2 + 1));
         repeat (400) drive_cycle(1'b0);
         force_mark = 1;
-        backdate_force = backdate;
         drive_cycle(1'b0);
         force_mark = 0;
-        backdate_force = -1;
         repeat (DEPTH + 64 + rand_below(DEPTH)) drive_cycle(1'b0);
         spacing = 2 << rand_below((DEPTH >= 4096) ? 4 : 2);
         repeat (64) drive_cycle(1'b0);
@@ -626,7 +601,7 @@ module tb_replay_env
         aborts = n_abort;
         lost = n_head_lost;
         passes = n_pass2;
-        settle_force = span - backdate;
+        settle_force = (DEPTH >= 4096) ? 1600 : DEPTH / 2;
         force_rewind = 1;
         drive_cycle(1'b0);
         force_rewind = 0;
@@ -645,50 +620,6 @@ module tb_replay_env
                ));
         end
         n_lost_clean++;
-      end
-
-      // A backdate longer than the settle length, as at 1 Mbps. The settle pass must start at
-      // the mark and run the settle length past the sample the backdate was counted from.
-      5: begin
-        drive_reset(1'b1);
-        spacing = 1 << rand_below(3);
-        credit_on_pct = 100;
-        credit = 1;
-        take_greedy = 1;
-        deliver_request = 0;
-        backdate = DEPTH / 16 + int'(rand_below(DEPTH / 16));
-        span = backdate / 2 + int'(rand_below(backdate / 2));
-        repeat (spacing * (backdate + 16)) drive_cycle(1'b0);
-        force_mark = 1;
-        backdate_force = backdate;
-        drive_cycle(1'b0);
-        force_mark = 0;
-        backdate_force = -1;
-        drive_cycle(1'b0);
-        decision = r_mark + backdate;
-        repeat (spacing * (span + 64)) drive_cycle(1'b0);
-        passes = n_pass2;
-        aborts = n_abort;
-        settle_force = span;
-        force_rewind = 1;
-        drive_cycle(1'b0);
-        force_rewind = 0;
-        settle_force = -1;
-        repeat (span + backdate + 64) drive_cycle(1'b0);
-        deliver_request = 1;
-        drive_cycle(1'b0);
-        if ((n_pass2 != passes + 1) || (n_abort != aborts) || (pass2_start != decision - backdate) ||
-            (settle_end != decision + span)) begin
-          fail($sformatf(
-               "lengthened settle pass: pass 2 %0d at %0d, settle end %0d, mark %0d, decision %0d",
-               n_pass2 - passes,
-               pass2_start,
-               settle_end,
-               decision - backdate,
-               decision
-               ));
-        end
-        repeat (cycles) drive_cycle(1'b0);
       end
 
       // Two samples per clock draining a backlog at one written sample per clock
@@ -723,7 +654,6 @@ module tb_replay_env
     force_rewind = 0;
     deliver_request = -1;
     settle_force = -1;
-    backdate_force = -1;
     rst_n = 1'b0;
     clear = 1'b0;
     cfg = '0;
@@ -747,7 +677,7 @@ module tb_replay_env
     @(negedge i_clk);
 
     for (int p = 0; p < PHASES; p++) begin
-      run_phase((p < 6) ? p : int'(rand_below(6)));
+      run_phase((p < 5) ? p : int'(rand_below(5)));
     end
 
     $display("[replay %0d] overruns %0d, rewinds %0d, head lost %0d, no rewind %0d, aborted %0d",
@@ -756,10 +686,9 @@ module tb_replay_env
              DEPTH, n_pass2, n_epoch_carry, n_take2, n_dlv);
     $display("[replay %0d] clears %0d, resets %0d, drains %0d, clean lost heads %0d", DEPTH,
              n_clear, n_reset, n_drain, n_lost_clean);
-    $display("[replay %0d] presented in TRACK without lock %0d, lengthened settle passes %0d",
-             DEPTH, n_unlocked, n_lead);
+    $display("[replay %0d] presented in TRACK without lock %0d", DEPTH, n_unlocked);
     if ((n_overrun == 0) || (n_pass2 == 0) || (n_head_lost == 0) || (n_drain == 0) ||
-        (n_take2 == 0) || (n_lost_clean == 0) || (n_unlocked == 0) || (n_lead == 0)) begin
+        (n_take2 == 0) || (n_lost_clean == 0) || (n_unlocked == 0)) begin
       fail("a required event was never reached");
     end
 
