@@ -378,6 +378,10 @@ module bgm_replay
       gap_pend_nxt = 1'b1;
     end
 
+    if (index_before(mark_r, oldest_index)) begin
+      mark_nxt = oldest_index;
+    end
+
     // Later requests win: clear over set over oldest
     if (i_mark_oldest) begin
       mark_valid_nxt = 1'b1;
@@ -416,6 +420,12 @@ module bgm_replay
     push = issue_r && !squash_r && !jump;
     undel_nxt = undel_r;
 
+    // The first undelivered sample and the mark are raised to the oldest sample in the ring.
+    // Left behind during a long run without delivery they would drift more than 2^39 from the
+    // writer, and the modulo compares would then place them ahead of it.
+    if (index_before(undel_r, oldest_index)) begin
+      undel_nxt = oldest_index;
+    end
     if ((take != 2'd0) && dlv) begin
       undel_nxt = rd_adv;
     end
@@ -561,23 +571,44 @@ module bgm_replay
   assign o_wr_index = wr_index_r;
 
   // ASSERTIONS
+  // Every property is one clocked expression so that the formal flow can read it as well. The
+  // invariants on the indices make the ordering properties inductive.
 `ifndef SYNTHESIS
+  localparam logic [INDEX_W-1:0] LEVEL_MAX = INDEX_W'(LEVEL_LIMIT);
+  localparam logic [INDEX_W-1:0] MARK_MAX = INDEX_W'(65536 + LEVEL_LIMIT);  // largest backdate
+  localparam logic [WORD_INDEX_W-1:0] WORD_SPAN = WORD_INDEX_W'(LEVEL_LIMIT / SAMPLES_PER_WORD);
+
   logic [INDEX_W-1:0] last_dlv_r;
   logic dlv_seen_r;
   logic pass2_r;
   logic [INDEX_W-1:0] expect_r;
+  logic [INDEX_W-1:0] next_take_r;  // one past the last sample taken
+  logic stale_r;  // last delivery has fallen behind the level bound
+  logic fresh;
+  logic [WORD_INDEX_W-1:0] rd_word;
+  logic [WORD_INDEX_W-1:0] wr_word;
+  logic in_flight;
+  logic rewinding;
 
   // Pass 2 runs from the pass-2 jump until the next jump of any kind
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       dlv_seen_r <= 1'b0;
       last_dlv_r <= '0;
+      stale_r <= 1'b0;
       pass2_r <= 1'b0;
       expect_r <= '0;
+      next_take_r <= '0;
     end else begin
       if ((take != 2'd0) && dlv) begin
         dlv_seen_r <= 1'b1;
         last_dlv_r <= rd_adv - INDEX_W'(1);
+        stale_r <= 1'b0;
+      end else if ((wr_index_r - last_dlv_r) > LEVEL_MAX) begin
+        stale_r <= 1'b1;
+      end
+      if (take != 2'd0) begin
+        next_take_r <= rd_adv;
       end
       expect_r <= expect_r + INDEX_W'(take);
       if (jump) begin
@@ -588,59 +619,157 @@ module bgm_replay
     end
   end
 
+  // A delivery older than the level bound is behind every sample the reader can still reach,
+  // so the modulo compare is only made against a recent one. Once stale it stays stale until
+  // the next delivery, because the distance to the writer wraps after 2^40 samples.
+  assign fresh = dlv_seen_r && !stale_r && ((wr_index_r - last_dlv_r) <= LEVEL_MAX);
+  assign rd_word = rd_index_r[INDEX_W-1:2];
+  assign wr_word = wr_index_r[INDEX_W-1:2];
+  assign in_flight = issue_r && !squash_r;
+  assign rewinding = (state_r == RW_CLAMP) || (state_r == RW_SETTLE);
+
+  // PORT RULES
   a_take_le_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_take <= o_rd_count);
+  assert property (@(posedge i_clk) !i_rst_n || (i_rd_take <= o_rd_count));
 
-  a_queue_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (qcount_r + QCOUNT_W'(issue_r)) <= QCOUNT_W'(QUEUE_DEPTH));
+  a_done_not_busy :
+  assert property (@(posedge i_clk) !i_rst_n || !o_rewind_done || !o_rewind_busy);
 
-  a_commit_is_pending_word :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wpend_r |-> (commit_r == wr_index_r[INDEX_W-1:2] - WORD_INDEX_W'(1)));
-
-  a_read_live_word :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (issue && filled_r) |-> !word_before(
-      fetch_r, lap_r
-  ));
-
-  a_read_written_word :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> word_before(
-      fetch_r, commit_r
-  ));
+  a_level_bound :
+  assert property (@(posedge i_clk) !i_rst_n || ((wr_index_r - rd_index_r) <= LEVEL_MAX));
 
   a_present_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_rd_count != 2'd0) |-> !index_before(
+  assert property (@(posedge i_clk) !i_rst_n || (o_rd_count == 2'd0) || !index_before(
       {commit_r, 2'b00}, rd_index_r + INDEX_W'(o_rd_count)
   ));
 
+  // ORDER
   a_dlv_increasing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((take != 2'd0) && dlv && dlv_seen_r) |-> index_before(
+  assert property (@(posedge i_clk) !i_rst_n || !((take != 2'd0) && dlv && fresh) || index_before(
       last_dlv_r, rd_index_r
   ));
 
+  a_take_in_order :
+  assert property (@(posedge i_clk) !i_rst_n || (take == 2'd0) || (rd_index_r == next_take_r) ||
+                   gap_pend_r || rewind_pend_r);
+
   a_pass2_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (pass2_r && (take != 2'd0)) |-> (rd_index_r == expect_r));
+  assert property (@(posedge i_clk) !i_rst_n || !(pass2_r && (take != 2'd0)) ||
+                   (rd_index_r == expect_r));
 
   a_rewind_at_undelivered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (jump && !overrun) |-> !index_before(
+  assert property (@(posedge i_clk) !i_rst_n || !(jump && !overrun) || !index_before(
       jump_index, undel_r
   ));
 
   a_clamp_not_past_writer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((state_r == RW_CLAMP) && !overrun && lost_nxt) |-> !word_before(
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   !((state_r == RW_CLAMP) && !overrun && lost_nxt) || !word_before(
       commit_r, clamp_r
   ));
 
-  a_level_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (wr_index_r - rd_index_r) <= INDEX_W'(LEVEL_LIMIT));
+  // RAM ACCESS
+  a_queue_bound :
+  assert property (@(posedge i_clk) !i_rst_n || ((32'(qcount_r) + 32'(issue_r)) <= QUEUE_DEPTH));
 
-  a_done_not_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rewind_done |-> !o_rewind_busy);
+  a_read_live_word :
+  assert property (@(posedge i_clk) !i_rst_n || !(issue && filled_r) || !word_before(
+      fetch_r, lap_r
+  ));
+
+  a_read_written_word :
+  assert property (@(posedge i_clk) !i_rst_n || !issue || word_before(fetch_r, commit_r));
+
+  // WRITER INVARIANTS
+  a_commit_follows_writer :
+  assert property (@(posedge i_clk) !i_rst_n || ((commit_r + WORD_INDEX_W'(wpend_r)) == wr_word));
+
+  a_word_offsets :
+  assert property (@(posedge i_clk) !i_rst_n || ((lap_r == commit_r + LAP_RESET) &&
+                   (restart_r == commit_r + RESTART_RESET) && (floor_r == commit_r + FLOOR_RESET)));
+
+  a_filled_flags :
+  assert property (@(posedge i_clk) !i_rst_n || ((filled_r || (commit_r < WORD_INDEX_W'(WORDS))) &&
+                   (near_r || (commit_r < WORD_INDEX_W'(WORDS - MARGIN_WORDS))) &&
+                   (!filled_r || near_r)));
+
+  // READER INVARIANTS
+  // Before the first lap every index counts up from zero, so plain compares hold as well.
+  a_indices_from_zero :
+  assert property (@(posedge i_clk) !i_rst_n || filled_r || ((rd_index_r <= wr_index_r) &&
+                   (undel_r <= wr_index_r) && (!mark_valid_r || (mark_r <= wr_index_r)) &&
+                   ((state_r == RW_IDLE) || (target_r <= wr_index_r)) &&
+                   (!fresh || (last_dlv_r < wr_index_r))));
+
+  a_fetch_from_queue :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (fetch_r == rd_word + WORD_INDEX_W'(qcount_r) + WORD_INDEX_W'(in_flight)));
+
+  a_fetch_behind_writer :
+  assert property (@(posedge i_clk) !i_rst_n || (((wr_word - fetch_r) <= WORD_SPAN) &&
+                   (!((qcount_r != '0) || in_flight) || ((commit_r - fetch_r) <= WORD_SPAN))));
+
+  a_fetch_ahead_of_lap :
+  assert property (@(posedge i_clk) !i_rst_n || !filled_r || ((fetch_r - lap_r) <= WORD_SPAN));
+
+  a_undel_near_writer :
+  assert property (@(posedge i_clk) !i_rst_n || ((wr_index_r - undel_r) <= LEVEL_MAX));
+
+  a_mark_near_writer :
+  assert property (@(posedge i_clk) !i_rst_n || !mark_valid_r ||
+                   ((wr_index_r - mark_r) <= MARK_MAX));
+
+  a_expect_is_read :
+  assert property (@(posedge i_clk) !i_rst_n || (expect_r == rd_index_r));
+
+  a_taken_or_flagged :
+  assert property (@(posedge i_clk) !i_rst_n || (next_take_r == rd_index_r) || gap_pend_r ||
+                   rewind_pend_r);
+
+  // REWIND INVARIANTS
+  a_target_near_writer :
+  assert property (@(posedge i_clk) !i_rst_n || (state_r == RW_IDLE) ||
+                   ((wr_index_r - target_r) <= MARK_MAX));
+
+  a_clamp_target_covers_undel :
+  assert property (@(posedge i_clk) !i_rst_n || (state_r != RW_CLAMP) || ((index_later(
+      target_r, oldest_index
+  ) - undel_r) <= MARK_MAX));
+
+  a_settle_target_live :
+  assert property (@(posedge i_clk) !i_rst_n || (state_r != RW_SETTLE) ||
+                   (((target_r - undel_r) <= MARK_MAX) &&
+                    (!filled_r || ((target_r[INDEX_W-1:2] - lap_r) <= WORD_SPAN))));
+
+  a_settle_progress :
+  assert property (@(posedge i_clk) !i_rst_n || (state_r != RW_SETTLE) ||
+                   (((rd_index_r - target_r) <= INDEX_W'(settle_len_r)) &&
+                    (settle_left_r == settle_len_r - 16'(rd_index_r - target_r))));
+
+  a_clamp_sum :
+  assert property (@(posedge i_clk) !i_rst_n || (state_r != RW_CLAMP) ||
+                   ((clamp_r == floor_r + WORD_INDEX_W'(lift_r)) &&
+                    (clamp_near_r == (near_r || !clamp_r[WORD_INDEX_W-1]))));
+
+  a_lift_bound :
+  assert property (@(posedge i_clk) !i_rst_n || (32'(lift_r) <= LIFT_LIMIT / SAMPLES_PER_WORD));
+
+  // DELIVERY INVARIANTS
+  a_dlv_behind_writer :
+  assert property (@(posedge i_clk) !i_rst_n || !fresh ||
+                   ((wr_index_r - last_dlv_r - INDEX_W'(1)) <= LEVEL_MAX));
+
+  a_undel_after_dlv :
+  assert property (@(posedge i_clk) !i_rst_n || !fresh ||
+                   ((undel_r - last_dlv_r - INDEX_W'(1)) <= LEVEL_MAX));
+
+  a_read_after_dlv :
+  assert property (@(posedge i_clk) !i_rst_n || !fresh ||
+                   ((rd_index_r - last_dlv_r - INDEX_W'(1)) <= LEVEL_MAX));
+
+  a_target_after_dlv :
+  assert property (@(posedge i_clk) !i_rst_n || !fresh || !rewinding ||
+                   ((target_r - last_dlv_r - INDEX_W'(1)) <= MARK_MAX));
 `endif
 
 endmodule

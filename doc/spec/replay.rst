@@ -11,6 +11,12 @@ Every sample written since the last clear or reset has an absolute index, counte
 absolute indices. They are compared modulo 2^40, which stays correct while all of them lie within
 2^39 of each other. The counters wrap after 2^40 samples, which is 51 minutes at D = 1.
 
+The first undelivered sample and the mark are raised to the oldest sample in the RAM whenever they
+fall below it. Without this, a long run without delivery (25 minutes at D = 1) would leave them more
+than 2^39 behind the writer, and the next rewind would compare them the wrong way round. The raise
+changes no rewind, because the clamp floor already lies above the oldest sample. Every index in
+play then stays within 65,536 plus the level bound of the write index.
+
 Ring organization
 -----------------
 
@@ -340,16 +346,21 @@ Each clock the test checks ``o_rd_index``, ``o_wr_index``, ``o_level``, ``o_rewi
 ``o_rewind_done`` and ``o_head_lost``, the data and flags of every presented sample, that nothing
 uncommitted or beyond the settle length is presented, that dlv indices strictly increase, and
 that the reader is never starved. The stimulus mixes random write spacing (D = 1 to 16), credit
-drops, random takes, marks of all three kinds, rewinds at random times, long stalls that cause
-overruns, rewinds with the mark overwritten, D = 1 drains of a half-ring backlog with two samples
-taken per clock, and clears and resets in mid-traffic.
+drops, random takes, marks of all three kinds, rewinds at random times, carrier and timing lock
+levels that drop for a few hundred clocks at a time, long stalls that cause overruns, rewinds with
+the mark overwritten, D = 1 drains of a half-ring backlog with two samples taken per clock, and
+clears and resets in mid-traffic.
 
 One phase rewinds to an overwritten mark with a reader that is never held back, at D of 2 to 16
 (2 or 4 at 256 samples) and a settle length of 1,600 samples (128 at 256 samples). It fails
 unless the head is lost and pass 2 is reached with no overrun. A floor only two words above the
 oldest word fails this phase, because the writer reaches it long before pass 1 ends.
 
-.. list-table:: Unit test result (seeds 11 and 5, about 1 million clocks, 6 s of run time)
+The port properties of the formal harness (``formal/replay/fv_replay_check.sv``) are instantiated
+in the testbench, so each of them also runs in Verilator at both depths, next to the assertions
+in the RTL.
+
+.. list-table:: Unit test result (``make unit-replay``, seeds 11 and 5, 6.201 s of CPU time)
    :header-rows: 1
 
    * - Instance
@@ -360,85 +371,61 @@ oldest word fails this phase, because the writer reaches it long before pass 1 e
      - Epoch carries
      - Clears, resets
    * - 65,536 samples
-     - 7
-     - 183
      - 2
-     - 7
+     - 33
+     - 2
+     - 2
      - 0
-     - 3, 0
+     - 5, 0
    * - 256 samples
-     - 1,671
-     - 299
-     - 153
-     - 100
-     - 112
-     - 31, 11
+     - 802
+     - 258
+     - 102
+     - 45
+     - 49
+     - 34, 9
 
 The test fails unless every instance sees at least one overrun, lost head, pass-2 start, D = 1
-drain, two-sample take and lost-head rewind with a free reader. Two more seed pairs were run once
-by hand and passed. We also checked by hand that the test fails on five one-line faults in the
-RTL (a wrong margin, a missed word commit, an overrun one word late, epoch carried onto the
-second sample, and the rewind target not clamped to the first undelivered sample), and that the
-lost-head phase fails on a floor that is not raised by the settle length.
-
-The RTL carries concurrent assertions that run in this test: take within count, queue bound,
-commit order, no RAM read of a destroyed or uncommitted word, no presentation beyond the committed
-samples, strictly increasing dlv indices, pass 2 read in order from the target, no rewind target
-below the first undelivered sample, and the level bound.
+drain, two-sample take, lost-head rewind with a free reader, and sample presented in TRACK with a
+lock level low (46,346 and 11,881 in this run). Run against the ring without the lock terms in
+notrack, it fails at clock 5,232 on the flags of a sample read with a lock level low.
 
 Formal
 ~~~~~~
 
 ``formal/replay`` checks the ring at 16 samples (four words) with SymbiYosys. Inputs are free
 apart from ``i_rd_take`` not exceeding ``o_rd_count``, a reset in the first clock, and each
-written sample carrying the low bits of its index in I. The properties are clocked
-single-expression assertions on the ports. They are split into two tasks so that the ordering
-task does not carry the RAM and queue data.
+written sample carrying the low bits of its index in I. All properties are clocked
+single-expression assertions. The bounded tasks check the port properties, and the prove task
+checks the ring's own assertions.
 
 * data: a presented sample is the sample written with that index, so nothing stale, overwritten
   or never written is read.
 * order: presented samples have been written, the indices of samples taken with dlv set strictly
   increase, every sample taken is the one after the previous sample taken unless it carries gap or
   rewind (nothing is lost or duplicated across the replay-to-live handover), no settle sample
-  carries dlv, and the level bound holds.
+  carries dlv, notrack follows the track and lock inputs, and the level bound holds.
+* prove: the assertions at the end of ``bgm_replay.sv``, by k-induction. Among them are the same
+  ordering rules as in the order task (dlv indices strictly increase, each sample taken follows
+  the previous one unless it carries gap or rewind, pass 2 reads in order from the target, no
+  jump goes below the first undelivered sample, the level bound). The rest are the invariants
+  that make them inductive: the commit, oldest, restart and floor words follow the write index,
+  the fetch word is the read word plus the queue, no index in play is further behind the writer
+  than the level bound (65,536 more for the mark and the target), the settle pass runs from the
+  target and keeps its word alive, and the last delivered sample lies below the first
+  undelivered sample, the read index and the target.
+* cover: an overrun, a lost head, a delivered pass-2 start, a delivered pass-2 start after an
+  overrun and a delivered sample in TRACK with carrier lock low are reached.
 
-The proofs are bounded. Each task is run with
-``sby -f -d build/formal_replay/<task> formal/replay/replay.sby <task>``.
+Strict increase is checked against the last delivered sample only while that sample is less
+than the level bound behind the writer. An older one is behind every sample the reader can
+reach, which the level bound covers, and a modulo compare over more than 2^39 samples would have
+no meaning.
 
-.. list-table:: Formal result (smtbmc with bitwuzla)
-   :header-rows: 1
+The prove task replaces the RAM wrapper by ``formal/replay/fv_spram_free.sv``, whose read data
+are free, because none of the proved assertions reads sample data. It reads the RTL with
+``--no-synthesis-define``, since the Yosys front end otherwise defines ``SYNTHESIS`` and drops
+the assertion block. Each task is run with
+``sby -f -d build/fv/<task> formal/replay/replay.sby <task>``.
 
-   * - Task
-     - Mode
-     - Depth (clocks from reset)
-     - Result
-     - Run time
-   * - order
-     - bmc
-     - 32
-     - pass
-     - 2.5 min
-   * - data
-     - bmc
-     - 24
-     - pass
-     - 3 min
-   * - cover
-     - cover
-     - 40
-     - all reached
-     - 1 min
-
-The cover task reaches a delivered pass-2 start at step 9, a lost head at step 8, an overrun at
-step 23 and a delivered pass-2 start after an overrun at step 25. The order task was also run once
-to 40 clocks, which passed in 16 minutes. The data task slows steeply past 24 clocks (more than
-four minutes for step 26 alone), which is why its depth is the smaller one. With the rewind target not clamped to the first
-undelivered sample, the order task fails at step 14 on the dlv property.
-
-Not run
-~~~~~~~
-
-An unbounded proof of the order task with abc pdr did not converge in 25 minutes, and the data
-properties are proved to a smaller depth than the ordering ones. The ASAP7 branch has not been through synthesis with the real macro libraries or
-through layout, and no timing report exists yet for the ring. The ring has not yet been run at the
-top level.
+FORMAL_RESULTS

@@ -73,13 +73,10 @@ module fv_replay
   // Each written sample carries the low bits of its own index, so a sample read back under
   // a wrong index, a stale slot or a never-written word shows up as a data mismatch.
   logic init_r = 1'b1;
-  logic active;
 
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;
   end
-
-  assign active = i_rst_n && !i_clear;
 
   m_reset_first :
   assume property (@(posedge i_clk) !init_r || !i_rst_n);
@@ -88,80 +85,25 @@ module fv_replay
   m_index_in_data :
   assume property (@(posedge i_clk) !i_wr_valid || (i_wr_smp.i == RING_W'(wr_index)));
 
-  // GHOST STATE
-  logic taking;
-  logic [INDEX_W-1:0] expect_r;
-  logic [INDEX_W-1:0] last_dlv_r;
-  logic dlv_seen_r;
-  logic seen_overrun_r;
-
-  assign taking = active && (i_rd_take != 2'd0);
-
-  always_ff @(posedge i_clk) begin
-    if (!active) begin
-      expect_r <= '0;
-      dlv_seen_r <= 1'b0;
-      last_dlv_r <= '0;
-      seen_overrun_r <= 1'b0;
-    end else begin
-      seen_overrun_r <= seen_overrun_r || overrun;
-      if (taking) begin
-        expect_r <= rd_index + INDEX_W'(i_rd_take);
-        if (rd_smp0.flags.dlv) begin
-          dlv_seen_r <= 1'b1;
-          last_dlv_r <= rd_index + INDEX_W'(i_rd_take) - INDEX_W'(1);
-        end
-      end
-    end
-  end
-
-  // DATA PROPERTIES
-  // Kept apart from the ordering properties so that those proofs drop the RAM and the queue data.
-`ifdef FV_DATA
-  p_data0 :
-  assert property (@(posedge i_clk) !(active && (rd_count != 2'd0)) ||
-                   (rd_smp0.i == RING_W'(rd_index)));
-
-  p_data1 :
-  assert property (@(posedge i_clk) !(active && (rd_count == 2'd2)) ||
-                   (rd_smp1.i == RING_W'(rd_index + INDEX_W'(1))));
-`endif
-
-  // ORDERING PROPERTIES
-`ifdef FV_ORDER
-  p_written :
-  assert property (@(posedge i_clk) !(active && (rd_count != 2'd0)) || index_before(
-      rd_index + INDEX_W'(rd_count) - INDEX_W'(1), wr_index
-  ));
-
-  p_dlv_increasing :
-  assert property (@(posedge i_clk) !(taking && rd_smp0.flags.dlv && dlv_seen_r) || index_before(
-      last_dlv_r, rd_index
-  ));
-
-  // A sample is either the one after the last sample read or the first after a flagged jump
-  p_no_loss_no_duplicate :
-  assert property (@(posedge i_clk) !taking || (rd_index == expect_r) ||
-                   rd_smp0.flags.gap || rd_smp0.flags.rewind);
-
-  p_settle_not_delivered :
-  assert property (@(posedge i_clk) !(taking && rd_smp0.flags.settle) || !rd_smp0.flags.dlv);
-
-  p_level :
-  assert property (@(posedge i_clk) !active || (32'(level) <= DEPTH + 24));
-`endif
-
-  // REACHABILITY
-`ifdef FV_COVER
-  c_overrun :
-  cover property (@(posedge i_clk) active && overrun);
-  c_head_lost :
-  cover property (@(posedge i_clk) active && head_lost);
-  c_pass2 :
-  cover property (@(posedge i_clk) taking && rd_smp0.flags.rewind && rd_smp0.flags.dlv);
-  c_overrun_then_pass2 :
-  cover property (@(posedge i_clk) taking && rd_smp0.flags.rewind && rd_smp0.flags.dlv &&
-                  seen_overrun_r);
-`endif
+  // PORT PROPERTIES
+  fv_replay_check #(
+      .DEPTH(DEPTH)
+  ) u_check (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (i_clear),
+      .i_rd_take  (i_rd_take),
+      .i_track    (i_track),
+      .i_car_lock (i_car_lock),
+      .i_tim_lock (i_tim_lock),
+      .i_rd_count (rd_count),
+      .i_rd_smp0  (rd_smp0),
+      .i_rd_smp1  (rd_smp1),
+      .i_overrun  (overrun),
+      .i_head_lost(head_lost),
+      .i_level    (level),
+      .i_rd_index (rd_index),
+      .i_wr_index (wr_index)
+  );
 
 endmodule

@@ -2,6 +2,7 @@
 order
 data
 cover
+prove
 
 [options]
 order: mode bmc
@@ -10,14 +11,17 @@ data: mode bmc
 data: depth 24
 cover: mode cover
 cover: depth 40
+prove: mode prove
+prove: depth 4
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-order: read_slang -D SYNTHESIS -D FV_ORDER bgm_pkg.sv bgm_replay_pkg.sv bgm_spram.sv bgm_replay.sv fv_replay.sv --top fv_replay
-data: read_slang -D SYNTHESIS -D FV_DATA bgm_pkg.sv bgm_replay_pkg.sv bgm_spram.sv bgm_replay.sv fv_replay.sv --top fv_replay
-cover: read_slang -D SYNTHESIS -D FV_COVER bgm_pkg.sv bgm_replay_pkg.sv bgm_spram.sv bgm_replay.sv fv_replay.sv --top fv_replay
+order: read_slang -D SYNTHESIS -D FV_ORDER bgm_pkg.sv bgm_replay_pkg.sv bgm_spram.sv bgm_replay.sv fv_replay_check.sv fv_replay.sv --top fv_replay
+data: read_slang -D SYNTHESIS -D FV_DATA bgm_pkg.sv bgm_replay_pkg.sv bgm_spram.sv bgm_replay.sv fv_replay_check.sv fv_replay.sv --top fv_replay
+cover: read_slang -D SYNTHESIS -D FV_COVER bgm_pkg.sv bgm_replay_pkg.sv bgm_spram.sv bgm_replay.sv fv_replay_check.sv fv_replay.sv --top fv_replay
+prove: read_slang --no-synthesis-define bgm_pkg.sv bgm_replay_pkg.sv fv_spram_free.sv bgm_replay.sv fv_replay_check.sv fv_replay.sv --top fv_replay
 prep -top fv_replay
 
 [files]
@@ -25,4 +29,6 @@ rtl/bgm_pkg.sv
 rtl/bgm_replay_pkg.sv
 rtl/bgm_spram.sv
 rtl/bgm_replay.sv
+formal/replay/fv_replay_check.sv
+formal/replay/fv_spram_free.sv
 formal/replay/fv_replay.sv

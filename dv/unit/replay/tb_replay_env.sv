@@ -86,6 +86,27 @@ module tb_replay_env
       .o_wr_index     (wr_index)
   );
 
+  // PORT PROPERTIES OF THE FORMAL HARNESS
+  fv_replay_check #(
+      .DEPTH(DEPTH)
+  ) u_check (
+      .i_clk      (i_clk),
+      .i_rst_n    (rst_n),
+      .i_clear    (clear),
+      .i_rd_take  (rd_take),
+      .i_track    (track),
+      .i_car_lock (car_lock),
+      .i_tim_lock (tim_lock),
+      .i_rd_count (rd_count),
+      .i_rd_smp0  (rd_smp0),
+      .i_rd_smp1  (rd_smp1),
+      .i_overrun  (overrun),
+      .i_head_lost(head_lost),
+      .i_level    (level),
+      .i_rd_index (rd_index),
+      .i_wr_index (wr_index)
+  );
+
   // RANDOM SOURCE
   // A private xorshift keeps each instance's stream fixed whatever the scheduling order.
   longint unsigned rng_state;

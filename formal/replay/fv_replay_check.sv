@@ -1,0 +1,126 @@
+// Port properties of the replay ring, shared by the formal harness and the unit test.
+module fv_replay_check
+  import bgm_pkg::*;
+  import bgm_replay_pkg::*;
+#(
+    parameter int DEPTH = 16
+) (
+    // Each task reads only some of the ports
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input logic                        i_clear,
+    input logic          [        1:0] i_rd_take,
+    input logic                        i_track,
+    input logic                        i_car_lock,
+    input logic                        i_tim_lock,
+    input logic          [        1:0] i_rd_count,
+    input bgm_ring_smp_t               i_rd_smp0,
+    input bgm_ring_smp_t               i_rd_smp1,
+    input logic                        i_overrun,
+    input logic                        i_head_lost,
+    input logic          [LEVEL_W-1:0] i_level,
+    input logic          [INDEX_W-1:0] i_rd_index,
+    input logic          [INDEX_W-1:0] i_wr_index
+);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam logic [INDEX_W-1:0] LEVEL_MAX = INDEX_W'(DEPTH + 24);
+
+  logic active;
+  logic taking;
+  logic fresh;
+  logic [INDEX_W-1:0] expect_r;
+  logic [INDEX_W-1:0] last_dlv_r;
+  logic dlv_seen_r;
+  logic stale_r;
+  logic seen_overrun_r;
+
+  assign active = i_rst_n && !i_clear;
+  assign taking = active && (i_rd_take != 2'd0);
+
+  // GHOST STATE
+  always_ff @(posedge i_clk) begin
+    if (!active) begin
+      expect_r <= '0;
+      dlv_seen_r <= 1'b0;
+      last_dlv_r <= '0;
+      stale_r <= 1'b0;
+      seen_overrun_r <= 1'b0;
+    end else begin
+      seen_overrun_r <= seen_overrun_r || i_overrun;
+      if (taking) begin
+        expect_r <= i_rd_index + INDEX_W'(i_rd_take);
+        if (i_rd_smp0.flags.dlv) begin
+          dlv_seen_r <= 1'b1;
+          last_dlv_r <= i_rd_index + INDEX_W'(i_rd_take) - INDEX_W'(1);
+        end
+      end
+      if (taking && i_rd_smp0.flags.dlv) begin
+        stale_r <= 1'b0;
+      end else if ((i_wr_index - last_dlv_r) > LEVEL_MAX) begin
+        stale_r <= 1'b1;
+      end
+    end
+  end
+
+  // A delivery older than the level bound lies behind every sample the reader can reach, which
+  // p_level covers. Only a recent one is compared, because the compare is modulo 2^INDEX_W.
+  assign fresh = dlv_seen_r && !stale_r && ((i_wr_index - last_dlv_r) <= LEVEL_MAX);
+
+  // DATA PROPERTIES
+  // Kept apart from the ordering properties so that those proofs drop the RAM and the queue data.
+`ifdef FV_DATA
+  p_data0 :
+  assert property (@(posedge i_clk) !(active && (i_rd_count != 2'd0)) ||
+                   (i_rd_smp0.i == RING_W'(i_rd_index)));
+
+  p_data1 :
+  assert property (@(posedge i_clk) !(active && (i_rd_count == 2'd2)) ||
+                   (i_rd_smp1.i == RING_W'(i_rd_index + INDEX_W'(1))));
+`endif
+
+  // ORDERING PROPERTIES
+`ifdef FV_ORDER
+  p_written :
+  assert property (@(posedge i_clk) !(active && (i_rd_count != 2'd0)) || index_before(
+      i_rd_index + INDEX_W'(i_rd_count) - INDEX_W'(1), i_wr_index
+  ));
+
+  p_dlv_increasing :
+  assert property (@(posedge i_clk) !(taking && i_rd_smp0.flags.dlv && fresh) || index_before(
+      last_dlv_r, i_rd_index
+  ));
+
+  // A sample is either the one after the last sample read or the first after a flagged jump
+  p_no_loss_no_duplicate :
+  assert property (@(posedge i_clk) !taking || (i_rd_index == expect_r) ||
+                   i_rd_smp0.flags.gap || i_rd_smp0.flags.rewind);
+
+  p_settle_not_delivered :
+  assert property (@(posedge i_clk) !(taking && i_rd_smp0.flags.settle) || !i_rd_smp0.flags.dlv);
+
+  p_notrack :
+  assert property (@(posedge i_clk) !(active && (i_rd_count != 2'd0)) ||
+                   (i_rd_smp0.flags.notrack == (!i_track || !i_car_lock || !i_tim_lock)));
+
+  p_level :
+  assert property (@(posedge i_clk) !active || (32'(i_level) <= DEPTH + 24));
+`endif
+
+  // REACHABILITY
+`ifdef FV_COVER
+  c_overrun :
+  cover property (@(posedge i_clk) active && i_overrun);
+  c_head_lost :
+  cover property (@(posedge i_clk) active && i_head_lost);
+  c_pass2 :
+  cover property (@(posedge i_clk) taking && i_rd_smp0.flags.rewind && i_rd_smp0.flags.dlv);
+  c_overrun_then_pass2 :
+  cover property (@(posedge i_clk) taking && i_rd_smp0.flags.rewind && i_rd_smp0.flags.dlv &&
+                  seen_overrun_r);
+  c_lock_lost_in_track :
+  cover property (@(posedge i_clk) taking && i_rd_smp0.flags.dlv && i_track && !i_car_lock);
+`endif
+
+endmodule
