@@ -428,4 +428,46 @@ are free, because none of the proved assertions reads sample data. It reads the 
 the assertion block. Each task is run with
 ``sby -f -d build/fv/<task> formal/replay/replay.sby <task>``.
 
-FORMAL_RESULTS
+.. list-table:: Formal result (smtbmc with bitwuzla, ``sby`` per task)
+   :header-rows: 1
+
+   * - Task
+     - Mode
+     - Depth (clocks from reset)
+     - Result
+     - CPU time
+   * - order
+     - bmc
+     - 32
+     - pass
+     - 3.7 min
+   * - data
+     - bmc
+     - 24
+     - pass
+     - 3.1 min
+   * - prove
+     - prove (k-induction)
+     - 3
+     - pass, 34 assertions
+     - 4.2 min
+   * - cover
+     - cover
+     - 40
+     - all reached
+     - 0.7 min
+
+The cover task reaches a lost head at step 8, a delivered pass-2 start and a delivered sample in
+TRACK with carrier lock low at step 9, an overrun at step 23 and a delivered pass-2 start after an
+overrun at step 25. The induction does not close at depth 2. With the rewind target not merged
+with the first undelivered sample, the order task fails on the dlv property and the prove task
+does not close (its induction step fails on the invariant that the clamp target covers the first undelivered sample). Because the induction step starts from any state that meets the
+invariants, the proof also holds after the 40-bit counters wrap, which no bounded run reaches.
+
+Not run
+~~~~~~~
+
+The data properties are proved only to depth 24. The induction covers the ordering and the RAM
+access rules but not the data, because the RAM is free in that task. The ASAP7 branch has not been
+through synthesis with the real macro libraries or through layout, and no timing report exists yet
+for the ring.

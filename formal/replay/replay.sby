@@ -12,7 +12,7 @@ data: depth 24
 cover: mode cover
 cover: depth 40
 prove: mode prove
-prove: depth 4
+prove: depth 3
 
 [engines]
 smtbmc bitwuzla
