@@ -11,6 +11,12 @@ Every sample written since the last clear or reset has an absolute index, counte
 absolute indices. They are compared modulo 2^40, which stays correct while all of them lie within
 2^39 of each other. The counters wrap after 2^40 samples, which is 51 minutes at D = 1.
 
+The first undelivered sample and the mark are raised to the oldest sample in the RAM whenever they
+fall below it. Without this, a long run without delivery (25 minutes at D = 1) would leave them more
+than 2^39 behind the writer, and the next rewind would compare them the wrong way round. The raise
+changes no rewind, because the clamp floor already lies above the oldest sample. Every index in
+play then stays within 65,536 plus the level bound of the write index.
+
 Ring organization
 -----------------
 
@@ -144,8 +150,7 @@ lock.
 Mark
 ----
 
-The mark is an absolute index with a valid bit. It records where a rewind should start. With it
-the ring keeps the lead, the distance from the mark to the presence decision it was backdated from.
+The mark is an absolute index with a valid bit. It records where a rewind should start.
 
 .. list-table::
    :header-rows: 1
@@ -153,11 +158,9 @@ the ring keeps the lead, the distance from the mark to the presence decision it 
    * - Request
      - Effect at the next clock edge
    * - ``i_mark_set``
-     - mark = ``o_wr_index`` minus ``i_mark_backdate``, or 0 if that is negative. Valid. The lead
-       is ``i_mark_backdate``.
+     - mark = ``o_wr_index`` minus ``i_mark_backdate``, or 0 if that is negative. Valid.
    * - ``i_mark_oldest``
-     - mark = the later of the oldest sample in the RAM and the first undelivered sample. Valid. The
-       lead is 0.
+     - mark = the later of the oldest sample in the RAM and the first undelivered sample. Valid.
    * - ``i_mark_clear``
      - Not valid.
    * - ``i_rewind_req`` with no rewind running
@@ -174,11 +177,7 @@ Two-pass rewind
 A rewind is started by an ``i_rewind_req`` pulse while no rewind is running. It takes place only
 if the mark is valid, ``replay_en`` is set and ``dlog2`` is at least 1 (both from ``i_cfg``).
 Otherwise ``o_rewind_done`` pulses in the next clock and nothing else happens. Requests made while
-``o_rewind_busy`` is high are ignored.
-
-The settle pass has *S* samples, with *S* = ``i_settle_len`` plus the lead of the mark, limited to
-65,535. *S* is 0 when ``i_settle_len`` is 0. ``i_settle_len`` is sampled with the request, and the
-lead is the one held before that clock.
+``o_rewind_busy`` is high are ignored. ``i_settle_len`` is sampled with the request.
 
 With the request in clock *t*, the sequence is as follows:
 
@@ -186,13 +185,13 @@ With the request in clock *t*, the sequence is as follows:
    ``o_rewind_busy`` is high from here until pass 2 starts, and ``o_rd_count`` is 0 in this
    clock and the next.
 #. Clock *t*\ +2: the target is clamped to the floor. The floor is sample
-   4(*c* − 16,384 + 2 + *L*), or 0 while that is negative, where *L* is *S*/4 rounded down and
-   limited to 8,192 words (half the ring). It lies two words plus the settle
+   4(*c* − 16,384 + 2 + *L*), or 0 while that is negative, where *L* is ``i_settle_len``/4
+   rounded down and limited to 8,192 words (half the ring). It lies two words plus the settle
    pass above the oldest word in the RAM. If the target is below the floor it is raised to the
    floor, the head is lost, and ``o_head_lost`` pulses in clock *t*\ +3. The reader jumps to the
    target. If an overrun moves the reader in this clock, the clamp is retried in the next clock.
-#. Pass 1 (settle): the reader presents *S* samples from the target, all with settle set and dlv
-   clear, the first with rewind set. ``o_rd_count`` never runs past the end of the
+#. Pass 1 (settle): the reader presents ``i_settle_len`` samples from the target, all with settle
+   set and dlv clear, the first with rewind set. ``o_rd_count`` never runs past the end of the
    pass.
 #. In the clock after the last settle sample is taken, the reader jumps to the target again.
 #. Pass 2: ``o_rewind_done`` pulses and ``o_rewind_busy`` drops in the next clock. The first
@@ -206,15 +205,26 @@ writer ends in the overrun described below.
 With ``i_settle_len`` = 0, pass 1 is skipped. The jump in clock *t*\ +2 is then the pass-2 jump,
 and ``o_rewind_done`` pulses in clock *t*\ +3.
 
-The lead keeps the settle pass on signal at low bit rates. The mark lies up to one presence window
-before the onset, and at 1 Mbps that window (1,024 samples at the suggested setting, 182 µs at
-5.625 MS/s) is longer than a settle pass of 100 µs (562 samples). Without the lead the whole settle
-pass could be noise, and pass 2 would then re-acquire the onset with the track gains. With it, the
-pass ends at least ``i_settle_len`` samples past the presence decision. The signal is
-present from the onset, which is before the decision, so at least the last ``i_settle_len``
-samples of the pass carry signal. Delivery still starts at the mark, so no bit after the onset is
-lost. The NCO and the Farrow restart pass 2 from their own settle-pass start and net correction,
-whatever the length of the pass. A blind-retry mark has no presence decision, and its lead is 0.
+At 1 Mbps the settle pass can be noise from end to end. The mark lies up to one presence window
+before the onset (1,024 samples at the suggested setting, 182 µs at 5.625 MS/s), and the default
+settle pass of 100 µs is 562 samples, so pass 2 re-acquires the onset with the track gains. We
+tried lengthening a settle pass that ends before the presence decision by the backdate, so that
+it ends ``i_settle_len`` samples past the decision. The loops then settled on signal, but the
+top-level results got worse and the change is not in the design:
+
+* ``make top-clean_1m`` flagged two of four frames NOTRACK (it passes without the change), and
+  ``make top-corner_quarter_rate_1m`` lost the first frame after the onset.
+* Pass 2 still starts at the mark, so the loops cross up to one presence window of noise with the
+  track gains and both integrators running before they reach the onset. What the settle pass
+  gained is lost there, and the lock detectors drop on that stretch.
+* Both loops restart pass 2 at their settle-pass start plus the net correction, with the
+  integrators held. An error of the held frequency or rate therefore enters the restart once for
+  every sample of the pass. Lengthening every pass by the backdate lost the first frame after the
+  onset in ``make top-doppler_4m``.
+
+Holding both integrators in pass 2 until the reader passes the presence decision would keep the
+settled state through the noise. That needs the controller, and only then does a longer settle
+pass pay off.
 
 The first undelivered sample never moves back, and the target is never before it, so the
 indices of samples read with dlv set strictly increase across rewinds.
@@ -223,9 +233,9 @@ During pass 1 the target word is protected as if the reader were still on it. If
 reaches it, the overrun ends the rewind: ``o_rewind_done`` pulses together with ``o_overrun``,
 the reader continues live from the restart point, and the next sample carries gap but not
 rewind. The floor keeps the settle pass clear of the writer after a lost head. With D of 2 or
-more, a consumer that takes one sample per clock ends pass 1 before the writer has filled the room
-above the floor, which is at least min(*S*, 32,768) samples while the writer adds at most *S*/2.
-An abort therefore needs a consumer that holds the reader back.
+more and ``i_settle_len`` up to 32,768, a consumer that takes one sample per clock ends pass 1
+before the writer has used half of the room above the floor, so an abort needs a consumer that
+holds the reader back.
 
 The floor is added up in clock *t*\ +1 and then advanced with every commit, so the clamp
 compare in clock *t*\ +2 has no adder in front of it. At the minimum depth of 16 samples the
@@ -336,16 +346,21 @@ Each clock the test checks ``o_rd_index``, ``o_wr_index``, ``o_level``, ``o_rewi
 ``o_rewind_done`` and ``o_head_lost``, the data and flags of every presented sample, that nothing
 uncommitted or beyond the settle length is presented, that dlv indices strictly increase, and
 that the reader is never starved. The stimulus mixes random write spacing (D = 1 to 16), credit
-drops, random takes, marks of all three kinds, rewinds at random times, long stalls that cause
-overruns, rewinds with the mark overwritten, D = 1 drains of a half-ring backlog with two samples
-taken per clock, and clears and resets in mid-traffic.
+drops, random takes, marks of all three kinds, rewinds at random times, carrier and timing lock
+levels that drop for a few hundred clocks at a time, long stalls that cause overruns, rewinds with
+the mark overwritten, D = 1 drains of a half-ring backlog with two samples taken per clock, and
+clears and resets in mid-traffic.
 
 One phase rewinds to an overwritten mark with a reader that is never held back, at D of 2 to 16
 (2 or 4 at 256 samples) and a settle length of 1,600 samples (128 at 256 samples). It fails
 unless the head is lost and pass 2 is reached with no overrun. A floor only two words above the
 oldest word fails this phase, because the writer reaches it long before pass 1 ends.
 
-.. list-table:: Unit test result (seeds 11 and 5, about 1 million clocks, 6 s of run time)
+The port properties of the formal harness (``formal/replay/fv_replay_check.sv``) are instantiated
+in the testbench, so each of them also runs in Verilator at both depths, next to the assertions
+in the RTL.
+
+.. list-table:: Unit test result (``make unit-replay``, seeds 11 and 5, 6.201 s of CPU time)
    :header-rows: 1
 
    * - Instance
@@ -356,85 +371,103 @@ oldest word fails this phase, because the writer reaches it long before pass 1 e
      - Epoch carries
      - Clears, resets
    * - 65,536 samples
-     - 7
-     - 183
      - 2
-     - 7
+     - 33
+     - 2
+     - 2
      - 0
-     - 3, 0
+     - 5, 0
    * - 256 samples
-     - 1,671
-     - 299
-     - 153
-     - 100
-     - 112
-     - 31, 11
+     - 802
+     - 258
+     - 102
+     - 45
+     - 49
+     - 34, 9
 
 The test fails unless every instance sees at least one overrun, lost head, pass-2 start, D = 1
-drain, two-sample take and lost-head rewind with a free reader. Two more seed pairs were run once
-by hand and passed. We also checked by hand that the test fails on five one-line faults in the
-RTL (a wrong margin, a missed word commit, an overrun one word late, epoch carried onto the
-second sample, and the rewind target not clamped to the first undelivered sample), and that the
-lost-head phase fails on a floor that is not raised by the settle length.
-
-The RTL carries concurrent assertions that run in this test: take within count, queue bound,
-commit order, no RAM read of a destroyed or uncommitted word, no presentation beyond the committed
-samples, strictly increasing dlv indices, pass 2 read in order from the target, no rewind target
-below the first undelivered sample, and the level bound.
+drain, two-sample take, lost-head rewind with a free reader, and sample presented in TRACK with a
+lock level low (46,346 and 11,881 in this run). Run against the ring without the lock terms in
+notrack, it fails at clock 5,232 on the flags of a sample read with a lock level low.
 
 Formal
 ~~~~~~
 
 ``formal/replay`` checks the ring at 16 samples (four words) with SymbiYosys. Inputs are free
 apart from ``i_rd_take`` not exceeding ``o_rd_count``, a reset in the first clock, and each
-written sample carrying the low bits of its index in I. The properties are clocked
-single-expression assertions on the ports. They are split into two tasks so that the ordering
-task does not carry the RAM and queue data.
+written sample carrying the low bits of its index in I. All properties are clocked
+single-expression assertions. The bounded tasks check the port properties, and the prove task
+checks the ring's own assertions.
 
 * data: a presented sample is the sample written with that index, so nothing stale, overwritten
   or never written is read.
 * order: presented samples have been written, the indices of samples taken with dlv set strictly
   increase, every sample taken is the one after the previous sample taken unless it carries gap or
   rewind (nothing is lost or duplicated across the replay-to-live handover), no settle sample
-  carries dlv, and the level bound holds.
+  carries dlv, notrack follows the track and lock inputs, and the level bound holds.
+* prove: the assertions at the end of ``bgm_replay.sv``, by k-induction. Among them are the same
+  ordering rules as in the order task (dlv indices strictly increase, each sample taken follows
+  the previous one unless it carries gap or rewind, pass 2 reads in order from the target, no
+  jump goes below the first undelivered sample, the level bound). The rest are the invariants
+  that make them inductive: the commit, oldest, restart and floor words follow the write index,
+  the fetch word is the read word plus the queue, no index in play is further behind the writer
+  than the level bound (65,536 more for the mark and the target), the settle pass runs from the
+  target and keeps its word alive, and the last delivered sample lies below the first
+  undelivered sample, the read index and the target.
+* cover: an overrun, a lost head, a delivered pass-2 start, a delivered pass-2 start after an
+  overrun and a delivered sample in TRACK with carrier lock low are reached.
 
-The proofs are bounded. Each task is run with
-``sby -f -d build/formal_replay/<task> formal/replay/replay.sby <task>``.
+Strict increase is checked against the last delivered sample only while that sample is less
+than the level bound behind the writer. An older one is behind every sample the reader can
+reach, which the level bound covers, and a modulo compare over more than 2^39 samples would have
+no meaning.
 
-.. list-table:: Formal result (smtbmc with bitwuzla)
+The prove task replaces the RAM wrapper by ``formal/replay/fv_spram_free.sv``, whose read data
+are free, because none of the proved assertions reads sample data. It reads the RTL with
+``--no-synthesis-define``, since the Yosys front end otherwise defines ``SYNTHESIS`` and drops
+the assertion block. Each task is run with
+``sby -f -d build/fv/<task> formal/replay/replay.sby <task>``.
+
+.. list-table:: Formal result (smtbmc with bitwuzla, ``sby`` per task)
    :header-rows: 1
 
    * - Task
      - Mode
      - Depth (clocks from reset)
      - Result
-     - Run time
+     - CPU time
    * - order
      - bmc
      - 32
      - pass
-     - 2.5 min
+     - 3.7 min
    * - data
      - bmc
      - 24
      - pass
-     - 3 min
+     - 3.1 min
+   * - prove
+     - prove (k-induction)
+     - 3
+     - pass, 34 assertions
+     - 4.2 min
    * - cover
      - cover
      - 40
      - all reached
-     - 1 min
+     - 0.7 min
 
-The cover task reaches a delivered pass-2 start at step 9, a lost head at step 8, an overrun at
-step 23 and a delivered pass-2 start after an overrun at step 25. The order task was also run once
-to 40 clocks, which passed in 16 minutes. The data task slows steeply past 24 clocks (more than
-four minutes for step 26 alone), which is why its depth is the smaller one. With the rewind target not clamped to the first
-undelivered sample, the order task fails at step 14 on the dlv property.
+The cover task reaches a lost head at step 8, a delivered pass-2 start and a delivered sample in
+TRACK with carrier lock low at step 9, an overrun at step 23 and a delivered pass-2 start after an
+overrun at step 25. The induction does not close at depth 2. With the rewind target not merged
+with the first undelivered sample, the order task fails on the dlv property and the prove task
+does not close (its induction step fails on the invariant that the clamp target covers the first undelivered sample). Because the induction step starts from any state that meets the
+invariants, the proof also holds after the 40-bit counters wrap, which no bounded run reaches.
 
 Not run
 ~~~~~~~
 
-An unbounded proof of the order task with abc pdr did not converge in 25 minutes, and the data
-properties are proved to a smaller depth than the ordering ones. The ASAP7 branch has not been through synthesis with the real macro libraries or
-through layout, and no timing report exists yet for the ring. The ring has not yet been run at the
-top level.
+The data properties are proved only to depth 24. The induction covers the ordering and the RAM
+access rules but not the data, because the RAM is free in that task. The ASAP7 branch has not been
+through synthesis with the real macro libraries or through layout, and no timing report exists yet
+for the ring.
