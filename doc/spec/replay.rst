@@ -147,6 +147,10 @@ frame status reaches back only ``FLAG_LAG`` = 256 bits. The first bits of a fade
 left to LOWQ from the detector, and this flag covers the stretch in which the loops have lost
 lock.
 
+After a rewind the detectors also drop on the noise that pass 2 replays between the mark and the
+onset, and at 1 Mbps they can stay low for hundreds of bits after it. The first frames after the
+onset are then flagged NOTRACK although their bits are right (see the top-level results below).
+
 Mark
 ----
 
@@ -389,6 +393,46 @@ The test fails unless every instance sees at least one overrun, lost head, pass-
 drain, two-sample take, lost-head rewind with a free reader, and sample presented in TRACK with a
 lock level low (46,346 and 11,881 in this run). Run against the ring without the lock terms in
 notrack, it fails at clock 5,232 on the flags of a sample read with a lock level low.
+
+Top level
+~~~~~~~~~
+
+The cases below were run with ``make top-<case>`` on this ring. The frames count those delivered as
+good and as flagged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Good, flagged frames
+     - Result
+   * - ``clean_4m``
+     - 8, 1
+     - pass
+   * - ``doppler_4m``
+     - 7, 2 (NOTRACK)
+     - pass
+   * - ``dropout_4m``
+     - 7, 2
+     - pass
+   * - ``corner_rate_change_4m``
+     - 8, 2
+     - pass
+   * - ``corner_bin_edge_4m``
+     - 4, 8
+     - pass
+   * - ``clean_1m``
+     - 4, 0
+     - pass
+   * - ``doppler_1m``
+     - 1, 3 (NOTRACK)
+     - fail, listed in ``dv/known_issues.txt``
+   * - ``corner_quarter_rate_1m``
+     - 1, 7
+     - fail, listed in ``dv/known_issues.txt``
+
+The ring before the lock terms were added to notrack delivered 4 good frames in ``doppler_1m`` and
+6 good and 2 flagged in ``corner_quarter_rate_1m``, and both cases passed.
 
 Formal
 ~~~~~~
