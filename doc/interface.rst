@@ -17,6 +17,8 @@ is low and in the first cycle after it rises:
 
 - ``o_pready`` is low, so no APB transfer completes.
 - ``o_tvalid`` is low. A beat that was pending when reset was asserted is dropped without a handshake.
+- ``o_tlast`` is low from the first clock edge of the reset until the first beat is loaded. ``o_tdata`` and
+  ``o_tuser`` are not reset and carry no meaning while ``o_tvalid`` is low.
 - Samples on ``i_smp_*`` are ignored.
 - ``o_irq`` is low.
 

@@ -120,6 +120,9 @@ module bgm_output
   // AXI OUTPUT REGISTER
   logic      tvalid_r;
   bgm_beat_t out_r;
+  bgm_beat_t land_beat;
+
+  assign land_beat = bgm_beat_t'(land_head);
 
   assign load = (land_count != '0) && (!tvalid_r || i_tready);
 
@@ -133,9 +136,20 @@ module bgm_output
     end
   end
 
+  // TLAST is reset on its own so that the port leaves reset known, while the wide data and user
+  // fields stay without reset.
   always_ff @(posedge i_clk) begin
     if (load) begin
-      out_r <= bgm_beat_t'(land_head);
+      out_r.data <= land_beat.data;
+      out_r.user <= land_beat.user;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_r.last <= 1'b0;
+    end else if (load) begin
+      out_r.last <= land_beat.last;
     end
   end
 
