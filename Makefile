@@ -117,7 +117,7 @@ TOP_RUN     = ../obj/Vtb_bgm_top +verilator+rand+reset+2 +case=.
 TOP_OPT    := -MAKEFLAGS "OPT_FAST=-O2"
 JOBS       ?= $(shell nproc)
 
-.PHONY: top-all top-targets top-acq top-falselock top-ber top-jitter model-yardstick
+.PHONY: top-all top-random top-targets top-acq top-falselock top-ber top-jitter model-yardstick
 
 $(TOP_TB): $(TOP_F) $(TOP_SRCS) $(TOP_TB_F) $(filter %.sv,$(shell cat $(TOP_TB_F)))
 	@mkdir -p $(BUILD)/top
@@ -141,6 +141,24 @@ top-all: $(TOP_TB)
 	  '$(PYTHON) dv/model/case.py dv/tests/cases/{}.json $(BUILD)/top/{} > $(BUILD)/top-{}.log 2>&1 && \
 	   cd $(BUILD)/top/{} && { $(TOP_RUN) > run.log 2>&1; grep -q "TEST PASSED" run.log; } && \
 	   echo "PASS top-{}" || echo "FAIL top-{}"'
+
+# RANDOM SCENARIOS
+# top-random-<seed> draws a scenario in the bench from the seed, renders it with the model and runs
+# it, again in the bench. top-random runs seeds 1 to $(SEEDS), $(JOBS) at a time, outside the suite.
+SEEDS ?= 16
+
+top-random-%: $(TOP_DEP)
+	@rm -rf $(BUILD)/top/random-$*; mkdir -p $(BUILD)/top/random-$*
+	cd $(BUILD)/top/random-$* && ../obj/Vtb_bgm_top +draw=$* +scenario=scenario.json > draw.log 2>&1; \
+	  status=$$?; cat draw.log; grep -q "written to" draw.log && [ $$status -eq 0 ]
+	$(PYTHON) dv/model/case.py $(BUILD)/top/random-$*/scenario.json $(BUILD)/top/random-$*
+	cd $(BUILD)/top/random-$* && $(TOP_RUN) > run.log 2>&1; \
+	  status=$$?; tail -8 run.log; grep -q "TEST PASSED" run.log && [ $$status -eq 0 ]
+
+top-random: $(TOP_TB)
+	@seq 1 $(SEEDS) | xargs -P $(JOBS) -I{} sh -c \
+	  '$(MAKE) --no-print-directory SUITE_RUN=1 top-random-{} > $(BUILD)/top/random-{}.log 2>&1 && \
+	   echo "PASS top-random-{}" || echo "FAIL top-random-{}"'
 
 # MEASURED TARGETS
 # Seeded case sets outside the default suite. Each writes its cases, runs them $(JOBS) at a time

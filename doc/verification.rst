@@ -116,6 +116,121 @@ With ``+phase_dump=FILE`` the bench writes the ring read index and NCO phase of 
 carries ``probe_nco_phase_valid``. The jitter target compares this phase with the true carrier phase of
 the channel at the same ring index.
 
+Random scenarios
+----------------
+
+The directed cases above are joined by seeded random scenarios. ``make top-random-<seed>`` runs one
+seed in three steps, all in ``$(BUILD)/top/random-<seed>``:
+
+- The bench is started with ``+draw=<seed>``. It randomizes a ``bgm_scenario`` object
+  (``dv/tb/bgm_tb_scenario_pkg.sv``) seeded with the seed and writes it as a case JSON.
+- ``case.py`` renders the JSON into a case folder like any directed case.
+- The bench runs the folder. ``bench.txt`` carries ``random 1``, which turns on the stimulus the
+  bench draws itself during the run.
+
+``make top-random SEEDS=N`` runs seeds 1 to N in parallel outside the suite. The suite runs the
+seeds listed in ``RANDOM_SEEDS`` in the Makefile.
+
+The scenario object holds the link and the order of events as ``rand`` fields with constraints.
+Verilator mishandles array size constraints, so only the counts are random variables and the event
+list is built in ``post_randomize``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Field
+     - Range
+   * - Bit rate and D
+     - 1 to 90 Mbps, D a power of two with 4 to 8 samples per bit, so both choices are drawn at the
+       boundary rates
+   * - Carrier
+     - offset within ±200 kHz, ramp within ±3 kHz/s, random phase and timing offset
+   * - Eb/N0
+     - 14 to 30 dB, high enough that a good frame must be exact
+   * - Onset
+     - 50 to 300 µs after the presence warm-up of eight windows
+   * - Estimate
+     - 1,024 or 2,048 points, always 2,048 below 4 Mbps
+   * - Marker
+     - 16 to 64 bits in steps of 8, random value, tolerance at most ``marker_len/8 - 2``
+   * - Frame length
+     - multiple of 8, payload at least ``MIN_PAYLOAD_BITS``, 40 to 400 µs long and at most 16,384 bits
+   * - Output mode
+     - raw in one scenario of four
+   * - Events
+     - one to four of: a fade (10 to 20 dB, 30 to 150 µs), dropouts (100 to 200 µs), phase jumps
+       (90°, -90° or 180°, only ±90° in raw mode), saturation bursts (+20 to +30 dB, 10 to 40 µs),
+       bench slots, backpressure stalls (20 µs to 3 ms), and at most one reconfiguration, placed last
+   * - Reconfiguration
+     - the transmitter changes rate (within a factor of 4), framing or both, and the commit is written
+       200 µs before to 100 µs after the change
+
+A tolerance of 3 on a 16-bit marker accepts about one random 16-bit word in 23 in some form, so the
+synchronizer keeps opening false frames and does not lock within a run. The tolerance is therefore
+drawn below ``marker_len/8 - 1``.
+
+The events are laid out after the first lock, each in a stretch long enough to recover and carry three
+frames and the flag lag. Recovery allows a blind retry of 400 µs, the estimate and 1.5 ms for pull-in
+and verify after resets, dropouts and reconfiguration, and 0.3 to 1 ms after the other events.
+
+Stimulus drawn by the bench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- ``TREADY`` duty changes every 20 to 300 µs between 100, 90, 60, 30, 10 and 5 %, until the last
+  stretch of the run, which is always ready.
+- About every second status poll makes one more access of a random kind: a read of any readable
+  register, a write and a read of an unmapped or misaligned address (``PSLVERR`` expected for both),
+  a write to a read-only register (``PSLVERR``, ``ID`` unchanged), a write with no byte strobe to a
+  read-write register (no error, value unchanged), ``C0_ADDR`` and ``C0_DATA`` including taps 21 and
+  above, a write that clears ``CNT_FALSE_LOCK``, ``CNT_EST_FAIL`` or ``CNT_TIMEOUT``, and a read of
+  every counter.
+- A bench slot starts with one of: a soft reset, clearing ``CTRL.ENABLE``, a hardware reset of 2 to 20
+  cycles, or a gains commit.
+- A backpressure stall holds ``TREADY`` low for a drawn time. In half of them a gains commit is
+  written halfway through the stall.
+- A gains commit changes both carrier and timing gain mantissas by about 6 %, writes ``COMMIT`` and at
+  once writes ``COMMIT`` again together with ``CLEAR_COUNTERS``.
+
+Every reset is followed by an access in the first cycle after it ends: the ``ID`` read on the edge
+that releases ``i_rst_n``, and after a soft reset or disable the ``STATUS`` poll that finds ``BUSY``
+clear and the ``ID`` read right after it.
+
+Random checks
+~~~~~~~~~~~~~
+
+On top of the checks of the directed cases:
+
+- Every read of a read-write register returns the value last written under its field mask, starting
+  from the reset values of the register package. Reserved bits of every register read as 0.
+  ``RING_LEVEL`` never exceeds 65,536 and a counter never goes back except after a clear or a
+  hardware reset.
+- The second commit of a gains commit must get ``PSLVERR``, and ``CNT_FRAME_GOOD`` must not be
+  cleared by it. The commit must then complete with ``COMMIT_DONE``.
+- When ``BUSY`` clears after a soft reset or a disable, no frame may be open at the port, a close from
+  frame lock in TRACK or HOLD must have ended a frame with ``ABORT`` (raw mode: a close beat),
+  ``CLOSE_DONE`` must be set and, after a disable, the state must be IDLE.
+- After a stall in TRACK whose ring samples exceed 1.2 times the ring plus what the output FIFO, the
+  frame queue and the pipeline still take, ``CNT_OVERFLOW`` must have grown. A stall of less than half
+  the ring must not overrun it.
+- At least one good frame must have been sent between the end of each recovery and the end of its
+  stretch. Frames spanning the start of a fade, a dropout, a phase jump or a burst must not be good.
+- At the end, each counter with an interrupt bit is nonzero exactly when the bit is set (unless the
+  bench cleared the counter), ``LOCK`` is set when TRACK was seen, ``CNT_SLIP`` is at least the number
+  of frames with ``SLIP``, ``CNT_LOCK_LOSS`` is nonzero when a frame had ``NOTRACK``, a frame with
+  ``GAP`` needs an overrun or a lost head, and ``CNT_OVR_BURST`` is at least the number of bursts
+  sent while the datapath ran.
+- No soft value is -8.
+- In raw mode every beat has ``RAW`` set and ``TLAST`` exactly with ``ABORT``. The bench aligns the
+  bits to the transmitted stream (``stream.bin``) under the four forms from 96 clean bits and then
+  follows it beat by beat. An unflagged beat that differs is an error unless a flagged beat, a close
+  or a reset came after the last matching one, and a new alignment never goes back. ``CNT_FRAME_GOOD``
+  must stay 0.
+
+A reset, a disable and a commit may lose the frames in flight, so each lets the next good frame skip
+transmitted frames, as a flagged frame does. A good frame is searched up to 1,024 frames ahead of the
+expected one.
+
 Test plan
 ---------
 

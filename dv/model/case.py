@@ -55,6 +55,34 @@ def write_frames(folder, segments, total):
     return rows
 
 
+def write_stream(folder, segments, total):
+    """Transmitted bits of every segment, for raw mode: first bit, bit period and count per segment."""
+    offset = 0
+    with open(os.path.join(folder, "stream.bin"), "wb") as out, \
+            open(os.path.join(folder, "stream.txt"), "w") as table:
+        for seg in segments:
+            centres = seg.t_first + np.arange(seg.bits.size) * seg.bit_period
+            count = int(np.count_nonzero((centres < seg.end) & (centres * gmsk.F_CLK < total)))
+            bits = np.zeros(8 * ((count + 7) // 8), dtype=np.uint8)
+            bits[:count] = seg.bits[:count]
+            out.write(np.packbits(bits).tobytes())
+            table.write("%d %d %d\n" % (offset, to_sample(seg.t_first), count))
+            offset += 8 * ((count + 7) // 8)
+    return offset
+
+
+def bit_index(segments, seconds):
+    """Stream bit index (as written by write_stream) of the first bit sent at or after a time."""
+    offset = 0
+    for seg in segments:
+        centres = seg.t_first + np.arange(seg.bits.size) * seg.bit_period
+        count = int(np.count_nonzero(centres < seg.end))
+        if seconds < seg.end:
+            return offset + int(np.searchsorted(centres[:count], seconds))
+        offset += 8 * ((count + 7) // 8)
+    return offset
+
+
 def frames_spanning(rows, start, end):
     return [r[0] for r in rows if r[1] < end and r[2] > start]
 
@@ -64,12 +92,13 @@ def main(case_path, folder):
         case = json.load(f)
     os.makedirs(folder, exist_ok=True)
     onset = case.get("onset_us")
-    warm_up = 8 * 1024 * program.rate_plan(case["rate_bps"])["d"] / 360.0
+    warm_up = 8 * 1024 * program.rate_plan(case["rate_bps"], case.get("dlog2"))["d"] / 360.0
     if onset is not None and onset < warm_up:
         print("warning: onset at %.0f us falls in the presence warm-up of %.0f us" % (onset, warm_up))
     segments, chan = scenario.build(case)
     total, ovr_count = write_stimulus(os.path.join(folder, "stim.bin"), case, segments, chan)
     rows = write_frames(folder, segments, total)
+    write_stream(folder, segments, total)
 
     # REGISTER PROGRAMMING
     with open(os.path.join(folder, "writes.txt"), "w") as out:
@@ -91,12 +120,22 @@ def main(case_path, folder):
             actions.append((at, "hw_reset %d" % act.get("cycles", 4)))
         elif kind == "disable":
             actions.append((at, "apb %03x %08x" % (program.REG["CTRL"], 0)))
+        elif kind == "slot":
+            actions.append((at, "slot %d" % int(round(act["length_us"] * US))))
+        elif kind == "backpressure":
+            actions.append((at, "backpressure %d %d" % (int(round(act["length_us"] * US)),
+                                                        int(round(act["stall_max_us"] * US)))))
         elif kind == "est_request":
             actions.append((at, "apb %03x %08x" % (program.REG["CTRL"], program.CTRL_ENABLE | program.CTRL_EST_REQUEST)))
     old_rate = case["rate_bps"]
     for change in case.get("rate_changes", []):
         at = int(round(change["commit_us"] * US))
         cfg = dict(case, rate_bps=change["rate_bps"])
+        for key in ("dlog2", "frame_len", "marker", "marker_len", "fs_tolerance"):
+            if key in change:
+                cfg[key] = change[key]
+            elif key == "dlog2":
+                cfg.pop(key, None)
         for offset, value in program.rate_change(cfg, old_rate):
             actions.append((at, "apb %03x %08x" % (offset, value)))
         old_rate = change["rate_bps"]
@@ -129,7 +168,7 @@ def main(case_path, folder):
     checks = []
     checks.append(("exact_bits", int(exp.get("exact_bits", 1))))
     # The ring keeps every bit from the onset only up to 4 Mbps
-    replay = program.rate_plan(case["rate_bps"])["d"] > 1 and case.get("replay", 1) and case["rate_bps"] <= 4e6
+    replay = program.rate_plan(case["rate_bps"], case.get("dlog2"))["d"] > 1 and case.get("replay", 1) and case["rate_bps"] <= 4e6
     checks.append(("align_onset", int(exp.get("align_onset", replay))))
     if onset is not None and exp.get("first_frame_after_onset", False):
         first = next(r[0] for r in rows if r[1] >= int(round(onset * US)))
@@ -148,6 +187,12 @@ def main(case_path, folder):
         flag_windows.append((j["at_us"], j["at_us"]))
     for b in case.get("bursts", []) if exp.get("flag_bursts", False) else []:
         flag_windows.append((b["at_us"], b["at_us"] + b["length_us"]))
+    # The quality reference follows a lasting level step after 2^EBN0_SHIFT bits, so only the
+    # frames around the fade onset must be flagged.
+    for fade in case.get("fades", []) if exp.get("flag_fades", False) else []:
+        flag_windows.append((fade["at_us"], fade["at_us"] + 2.0))
+    if case.get("raw_mode", 0):
+        flag_windows = []
     for start, end in flag_windows:
         for idx in frames_spanning(rows, int(round(start * US)), int(round(end * US)) + 1):
             checks.append(("flagged", idx))
@@ -157,6 +202,12 @@ def main(case_path, folder):
             checks.append(("relock", "%d %d" % (int(round(end * US)), int(round((end + exp["relock_within_us"]) * US)))))
     for at_us, count in exp.get("good_after", []):
         checks.append(("good_after", "%d %d" % (int(round(at_us * US)), count)))
+    for at_us, until_us, count in exp.get("good_between", []):
+        if case.get("raw_mode", 0):
+            checks.append(("raw_between", "%d %d %d" % (bit_index(segments, at_us * 1e-6),
+                                                        bit_index(segments, until_us * 1e-6), count)))
+        else:
+            checks.append(("good_between", "%d %d %d" % (int(round(at_us * US)), int(round(until_us * US)), count)))
     for name, (low, high) in exp.get("counters", {}).items():
         checks.append(("counter", "%03x %d %d" % (program.REG[name], low, high)))
     if onset is not None and not case.get("freq_steps") and not case.get("rate_changes"):
@@ -176,6 +227,13 @@ def main(case_path, folder):
         out.write("seed %d\n" % bench.get("seed", case["seed"]))
         out.write("drain %d\n" % int(round(bench.get("drain_us", 50) * US)))
         out.write("poll %d\n" % int(round(bench.get("poll_us", 5) * US)))
+        if bench.get("random", 0):
+            out.write("random 1\n")
+            out.write("raw %d\n" % case.get("raw_mode", 0))
+            out.write("quiet %d\n" % int(round(bench["quiet_us"] * US)))
+            out.write("window %d\n" % bench.get("match_window", 64))
+            out.write("rate %d\n" % case["rate_bps"])
+            out.write("dlog2 %d\n" % program.rate_plan(case["rate_bps"], case.get("dlog2"))["dlog2"])
 
     with open(os.path.join(folder, "summary.json"), "w") as out:
         json.dump({"samples": total, "frames": len(rows), "overrange_samples": ovr_count,

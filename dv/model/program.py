@@ -143,8 +143,8 @@ def gain_pair(kp, ki):
 
 # RATE PLAN
 
-def rate_plan(rate):
-    d = receiver.decimation(rate)
+def rate_plan(rate, dlog2=None):
+    d = receiver.decimation(rate) if dlog2 is None else 1 << int(dlog2)
     sps_in = F_CLK / (d * rate)
     return {
         "d": d,
@@ -177,7 +177,7 @@ def est_thresh(db):
 def datapath_writes(cfg):
     """Shadowed datapath configuration for one rate, in writing order."""
     rate = cfg["rate_bps"]
-    plan = rate_plan(rate)
+    plan = rate_plan(rate, cfg.get("dlog2"))
     points = cfg.get("est_points", 2048)
     lo, hi = est_bins(points)
     marker = int(str(cfg.get("marker", "0x1ACFFC1D")), 16)
@@ -209,8 +209,10 @@ def datapath_writes(cfg):
         ("MARKER_LO", marker & 0xFFFFFFFF),
         ("MARKER_HI", (marker >> 32) & 0xFFFFFFFF),
         ("FRAME_CFG", pack("FRAME_CFG", frame_len=cfg.get("frame_len", 1024), marker_len=marker_len)),
-        ("OUT_CFG", pack("OUT_CFG", raw_mode=0)),
+        ("OUT_CFG", pack("OUT_CFG", raw_mode=cfg.get("raw_mode", 0))),
     ]
+    if "fs_tolerance" in cfg:
+        writes.append(("FS_THRESH", pack("FS_THRESH", tolerance=cfg["fs_tolerance"], check=2, flywheel=3)))
     if "rate_ratio" in cfg:
         writes.append(("RATE_RATIO", cfg["rate_ratio"]))
     return writes

@@ -52,11 +52,18 @@ def build(case):
         rates = case.get("rate_changes", [])
         edges = [onset * 1e-6] + [r["at_us"] * 1e-6 for r in rates] + [duration]
         bit_rates = [case["rate_bps"]] + [r["rate_bps"] for r in rates]
+        framings = [(frame_len, marker, marker_len)]
+        for r in rates:
+            last = framings[-1]
+            framings.append((r.get("frame_len", last[0]),
+                             int(str(r["marker"]), 16) if "marker" in r else last[1],
+                             r.get("marker_len", last[2])))
         first = 0
         for i, rate in enumerate(bit_rates):
-            start_bit = int(case.get("start_bit", rng.integers(1, frame_len))) if i == 0 else 0
-            seg = Segment(rate, edges[i], edges[i + 1], frame_len, marker, marker_len, first, start_bit, rng,
-                          case.get("timing_offset", 0.0), case.get("rate_ppm", 0.0))
+            seg_frame_len, seg_marker, seg_marker_len = framings[i]
+            start_bit = int(case.get("start_bit", rng.integers(1, seg_frame_len))) if i == 0 else 0
+            seg = Segment(rate, edges[i], edges[i + 1], seg_frame_len, seg_marker, seg_marker_len, first,
+                          start_bit, rng, case.get("timing_offset", 0.0), case.get("rate_ppm", 0.0))
             segments.append(seg)
             first += len(seg.payload)
     chan = channel.Channel(case, case["rate_bps"], rng)

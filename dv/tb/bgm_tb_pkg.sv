@@ -1,6 +1,12 @@
 // Classes of the top-level testbench: case files, drivers, monitors and scoreboard.
 package bgm_tb_pkg;
   import bgm_pkg::*;
+  import bgm_regs_pkg::WORD_ADDR;
+  import bgm_regs_pkg::WORD_MASK;
+  import bgm_regs_pkg::WORD_RESET;
+  import bgm_regs_pkg::C0_RESET;
+  import bgm_regs_pkg::NUM_WORDS;
+  import bgm_regs_pkg::W_C0_ADDR;
 
   // Class members are read through handles, which the unused-signal check does not follow.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -15,6 +21,8 @@ package bgm_tb_pkg;
   localparam real NCO_TOLERANCE_HZ = 1000.0;  // plus a share of the bit rate for loop noise
   localparam real NCO_TOLERANCE_RATE = 0.002;
   localparam int MATCH_WINDOW = 64;  // frames searched ahead when matching a received frame
+  localparam int MATCH_PREFIX = 64;  // bits compared before a whole frame is
+  localparam longint COMMIT_LIMIT = 1_080_000;  // 3 ms
 
   // REPORTING
   int error_count = 0;
@@ -50,6 +58,12 @@ package bgm_tb_pkg;
     int     arg1;
   endclass
 
+  class bgm_event;
+    longint at;
+    string  kind;
+    longint arg;
+  endclass
+
   class bgm_check;
     string  key;
     longint arg0;
@@ -65,10 +79,21 @@ package bgm_tb_pkg;
     int        drain;
     int        poll;
     longint    onset        = -1;
+    bit        random_mode  = 0;
+    bit        raw          = 0;
+    longint    quiet        = -1;  // sample from which the bench stops drawing backpressure
+    int        window       = MATCH_WINDOW;
+    longint    rate         = 0;  // bit rate and decimation before any reconfiguration
+    int        dlog2        = 0;
     bgm_frame  frames  [$];
     bgm_action writes  [$];
     bgm_action actions [$];
     bgm_check  checks  [$];
+    bgm_event  events  [$];
+    longint    stream_offset[$];  // first stream bit of each transmitted segment
+    longint    stream_start [$];  // sample of its first bit
+    longint    stream_count [$];  // bits it sends
+    bit        stream_bits  [];
 
     function int open_file(string name, string mode);
       int fd = $fopen({dir, "/", name}, mode);
@@ -98,6 +123,12 @@ package bgm_tb_pkg;
           "seed":    seed = int'(at);
           "drain":   drain = int'(at);
           "poll":    poll = int'(at);
+          "random":  random_mode = at != 0;
+          "raw":     raw = at != 0;
+          "quiet":   quiet = at;
+          "window":  window = int'(at);
+          "rate":    rate = at;
+          "dlog2":   dlog2 = int'(at);
           default:   $fatal(1, "bench.txt: unknown key %s", key);
         endcase
       end
@@ -145,7 +176,8 @@ package bgm_tb_pkg;
         act.kind = key;
         case (key)
           "apb": void'($fscanf(fd, "%h %h", act.arg0, act.arg1));
-          "ready", "stall", "hw_reset": void'($fscanf(fd, "%d", act.arg0));
+          "ready", "stall", "hw_reset", "slot": void'($fscanf(fd, "%d", act.arg0));
+          "backpressure": void'($fscanf(fd, "%d %d", act.arg0, act.arg1));
           "soft_reset": ;
           default: $fatal(1, "actions.txt: unknown action %s", key);
         endcase
@@ -158,10 +190,36 @@ package bgm_tb_pkg;
       while ($fscanf(
           fd, "%d %s", at, key
       ) == 2) begin
+        bgm_event ev = new;
+        ev.at   = at;
+        ev.kind = key;
         if (key == "onset") onset = at;
-        else void'($fscanf(fd, "%d", a));
+        else void'($fscanf(fd, "%d", ev.arg));
+        events.push_back(ev);
       end
       $fclose(fd);
+
+      // Transmitted bit stream, which raw mode is checked against
+      if (random_mode) begin
+        longint total = 0;
+        fd = open_file("stream.txt", "r");
+        while ($fscanf(
+            fd, "%d %d %d", at, a, b
+        ) == 3) begin
+          stream_offset.push_back(at);
+          stream_start.push_back(longint'(a));
+          stream_count.push_back(longint'(b));
+          total = at + 8 * ((b + 7) / 8);
+        end
+        $fclose(fd);
+        stream_bits = new[total];
+        pd = open_file("stream.bin", "rb");
+        for (longint k = 0; k < total; k += 8) begin
+          int c8 = $fgetc(pd);
+          for (int j = 0; j < 8; j++) stream_bits[k+j] = c8[7-j];
+        end
+        $fclose(pd);
+      end
 
       // Checks
       fd = open_file("expect.txt", "r");
@@ -173,6 +231,8 @@ package bgm_tb_pkg;
         case (key)
           "counter": void'($fscanf(fd, "%h %d %d", chk.arg0, chk.arg1, chk.arg2));
           "relock", "good_after": void'($fscanf(fd, "%d %d", chk.arg0, chk.arg1));
+          "good_between", "raw_between":
+          void'($fscanf(fd, "%d %d %d", chk.arg0, chk.arg1, chk.arg2));
           "carrier": void'($fscanf(fd, "%d %d %d", chk.arg0, chk.arg1, chk.arg2));
           default: void'($fscanf(fd, "%d", chk.arg0));
         endcase
@@ -182,6 +242,13 @@ package bgm_tb_pkg;
 
       $display("case %s: %0d samples, %0d frames, %0d writes, %0d actions, %0d checks", dir,
                samples, frames.size(), writes.size(), actions.size(), checks.size());
+    endfunction
+
+    // Parity of a stream bit inside its own segment, which sets the arm it was sent on
+    function bit stream_parity(longint k);
+      longint first = 0;
+      foreach (stream_offset[i]) if (stream_offset[i] <= k) first = stream_offset[i];
+      return 1'((k - first) & 1);
     endfunction
 
     function bit has_check(string key, output bgm_check found);
@@ -218,7 +285,8 @@ package bgm_tb_pkg;
     // One transfer. With release_reset the setup phase goes out on the clock edge that also
     // releases i_rst_n, so the DUT sees it in its first cycle out of reset.
     task transfer(bit write, logic [APB_AW-1:0] addr, logic [APB_DW-1:0] wdata,
-                  output logic [APB_DW-1:0] rdata, output bit err, input bit release_reset = 0);
+                  output logic [APB_DW-1:0] rdata, output bit err, input bit release_reset = 0,
+                  input logic [APB_DW/8-1:0] strb = 4'hF);
       int waits = 0;
       if (!release_reset) @(vif.cb);
       if (release_reset) vif.rst_n <= 1'b1;
@@ -227,7 +295,7 @@ package bgm_tb_pkg;
       vif.cb.pwrite <= write;
       vif.cb.paddr <= addr;
       vif.cb.pwdata <= wdata;
-      vif.cb.pstrb <= 4'hF;
+      vif.cb.pstrb <= strb;
       @(vif.cb);
       vif.cb.penable <= 1'b1;
       do begin
@@ -256,6 +324,14 @@ package bgm_tb_pkg;
       transfer(0, addr, '0, data, err);
       lock.put();
       if (err) tb_error($sformatf("APB read %03h answered PSLVERR", addr));
+    endtask
+
+    // Any transfer, with the error response left to the caller
+    task access(bit write, logic [APB_AW-1:0] addr, logic [APB_DW-1:0] wdata,
+                logic [APB_DW/8-1:0] strb, output logic [APB_DW-1:0] rdata, output bit err);
+      lock.get();
+      transfer(write, addr, wdata, rdata, err, 0, strb);
+      lock.put();
     endtask
   endclass
 
@@ -323,11 +399,156 @@ package bgm_tb_pkg;
     endfunction
   endclass
 
+  // RAW-MODE SCOREBOARD
+  // Raw bits carry the carrier loop's phase ambiguity, so the stream is aligned to the transmitted
+  // bits under all four forms and then followed beat by beat. A new alignment is only accepted
+  // after a flagged beat, a close or a reset, and never behind the last bit checked.
+  class bgm_raw_board;
+    localparam int ALIGN_BITS = 96;  // longer than any marker, so a marker alone never aligns
+    localparam int ALIGN_SLIDE = 48;  // beats dropped before giving up, one presence window of noise
+
+    bgm_case tc;
+    bit      aligned;
+    bit      broken;  // flagged beat, close or reset since the last checked beat
+    longint  pos;  // stream bit of the next beat
+    int      form;  // 0 as sent, 1 inverted, 2 odd bits inverted, 3 even bits inverted
+    longint  last_good;
+    bit      pending[$];
+    int      slid;
+    longint  beats;
+    longint  flagged_beats;
+    longint  closes;
+    longint  checked_bits;
+    longint  verified[$];  // stream bit of every checked beat
+
+    function new(bgm_case test_case);
+      tc = test_case;
+      broken = 1;
+    endfunction
+
+    function bit expected_bit(longint k, int f);
+      bit inv = 0;
+      case (f)
+        1: inv = 1;
+        2: inv = tc.stream_parity(k);
+        3: inv = !tc.stream_parity(k);
+        default: ;
+      endcase
+      return tc.stream_bits[k] ^ inv;
+    endfunction
+
+    function void restart();
+      aligned = 0;
+      broken  = 1;
+      pending.delete();
+      slid = 0;
+    endfunction
+
+    function bit search();
+      longint last = longint'(tc.stream_bits.size()) - ALIGN_BITS;
+      for (longint k = last_good; k <= last; k++) begin
+        for (int f = 0; f < 4; f++) begin
+          int n = 0;
+          while (n < ALIGN_BITS && expected_bit(k + n, f) == pending[n]) n++;
+          if (n == ALIGN_BITS) begin
+            pos = k + ALIGN_BITS;
+            form = f;
+            return 1;
+          end
+        end
+      end
+      return 0;
+    endfunction
+
+    function void beat(logic [AXIS_DW-1:0] data, logic last, logic [AXIS_UW-1:0] user,
+                       longint at);
+      bit flagged = |user[USER_FAULT_W-1:0];
+      beats++;
+      if (!user[USER_RAW]) tb_error($sformatf("[%0d] raw beat without RAW, TUSER %04h", at, user));
+      if (last != user[USER_ABORT])
+        tb_error($sformatf("[%0d] raw beat with TLAST %0d and TUSER %04h", at, last, user));
+      if (last) begin
+        closes++;
+        restart();
+        return;
+      end
+      if (flagged) begin
+        flagged_beats++;
+        broken = 1;
+        if (aligned) pos += BITS_PER_BEAT;
+        pending.delete();
+        return;
+      end
+
+      if (aligned) begin
+        int errs = 0;
+        if (pos + BITS_PER_BEAT <= longint'(tc.stream_bits.size()))
+          for (int k = 0; k < BITS_PER_BEAT; k++)
+            errs += int'(data[SOFT_W*k+SOFT_W-1] != expected_bit(pos + k, form));
+        else errs = BITS_PER_BEAT;
+        if (errs == 0) begin
+          verified.push_back(pos);
+          pos += BITS_PER_BEAT;
+          last_good = pos;
+          checked_bits += BITS_PER_BEAT;
+          broken = 0;
+          return;
+        end
+        if (!broken)
+          tb_error($sformatf(
+                   "[%0d] raw beat at stream bit %0d has %0d wrong bits without a flag",
+                   at,
+                   pos,
+                   errs
+                   ));
+        aligned = 0;
+        broken  = 1;
+        pending.delete();
+        slid = 0;
+      end
+
+      for (int k = 0; k < BITS_PER_BEAT; k++) pending.push_back(data[SOFT_W*k+SOFT_W-1]);
+      if (pending.size() < ALIGN_BITS) return;
+      if (search()) begin
+        $display("[%0d] raw stream aligned at stream bit %0d, form %0d", at, pos - ALIGN_BITS,
+                 form);
+        for (longint k = pos - ALIGN_BITS; k < pos; k += BITS_PER_BEAT) verified.push_back(k);
+        checked_bits += ALIGN_BITS;
+        last_good = pos;
+        aligned = 1;
+        broken = 0;
+        pending.delete();
+        return;
+      end
+      repeat (BITS_PER_BEAT) void'(pending.pop_front());
+      slid++;
+      if (slid == ALIGN_SLIDE)
+        tb_error($sformatf(
+                 "[%0d] %0d raw bits match no transmitted bits after stream bit %0d",
+                 at,
+                 ALIGN_BITS + ALIGN_SLIDE * BITS_PER_BEAT,
+                 last_good
+                 ));
+    endfunction
+
+    function int verified_between(longint from, longint upto);
+      int n = 0;
+      foreach (verified[i]) if (verified[i] >= from && verified[i] < upto) n++;
+      return n;
+    endfunction
+
+    function void report();
+      $display("raw: %0d beats, %0d flagged, %0d closes, %0d bits checked", beats, flagged_beats,
+               closes, checked_bits);
+    endfunction
+  endclass
+
   typedef class bgm_scoreboard;
 
   class bgm_axis_sink;
     virtual bgm_tb_if vif;
     bgm_scoreboard    sb;
+    bgm_raw_board     raw;
     bgm_smp_driver    clock;
     int               ready_percent;
     longint           stall_left;
@@ -348,13 +569,25 @@ package bgm_tb_pkg;
 
     // A hardware reset drops the pending beat, so the partial frame is thrown away.
     function void drop_open();
-      if (open_frame != null) sb.cut_by_reset(open_frame);
+      if (open_frame != null) begin
+        open_frame.at = clock.index;
+        sb.cut_by_reset(open_frame);
+      end
       open_frame = null;
+      if (raw != null) raw.restart();
     endfunction
 
     // Called once per clock edge
     task step();
       if (ready_now && vif.cb.tvalid === 1'b1) begin
+        for (int k = 0; k < BITS_PER_BEAT; k++)
+          if (vif.cb.tdata[SOFT_W*k+:SOFT_W] == 4'h8)
+            tb_error($sformatf("[%0d] soft value -8 in beat %08h", clock.index, vif.cb.tdata));
+      end
+      if (ready_now && vif.cb.tvalid === 1'b1 && raw != null) begin
+        raw.beat(vif.cb.tdata, vif.cb.tlast, vif.cb.tuser, clock.index);
+        beats++;
+      end else if (ready_now && vif.cb.tvalid === 1'b1) begin
         if (open_frame == null) open_frame = new;
         open_frame.beats.push_back(vif.cb.tdata);
         beats++;
@@ -428,6 +661,12 @@ package bgm_tb_pkg;
     int      matched_good[int];
     bit      exact;
     bit      align_onset;  // bits from the onset on must all arrive (replay in use)
+    int      slip_since_reset;
+    int      notrack_since_reset;
+    int      gap_since_reset;
+    longint  soft_sum;
+    longint  soft_count;
+    longint  soft_zero;
 
     function new(bgm_case test_case);
       bgm_check chk;
@@ -442,6 +681,12 @@ package bgm_tb_pkg;
       gap_allowed = 0;
     endfunction
 
+    function int prefix_distance(bgm_rx_frame rx, bgm_frame tx);
+      int n = 0;
+      for (int k = 0; k < MATCH_PREFIX && k < tx.bits; k++) n += int'(rx.hard_bit(k) != tx.hard_bit(k));
+      return n;
+    endfunction
+
     function int distance(bgm_rx_frame rx, bgm_frame tx);
       int n = 0;
       for (int k = 0; k < tx.bits; k++) n += int'(rx.hard_bit(k) != tx.hard_bit(k));
@@ -453,7 +698,8 @@ package bgm_tb_pkg;
     function int match(bgm_rx_frame rx, output int errs);
       int best = -1;
       int lo = (expected > 8) ? expected - 8 : 0;
-      int hi = expected + MATCH_WINDOW;
+      int hi = expected + tc.window;
+      bit wide = tc.window > MATCH_WINDOW;
       if (expected < tc.frames.size() && tc.frames[expected].bits == rx.bits()) begin
         errs = distance(rx, tc.frames[expected]);
         if (errs <= tc.frames[expected].bits / 20) return expected;
@@ -463,6 +709,7 @@ package bgm_tb_pkg;
       for (int j = lo; j < hi; j++) begin
         int d;
         if (tc.frames[j].bits != rx.bits()) continue;
+        if (wide && prefix_distance(rx, tc.frames[j]) > MATCH_PREFIX / 4) continue;
         d = distance(rx, tc.frames[j]);
         if (d < errs) begin
           errs = d;
@@ -484,12 +731,34 @@ package bgm_tb_pkg;
     function void hw_reset();
       good_since_reset = 0;
       flagged_since_reset = 0;
+      slip_since_reset = 0;
+      notrack_since_reset = 0;
+      gap_since_reset = 0;
       gap_allowed = 1;
+    endfunction
+
+    // A soft reset, disable or reconfiguration may lose frames without a flagged one between
+    function void allow_gap();
+      gap_allowed = 1;
+    endfunction
+
+    function void soft_stats(bgm_rx_frame rx);
+      foreach (rx.beats[b]) begin
+        for (int k = 0; k < BITS_PER_BEAT; k++) begin
+          logic signed [SOFT_W-1:0] v = rx.beats[b][SOFT_W*k+:SOFT_W];
+          soft_sum += (v < 0) ? -int'(v) : int'(v);
+          soft_count++;
+          if (v == 0) soft_zero++;
+        end
+      end
     endfunction
 
     function void received(bgm_rx_frame rx);
       int errs;
       int j;
+      if (rx.user[USER_SLIP]) slip_since_reset++;
+      if (rx.user[USER_NOTRACK]) notrack_since_reset++;
+      if (rx.user[USER_GAP]) gap_since_reset++;
       if (rx.flagged()) begin
         flagged++;
         flagged_since_reset++;
@@ -512,6 +781,7 @@ package bgm_tb_pkg;
 
       good++;
       good_since_reset++;
+      soft_stats(rx);
       j = match(rx, errs);
       if (j < 0) begin
         tb_error($sformatf(
@@ -560,6 +830,13 @@ package bgm_tb_pkg;
             real'(bit_errors) / real'(bits_checked),
             bits_checked
         );
+      if (soft_count > 0)
+        $display(
+            "scoreboard: soft magnitude %.2f on average over %0d bits of good frames, %0d zeros",
+            real'(soft_sum) / real'(soft_count),
+            soft_count,
+            soft_zero
+        );
     endfunction
   endclass
 
@@ -577,6 +854,18 @@ package bgm_tb_pkg;
     bit                      finished;
     bit                      irq_enabled;  // IRQ_ENABLE written since the last hardware reset
 
+    // Random mode: register model, counter history and the bench's own disruptions
+    bgm_raw_board            raw;
+    logic             [31:0] shadow            [NUM_WORDS];
+    bit                      enabled;
+    longint                  last_count        [NUM_COUNTERS];
+    bit                      count_written     [NUM_COUNTERS];
+    longint                  reset_at;  // sample of the last hardware reset
+    longint                  off_from          [$];  // datapath disabled or held clear
+    longint                  off_upto          [$];
+    int                      random_ops;
+    int                      refused_ops;
+
     function new(string dir, virtual bgm_tb_if tb_vif);
       tc = new;
       tc.load(dir);
@@ -585,9 +874,60 @@ package bgm_tb_pkg;
       smp = new(tb_vif);
       sb = new(tc);
       sink = new(tb_vif, sb, smp, tc.ready);
+      if (tc.raw) begin
+        raw = new(tc);
+        sink.raw = raw;
+      end
       poll = new;
       irq_seen = '0;
       void'($urandom(tc.seed));
+    endfunction
+
+    // REGISTER MODEL
+    function int word_index(logic [APB_AW-1:0] addr);
+      for (int w = 0; w < NUM_WORDS; w++) if (WORD_ADDR[w] == addr) return w;
+      return -1;
+    endfunction
+
+    function void model_reset();
+      for (int w = 0; w < NUM_WORDS; w++) shadow[w] = WORD_RESET[w] & WORD_MASK[w];
+      for (int n = 0; n < NUM_COUNTERS; n++) begin
+        last_count[n] = 0;
+        count_written[n] = 0;
+      end
+      enabled = 0;
+    endfunction
+
+    function void note_write(logic [APB_AW-1:0] addr, logic [31:0] data);
+      int w = word_index(addr);
+      if (w >= 0) shadow[w] = data & WORD_MASK[w];
+      if (addr == REG_CTRL) enabled = data[CTRL_ENABLE];
+    endfunction
+
+    task write_reg(logic [APB_AW-1:0] addr, logic [31:0] data);
+      apb.write(addr, data);
+      note_write(addr, data);
+    endtask
+
+    // Later hardware resets program the configuration in force, not the first one
+    function void keep_latest(logic [APB_AW-1:0] addr, logic [31:0] data);
+      int ctrl_at = -1;
+      if (addr == REG_CTRL) return;
+      foreach (tc.writes[i]) begin
+        if (12'(tc.writes[i].arg0) == addr) begin
+          tc.writes[i].arg1 = data;
+          return;
+        end
+        if (ctrl_at < 0 && 12'(tc.writes[i].arg0) == REG_CTRL) ctrl_at = i;
+      end
+      begin
+        bgm_action w = new;
+        w.kind = "apb";
+        w.arg0 = int'(addr);
+        w.arg1 = data;
+        if (ctrl_at < 0) tc.writes.push_back(w);
+        else tc.writes.insert(ctrl_at, w);
+      end
     endfunction
 
     // Reset, then read ID in the first cycle after reset and check it
@@ -601,6 +941,8 @@ package bgm_tb_pkg;
       apb.idle();
       sink.drop_open();
       sb.hw_reset();
+      model_reset();
+      reset_at = smp.index;
       repeat (cycles) @(apb_vif.cb);
       apb.transfer(0, REG_ID, '0, id, err, 1);
       apb.lock.put();
@@ -610,7 +952,7 @@ package bgm_tb_pkg;
 
     task program_startup();
       foreach (tc.writes[i]) begin
-        apb.write(12'(tc.writes[i].arg0), tc.writes[i].arg1);
+        write_reg(12'(tc.writes[i].arg0), tc.writes[i].arg1);
         if (12'(tc.writes[i].arg0) == REG_IRQ_ENABLE)
           irq_enabled = tc.writes[i].arg1[NUM_IRQ-1:0] == '1;
       end
@@ -644,7 +986,19 @@ package bgm_tb_pkg;
         wait_sample(act.at);
         $display("[%0d] action %s %0h %0h", smp.index, act.kind, act.arg0, act.arg1);
         case (act.kind)
-          "apb":        apb.write(12'(act.arg0), act.arg1);
+          "apb": begin
+            if (tc.random_mode) begin
+              if (12'(act.arg0) == REG_CTRL && act.arg1[CTRL_COMMIT]) begin
+                wait_commit_done(COMMIT_LIMIT);
+                sb.allow_gap();
+                if (raw != null) raw.restart();
+              end
+              keep_latest(12'(act.arg0), act.arg1);
+            end
+            write_reg(12'(act.arg0), act.arg1);
+          end
+          "slot":       run_slot(longint'(act.arg0));
+          "backpressure": run_stall(longint'(act.arg0), longint'(act.arg1));
           "ready":      sink.ready_percent = act.arg0;
           "stall":      sink.stall_left = longint'(act.arg0);
           "soft_reset": soft_reset();
@@ -686,16 +1040,435 @@ package bgm_tb_pkg;
           poll.nco_at = smp.index;
           apb.read(REG_FREQ, poll.nco_freq);
         end
-        apb.read(REG_IRQ_STATUS, irq);
-        irq_seen |= irq;
-
-        // Status bits are never cleared here and every bit is enabled, so o_irq must be high
-        if (irq != 0 && irq_enabled) begin
-          repeat (2) @(apb_vif.cb);
-          if (irq_enabled && apb_vif.rst_n && !apb_vif.cb.irq)
-            tb_error($sformatf(
-                     "[%0d] o_irq low with IRQ_STATUS %08h and every bit enabled", smp.index, irq));
+        // Every bit is enabled, so o_irq must be high two cycles after a status bit is seen.
+        // The bus stays locked meanwhile, so that no W1C of the bench falls in between.
+        begin
+          bit err;
+          apb.lock.get();
+          apb.transfer(0, REG_IRQ_STATUS, '0, irq, err);
+          if (err) tb_error("APB read of IRQ_STATUS answered PSLVERR");
+          if (irq != 0 && irq_enabled) begin
+            repeat (2) @(apb_vif.cb);
+            if (irq_enabled && apb_vif.rst_n && !apb_vif.cb.irq)
+              tb_error($sformatf(
+                       "[%0d] o_irq low with IRQ_STATUS %08h and every bit enabled", smp.index, irq));
+          end
+          apb.lock.put();
         end
+        irq_seen |= irq;
+        if (tc.random_mode && smp.index < tc.quiet && ($urandom % 2) == 0) random_access();
+      end
+    endtask
+
+    // RANDOM MODE: REGISTER ACCESSES
+    task check_read(logic [APB_AW-1:0] addr, logic [31:0] value);
+      int w = word_index(addr);
+      logic [31:0] reserved = '0;
+      if (w >= 0) begin
+        if (value !== shadow[w])
+          tb_error($sformatf("[%0d] read %03h = %08h, written %08h", smp.index, addr, value,
+                             shadow[w]));
+        return;
+      end
+      case (addr)
+        REG_ID: if (value !== BLOCK_ID) tb_error($sformatf("[%0d] ID = %08h", smp.index, value));
+        REG_CTRL: begin
+          reserved = 32'hFFFF_FFE0 | (32'd1 << CTRL_EST_REQUEST) | (32'd1 << CTRL_CLEAR_COUNTERS);
+          if (value[CTRL_ENABLE] !== enabled)
+            tb_error($sformatf("[%0d] CTRL = %08h with ENABLE written %0d", smp.index, value,
+                               enabled));
+        end
+        REG_STATUS: reserved = 32'hFFFF_E000;
+        REG_IRQ_STATUS: reserved = 32'hFFFF_C000;
+        REG_FREQ_FRAC: reserved = 32'hFF00_0000;
+        REG_AGC_GAIN, REG_EBN0: reserved = 32'hFFFF_0000;
+        REG_RING_LEVEL: begin
+          reserved = 32'hFFFE_0000;
+          if (value > RING_DEPTH)
+            tb_error($sformatf("[%0d] RING_LEVEL = %0d", smp.index, value));
+        end
+        REG_C0_DATA: begin
+          int tap = int'(shadow[W_C0_ADDR]);
+          logic [31:0] expected = (tap < C0_TAPS) ? 32'(C0_RESET[tap]) : '0;
+          if (value !== expected)
+            tb_error($sformatf("[%0d] C0_DATA at tap %0d = %08h, expected %08h", smp.index, tap,
+                               value, expected));
+        end
+        default: begin
+          if (addr >= REG_CNT_SLIP && addr <= REG_CNT_OVR_BURST) begin
+            int n = int'((addr - REG_CNT_SLIP) >> 2);
+            if (longint'(value) < last_count[n])
+              tb_error($sformatf("[%0d] counter %03h went back from %0d to %0d", smp.index, addr,
+                                 last_count[n], value));
+            last_count[n] = longint'(value);
+          end
+        end
+      endcase
+      if ((value & reserved) != 0)
+        tb_error($sformatf("[%0d] read %03h = %08h sets reserved bits", smp.index, addr, value));
+    endtask
+
+    function logic [APB_AW-1:0] readable(int pick);
+      logic [APB_AW-1:0] fixed[] = '{
+          REG_ID,
+          REG_CTRL,
+          REG_STATUS,
+          REG_IRQ_STATUS,
+          REG_FREQ,
+          REG_FREQ_FRAC,
+          REG_RAMP,
+          REG_TIM_RATE,
+          REG_AGC_GAIN,
+          REG_EBN0,
+          REG_EST_FREQ,
+          REG_EST_PEAK,
+          REG_EST_MEAN,
+          REG_DOPPLER_RATE,
+          REG_RING_LEVEL,
+          REG_C0_DATA
+      };
+      int n = pick % (fixed.size() + NUM_COUNTERS + NUM_WORDS);
+      if (n < fixed.size()) return fixed[n];
+      n -= fixed.size();
+      if (n < NUM_COUNTERS) return REG_CNT_SLIP + 12'(4 * n);
+      return WORD_ADDR[n-NUM_COUNTERS];
+    endfunction
+
+    function bit mapped(logic [APB_AW-1:0] addr);
+      if (addr[1:0] != 0) return 0;
+      for (int n = 0; n < 16 + NUM_COUNTERS + NUM_WORDS; n++) if (readable(n) == addr) return 1;
+      return 0;
+    endfunction
+
+    // One access of a random kind, each with its documented outcome
+    task random_access();
+      logic [31:0] value;
+      logic [31:0] data = $urandom;
+      logic [APB_AW-1:0] addr;
+      bit err;
+      random_ops++;
+      case ($urandom % 10)
+        0, 1, 2, 3: begin
+          addr = readable(int'($urandom % 1024));
+          apb.access(0, addr, '0, 4'hF, value, err);
+          if (err) tb_error($sformatf("[%0d] read %03h answered PSLVERR", smp.index, addr));
+          else check_read(addr, value);
+        end
+        4: begin
+          do addr = 12'($urandom); while (mapped(addr));
+          apb.access(1, addr, data, 4'hF, value, err);
+          if (!err) tb_error($sformatf("[%0d] write to unmapped %03h without PSLVERR", smp.index, addr));
+          apb.access(0, addr, '0, 4'hF, value, err);
+          if (!err) tb_error($sformatf("[%0d] read of unmapped %03h without PSLVERR", smp.index, addr));
+          refused_ops += 2;
+        end
+        5: begin
+          addr = readable(int'($urandom % 15));
+          if (addr == REG_CTRL || addr == REG_IRQ_STATUS) addr = REG_ID;
+          apb.access(1, addr, data, 4'hF, value, err);
+          if (!err) tb_error($sformatf("[%0d] write to read-only %03h without PSLVERR", smp.index, addr));
+          apb.access(0, REG_ID, '0, 4'hF, value, err);
+          if (err || value !== BLOCK_ID)
+            tb_error($sformatf("[%0d] ID = %08h after a write to %03h", smp.index, value, addr));
+          refused_ops++;
+        end
+        6: begin
+          addr = readable(16 + NUM_COUNTERS + int'($urandom % NUM_WORDS));
+          apb.access(1, addr, data, 4'h0, value, err);
+          if (err) tb_error($sformatf("[%0d] write to %03h with no strobe answered PSLVERR", smp.index, addr));
+          apb.access(0, addr, '0, 4'hF, value, err);
+          if (err) tb_error($sformatf("[%0d] read %03h answered PSLVERR", smp.index, addr));
+          else check_read(addr, value);
+        end
+        7: begin
+          data = $urandom % 32;
+          apb.access(1, REG_C0_ADDR, data, 4'hF, value, err);
+          note_write(REG_C0_ADDR, data);
+          if (err) tb_error($sformatf("[%0d] write to C0_ADDR answered PSLVERR", smp.index));
+          if (data >= C0_TAPS) begin
+            apb.access(1, REG_C0_DATA, $urandom, 4'hF, value, err);
+            if (err)
+              tb_error($sformatf("[%0d] C0_DATA write at tap %0d answered PSLVERR", smp.index, data));
+          end
+          apb.access(0, REG_C0_DATA, '0, 4'hF, value, err);
+          if (err) tb_error($sformatf("[%0d] read of C0_DATA answered PSLVERR", smp.index));
+          else check_read(REG_C0_DATA, value);
+        end
+        8: begin
+          // False locks, estimate failures and timeouts, which no other check counts
+          int n = 6 + int'($urandom % 3);
+          addr = REG_CNT_SLIP + 12'(4 * n);
+          apb.access(1, addr, data, 4'(($urandom % 15) + 1), value, err);
+          if (err) tb_error($sformatf("[%0d] counter write %03h answered PSLVERR", smp.index, addr));
+          apb.access(0, addr, '0, 4'hF, value, err);
+          if (value > 1)
+            tb_error($sformatf("[%0d] counter %03h = %0d right after it was cleared", smp.index,
+                               addr, value));
+          last_count[n] = longint'(value);
+          count_written[n] = 1;
+        end
+        default: begin
+          for (int n = 0; n < NUM_COUNTERS; n++) begin
+            addr = REG_CNT_SLIP + 12'(4 * n);
+            apb.access(0, addr, '0, 4'hF, value, err);
+            if (err) tb_error($sformatf("[%0d] read %03h answered PSLVERR", smp.index, addr));
+            else check_read(addr, value);
+          end
+        end
+      endcase
+    endtask
+
+    // RANDOM MODE: COMMITS, RESETS AND BACKPRESSURE
+    // A pending commit waits for the data to move, so the limit runs from the end of any stall
+    task wait_commit_done(longint limit);
+      logic [31:0] ctrl;
+      longint start = smp.index;
+      do begin
+        apb.read(REG_CTRL, ctrl);
+        if (sink.stall_left > 0) start = smp.index;
+        if (ctrl[CTRL_COMMIT]) #(longint'(tc.poll) * CLOCK_PS);
+      end while (ctrl[CTRL_COMMIT] && smp.index < start + limit);
+      if (ctrl[CTRL_COMMIT])
+        tb_error($sformatf("[%0d] commit still pending %0d cycles after the data moved again",
+                           smp.index, limit));
+    endtask
+
+    // New gains in force, then a second commit that must be refused while the first is pending.
+    // The refused write also asks for CLEAR_COUNTERS, which must not happen.
+    task gains_commit();
+      logic [31:0] value;
+      logic [31:0] good_before;
+      logic [31:0] irq;
+      bit err;
+      wait_commit_done(COMMIT_LIMIT);
+      write_reg(REG_IRQ_STATUS, 32'd1 << IRQ_COMMIT_DONE);
+      foreach (WORD_ADDR[w]) begin
+        if (WORD_ADDR[w] inside {REG_CAR_GAIN_PULL, REG_CAR_GAIN_TRACK, REG_TIM_GAIN_PULL,
+                                 REG_TIM_GAIN_TRACK}) begin
+          logic [31:0] gain = shadow[w];
+          int kp = int'(gain[7:0]);
+          int ki = int'(gain[23:16]);
+          kp = kp + ((($urandom % 2) == 0) ? kp / 16 : -kp / 16);
+          ki = ki + ((($urandom % 2) == 0) ? ki / 16 : -ki / 16);
+          gain[7:0] = 8'((kp > 255) ? 255 : kp);
+          gain[23:16] = 8'((ki > 255) ? 255 : ki);
+          keep_latest(WORD_ADDR[w], gain);
+          write_reg(WORD_ADDR[w], gain);
+        end
+      end
+      apb.read(REG_CNT_FRAME_GOOD, good_before);
+      $display("[%0d] gains commit", smp.index);
+      write_reg(REG_CTRL, (32'd1 << CTRL_ENABLE) | (32'd1 << CTRL_COMMIT));
+      apb.access(1, REG_CTRL,
+                 (32'd1 << CTRL_ENABLE) | (32'd1 << CTRL_COMMIT) | (32'd1 << CTRL_CLEAR_COUNTERS),
+                 4'hF, value, err);
+      if (!err) tb_error($sformatf("[%0d] second commit accepted while one was pending", smp.index));
+      apb.read(REG_CNT_FRAME_GOOD, value);
+      if (value < good_before)
+        tb_error($sformatf("[%0d] refused CTRL write cleared CNT_FRAME_GOOD (%0d, was %0d)",
+                           smp.index, value, good_before));
+      wait_commit_done(COMMIT_LIMIT);
+      apb.read(REG_IRQ_STATUS, irq);
+      if (!irq[IRQ_COMMIT_DONE])
+        tb_error($sformatf("[%0d] commit completed without IRQ_STATUS.COMMIT_DONE", smp.index));
+    endtask
+
+    // Soft reset or disable. Beats already taken always leave, so when BUSY clears no frame may
+    // be open at the port, and a frame that was open must have ended with ABORT.
+    task close_sequence(bit turn_off);
+      logic [31:0] status;
+      logic [31:0] status_before;
+      logic [31:0] irq;
+      logic [31:0] id;
+      int aborted = sb.aborted;
+      longint closes = (raw != null) ? raw.closes : 0;
+      bgm_state_e state;
+      longint polls = 0;
+      longint off_at;
+      write_reg(REG_IRQ_STATUS, 32'd1 << IRQ_CLOSE_DONE);
+      apb.read(REG_IRQ_STATUS, irq);
+      if (irq[IRQ_CLOSE_DONE]) tb_error($sformatf("[%0d] CLOSE_DONE still set after W1C", smp.index));
+      apb.read(REG_STATUS, status_before);
+      state = bgm_state_e'(status_before[STATUS_STATE_LSB+:3]);
+      $display("[%0d] %s in %s", smp.index, turn_off ? "disable" : "soft reset", state.name());
+      off_at = smp.index;
+      write_reg(REG_CTRL, turn_off ? 32'd0 : ((32'd1 << CTRL_ENABLE) | (32'd1 << CTRL_SOFT_RESET)));
+      do begin
+        apb.read(REG_STATUS, status);
+        polls++;
+      end while (status[STATUS_BUSY] && polls < 1_000_000);
+      apb.read(REG_ID, id);
+      if (id !== BLOCK_ID) tb_error($sformatf("ID read right after the close gave %08h", id));
+      if (status[STATUS_BUSY]) tb_error("STATUS.BUSY stayed set after the close");
+      if (sink.open_frame != null)
+        tb_error($sformatf("[%0d] frame of %0d beats still open at the port after the close",
+                           smp.index, sink.open_frame.beats.size()));
+      if (raw == null && status_before[STATUS_FRAME_LOCK] && state inside {ST_TRACK, ST_HOLD} &&
+          sb.aborted == aborted)
+        tb_error($sformatf("[%0d] no frame ended with ABORT in the close from frame lock",
+                           smp.index));
+      if (raw != null && state inside {ST_TRACK, ST_HOLD} && raw.closes == closes)
+        tb_error($sformatf("[%0d] raw stream not closed with TLAST in the close", smp.index));
+      apb.read(REG_IRQ_STATUS, irq);
+      if (!irq[IRQ_CLOSE_DONE]) tb_error($sformatf("[%0d] close without CLOSE_DONE", smp.index));
+      if (turn_off) begin
+        if (status[STATUS_STATE_LSB+:3] != ST_IDLE)
+          tb_error($sformatf("[%0d] state %s after disable", smp.index, state_name(status)));
+        #(longint'($urandom_range(5000, 100)) * CLOCK_PS);
+        write_reg(REG_CTRL, 32'd1 << CTRL_ENABLE);
+      end
+      off_from.push_back(off_at);
+      off_upto.push_back(smp.index);
+      sb.allow_gap();
+      if (raw != null) raw.restart();
+    endtask
+
+    task run_slot(longint length);
+      longint start = smp.index;
+      int kind = int'($urandom % 4);
+      wait_sample(start + longint'($urandom_range(36_000)));
+      case (kind)
+        0: close_sequence(0);
+        1: close_sequence(1);
+        2: begin
+          longint at = smp.index;
+          $display("[%0d] hardware reset", smp.index);
+          hw_reset(int'($urandom_range(20, 2)));
+          program_startup();
+          off_from.push_back(at);
+          off_upto.push_back(smp.index);
+        end
+        default: gains_commit();
+      endcase
+    endtask
+
+    // A stall long enough to overrun the ring must be counted, and a short one from a nearly
+    // empty ring must not be.
+    task run_stall(longint length, longint stall_max);
+      logic [31:0] status;
+      logic [31:0] level;
+      logic [31:0] count_before;
+      logic [31:0] count_after;
+      longint stall = longint'($urandom_range(32'(stall_max), 7200));
+      longint start;
+      longint ring_samples;
+      longint slack;
+      bit in_track = 1;
+      apb.read(REG_STATUS, status);
+      apb.read(REG_RING_LEVEL, level);
+      apb.read(REG_CNT_OVERFLOW, count_before);
+      start = smp.index;
+      $display("[%0d] stall of %0d cycles in %s, ring level %0d", smp.index, stall,
+               state_name(status), level);
+      sink.stall_left = stall;
+      if (($urandom % 2) == 0) begin
+        wait_sample(start + stall / 2);
+        gains_commit();
+      end
+      wait_sample(start + stall);
+      apb.read(REG_RING_LEVEL, level);
+      apb.read(REG_CNT_OVERFLOW, count_after);
+      foreach (poll.at[n])
+        if (poll.at[n] >= start && poll.at[n] <= start + stall && !(poll.state(n) inside {ST_TRACK, ST_HOLD}))
+          in_track = 0;
+      if (status[STATUS_STATE_LSB+:3] != ST_TRACK || start < reset_at) in_track = 0;
+
+      // Ring samples written during the stall, and what the output and frame queue can still take
+      ring_samples = stall >> tc.dlog2;
+      slack = longint'(OUT_FIFO_DEPTH + 32 + 15) * BITS_PER_BEAT * 360_000_000 /
+          (longint'(1) << tc.dlog2) / tc.rate;
+      $display("[%0d] stall over, %0d ring samples written, overruns %0d to %0d", smp.index,
+               ring_samples, count_before, count_after);
+      if (in_track && ring_samples > longint'(RING_DEPTH) * 6 / 5 + slack && count_after == count_before)
+        tb_error($sformatf("[%0d] stall of %0d ring samples in TRACK without a ring overrun",
+                           smp.index, ring_samples));
+      if (in_track && ring_samples < RING_DEPTH / 2 && count_after != count_before)
+        tb_error($sformatf("[%0d] ring overrun in a stall of only %0d ring samples", smp.index,
+                           ring_samples));
+    endtask
+
+    task run_ready();
+      int percents[] = '{100, 100, 100, 90, 60, 30, 10, 5};
+      int pick;
+      while (smp.index < tc.quiet) begin
+        #(longint'($urandom_range(108_000, 7200)) * CLOCK_PS);
+        pick = int'($urandom % 8);
+        sink.ready_percent = percents[pick];
+      end
+      sink.ready_percent = 100;
+    endtask
+
+    // RANDOM MODE: FINAL CHECKS
+    task random_checks();
+      logic [31:0] irq;
+      logic [31:0] count[NUM_COUNTERS];
+      int pairs[][2] = '{
+          '{0, IRQ_SLIP},
+          '{1, IRQ_LOCK_LOSS},
+          '{4, IRQ_OVERFLOW},
+          '{5, IRQ_HEAD_LOST},
+          '{6, IRQ_FALSE_LOCK},
+          '{7, IRQ_EST_FAIL},
+          '{8, IRQ_TIMEOUT},
+          '{9, IRQ_OVR_BURST}
+      };
+      int bursts = 0;
+      bit tracked = 0;
+      apb.read(REG_CTRL, irq);
+      if (irq[CTRL_COMMIT]) tb_error("a commit is still pending at the end of the run");
+      apb.read(REG_IRQ_STATUS, irq);
+      for (int n = 0; n < NUM_COUNTERS; n++) begin
+        apb.read(REG_CNT_SLIP + 12'(4 * n), count[n]);
+        check_read(REG_CNT_SLIP + 12'(4 * n), count[n]);
+      end
+      $display("random: %0d bench accesses, %0d refused as expected, IRQ_STATUS %04h", random_ops,
+               refused_ops, irq);
+
+      // The specification gives no tolerance for the soft scaling, so the estimate is only shown
+      begin
+        logic [31:0] ebn0;
+        apb.read(REG_EBN0, ebn0);
+        if (ebn0 != 0)
+          $display("random: EBN0 reads %0d (%.1f dB) at the end", ebn0,
+                   10.0 * $log10(real'(ebn0) / 256.0));
+      end
+
+      // Interrupt status and counters come from the same event pulses
+      foreach (pairs[i]) begin
+        int n = pairs[i][0];
+        if (count[n] != 0 && !irq[pairs[i][1]])
+          tb_error($sformatf("counter %03h = %0d but IRQ_STATUS bit %0d clear",
+                             REG_CNT_SLIP + 12'(4 * n), count[n], pairs[i][1]));
+        if (count[n] == 0 && irq[pairs[i][1]] && !count_written[n])
+          tb_error($sformatf("IRQ_STATUS bit %0d set but counter %03h is 0", pairs[i][1],
+                             REG_CNT_SLIP + 12'(4 * n)));
+      end
+      foreach (poll.at[n]) if (poll.at[n] > reset_at && poll.state(n) == ST_TRACK) tracked = 1;
+      if (tracked && !irq[IRQ_LOCK]) tb_error("TRACK seen but IRQ_STATUS.LOCK clear");
+
+      // Flags at the port imply their events
+      if (sb.slip_since_reset > 0 && count[0] < sb.slip_since_reset)
+        tb_error($sformatf("CNT_SLIP = %0d, %0d frames with SLIP", count[0], sb.slip_since_reset));
+      if (sb.notrack_since_reset > 0 && count[1] == 0)
+        tb_error("frames with NOTRACK but CNT_LOCK_LOSS = 0");
+      if (sb.gap_since_reset > 0 && count[4] == 0 && count[5] == 0)
+        tb_error("frames with GAP but neither CNT_OVERFLOW nor CNT_HEAD_LOST counted");
+
+      // Every burst sent while the datapath ran since the last hardware reset
+      foreach (tc.events[i]) begin
+        bit off = tc.events[i].at < reset_at + 36_000;
+        if (tc.events[i].kind != "burst") continue;
+        foreach (off_from[k])
+          if (tc.events[i].at <= off_upto[k] && tc.events[i].arg >= off_from[k]) off = 1;
+        if (!off) bursts++;
+      end
+      if (longint'(count[9]) < bursts)
+        tb_error($sformatf("CNT_OVR_BURST = %0d after %0d saturation bursts", count[9], bursts));
+
+      if (raw != null) begin
+        raw.report();
+        if (count[2] != 0) tb_error($sformatf("CNT_FRAME_GOOD = %0d in raw mode", count[2]));
+        $display("raw: CNT_FRAME_FLAGGED = %0d", count[3]);
       end
     endtask
 
@@ -789,6 +1562,30 @@ package bgm_tb_pkg;
                             )) * 4.0 * real'(chk.arg2) / 2.0 ** 32, chk,
                             NCO_TOLERANCE_HZ + NCO_TOLERANCE_RATE * real'(chk.arg2));
           end
+          "good_between": begin
+            int count = 0;
+            foreach (sb.matched_good[j])
+              if (tc.frames[j].start >= chk.arg0 && tc.frames[j].start < chk.arg1) count++;
+            if (longint'(count) < chk.arg2)
+              tb_error($sformatf(
+                       "%0d good frames sent between samples %0d and %0d, expected at least %0d",
+                       count,
+                       chk.arg0,
+                       chk.arg1,
+                       chk.arg2
+                       ));
+          end
+          "raw_between": begin
+            int count = (raw != null) ? raw.verified_between(chk.arg0, chk.arg1) : 0;
+            if (longint'(count) < chk.arg2)
+              tb_error($sformatf(
+                       "%0d raw beats checked between stream bits %0d and %0d, expected at least %0d",
+                       count,
+                       chk.arg0,
+                       chk.arg1,
+                       chk.arg2
+                       ));
+          end
           "max_ber_ppm": begin
             if (sb.bits_checked == 0 || sb.bit_errors * 1000000 > chk.arg0 * sb.bits_checked)
               tb_error($sformatf(
@@ -813,7 +1610,7 @@ package bgm_tb_pkg;
             $sformatf(
             "CNT_FRAME_GOOD = %0d, %0d good frames seen at the port", value, sb.good_since_reset));
       apb.read(REG_CNT_FRAME_FLAGGED, value);
-      if (value != sb.flagged_since_reset)
+      if (raw == null && value != sb.flagged_since_reset)
         tb_error($sformatf(
                  "CNT_FRAME_FLAGGED = %0d, %0d flagged frames seen at the port",
                  value,
@@ -844,6 +1641,11 @@ package bgm_tb_pkg;
         run_poll();
         run_actions();
       join_none
+      if (tc.random_mode) begin
+        fork
+          run_ready();
+        join_none
+      end
 
       // One wake-up per clock drives the samples and serves the sink
       do begin
@@ -855,6 +1657,7 @@ package bgm_tb_pkg;
       apb_vif.cb.tready <= 1'b0;
       finished = 1;
       final_checks();
+      if (tc.random_mode) random_checks();
       if (error_count > 0) $fatal(1, "%0d errors", error_count);
     endtask
   endclass

@@ -56,14 +56,29 @@ module tb_bgm_top;
 
   initial begin
     string dir;
+    int unsigned seed;
     cycles   = 0;
     watchdog = 0;
-    if (!$value$plusargs("case=%s", dir)) dir = ".";
-    env = new(dir, tb_if);
-    watchdog = env.tc.samples + longint'(env.tc.drain) + WATCHDOG_MARGIN;
-    env.run();
-    $display("TEST PASSED");
-    $finish;
+
+    // Draw a random scenario for the model instead of running a case
+    if ($value$plusargs("draw=%d", seed)) begin
+      bgm_tb_scenario_pkg::bgm_scenario scenario;
+      string path;
+      scenario = new(seed);
+      if (!$value$plusargs("scenario=%s", path)) path = "scenario.json";
+      if (scenario.randomize() == 0) $fatal(1, "scenario %0d: randomize() failed", seed);
+      scenario.show();
+      scenario.write_json(path);
+      $display("scenario %0d written to %s", seed, path);
+      $finish;
+    end else begin
+      if (!$value$plusargs("case=%s", dir)) dir = ".";
+      env = new(dir, tb_if);
+      watchdog = env.tc.samples + longint'(env.tc.drain) + WATCHDOG_MARGIN;
+      env.run();
+      $display("TEST PASSED");
+      $finish;
+    end
   end
 
   always @(posedge clk) begin
