@@ -76,7 +76,8 @@ unit-%:
 # Every unit test and top-level case runs, $(JOBS) at a time. A failure of a test listed in
 # dv/known_issues.txt is reported but does not fail the suite; a listed test that passes is reported
 # too, so that its entry can be removed.
-SUITE = $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_CASES))
+SUITE = $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_CASES)) \
+        $(addprefix top-random-,$(RANDOM_SEEDS))
 
 test:
 	@rm -rf $(BUILD)/suite; mkdir -p $(BUILD)/suite
@@ -146,6 +147,7 @@ top-all: $(TOP_TB)
 # top-random-<seed> draws a scenario in the bench from the seed, renders it with the model and runs
 # it, again in the bench. top-random runs seeds 1 to $(SEEDS), $(JOBS) at a time, outside the suite.
 SEEDS ?= 16
+RANDOM_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12
 
 top-random-%: $(TOP_DEP)
 	@rm -rf $(BUILD)/top/random-$*; mkdir -p $(BUILD)/top/random-$*

@@ -231,6 +231,51 @@ A reset, a disable and a commit may lose the frames in flight, so each lets the 
 transmitted frames, as a flagged frame does. A good frame is searched up to 1,024 frames ahead of the
 expected one.
 
+Where the specification fixes no exact value we check only what it does fix. Counters are checked
+for "at least one" and for never going back, not for an exact count after an event. The soft values
+are only logged. Their scaling is given as a formula (y·m/var(y), clipped to ±7) without a tolerance,
+so the bench prints the mean magnitude over good frames and the final ``EBN0`` reading.
+
+Random seed results
+~~~~~~~~~~~~~~~~~~~
+
+Seeds 1 to 12 run in ``make test``. Each takes 50 to 95 s of simulation and about 12 s of model time
+on one core. The failing seeds stay in the suite and are listed in ``dv/known_issues.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Seed
+     - Scenario
+     - Result
+   * - 1
+     - raw, 1.76 Mbps, stall with a gains commit, two slots, rate change to 6.23 Mbps
+     - Fails. The gains commit never completes, so the commit of the rate change is refused.
+   * - 2
+     - framed, 3.49 Mbps, two dropouts and a fade
+     - Passes
+   * - 3
+     - framed, 88.5 Mbps at D = 1, gains commit in TRACK, two dropouts, a short stall
+     - Fails. The gains commit never completes.
+   * - 4
+     - framed, 1.60 Mbps, fade, two phase jumps, reconfiguration to 6.15 Mbps (D from 32 to 8)
+     - Fails. RTL assertion in ``bgm_cic`` when the new D is applied.
+   * - 5
+     - framed, 37.4 Mbps, two dropouts, a disable and a hardware reset
+     - Passes
+   * - 6
+     - framed, 68.9 Mbps, dropouts and a 12 dB fade of 42 µs
+     - Fails. The frame spanning the fade onset is good (with correct bits).
+   * - 7 to 12
+     - framed, 2.26 to 28.9 Mbps, with stalls, fades, dropouts, bursts, phase jumps, a disable and a
+       soft reset (seed 9)
+     - Pass
+
+``make top-random SEEDS=16`` was also run once for seeds 13 to 16 on an earlier state of the bench,
+whose draws differ. Seed 13 tripped the same ``bgm_cic`` assertion on a commit from D = 16 to D = 4,
+seed 15 showed two gains commits that never completed at 65 Mbps and D = 1, and seed 16 (raw) passed.
+
 Test plan
 ---------
 
@@ -283,6 +328,9 @@ Test plan
    * - Noise alone
      - ``noise_2ms``
      - No TRACK and no ``IRQ_STATUS.LOCK`` in 2 ms, with blind retries every 300 µs
+   * - Random scenarios, bench-drawn accesses, resets, commits and backpressure
+     - ``random-1`` to ``random-12``
+     - The random checks above, with the checks of the directed cases
 
 Cover points
 ------------
@@ -504,7 +552,8 @@ Status
 ------
 
 Every default case in ``dv/tests/cases`` passes on the RTL as committed (``make test``, which also runs
-every unit test). The measured targets were run once each on the RTL before the last two controller and
+every unit test). Four of the twelve random seeds of the suite fail and are listed in
+``dv/known_issues.txt``. The measured targets were run once each on the RTL before the last two controller and
 ring changes (the VERIFY frequency check and the raised rewind floor):
 
 .. list-table::

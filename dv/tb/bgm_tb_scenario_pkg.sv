@@ -82,6 +82,7 @@ package bgm_tb_scenario_pkg;
     // FILLED IN POST_RANDOMIZE
     bgm_phase      phases[$];
     int            onset_us;
+    int            presence_timeout_us;
     int            est_us;
     int            lock_within_us;
     int            quiet_us;
@@ -194,6 +195,10 @@ package bgm_tb_scenario_pkg;
       onset_us = (8 * 1024 * decim + F_CLK_KHZ / 1000 - 1) / (F_CLK_KHZ / 1000) + onset_margin_us;
       lock_within_us = est_us + PULLIN_MARGIN_US;
 
+      // A blind retry before the onset would estimate on noise, so the retry comes after it. It
+      // is still needed after every reset, because a signal already present is never detected.
+      presence_timeout_us = onset_us + BLIND_RETRY_US;
+
       repeat (fades) kinds.push_back(PH_FADE);
       repeat (dropouts) kinds.push_back(PH_DROPOUT);
       repeat (jumps) kinds.push_back(PH_JUMP);
@@ -229,7 +234,7 @@ package bgm_tb_scenario_pkg;
             ph.level_db   = pick(20, 30);
             ph.recover_us = ph.length_us + 1000;
           end
-          PH_SLOT: ph.recover_us = BLIND_RETRY_US + est_us + PULLIN_MARGIN_US;
+          PH_SLOT: ph.recover_us = presence_timeout_us + est_us + PULLIN_MARGIN_US;
           PH_STALL: begin
             // Long enough to overrun the ring at D of 16 or less
             ph.length_us  = pick(20, 3000);
@@ -278,7 +283,7 @@ package bgm_tb_scenario_pkg;
       $fdisplay(fd, "  \"fs_tolerance\": %0d,", tolerance);
       $fdisplay(fd, "  \"raw_mode\": %0d,", raw_mode);
       $fdisplay(fd, "  \"est_points\": %0d,", 1024 << est_code);
-      $fdisplay(fd, "  \"to_presence_us\": %0d,", BLIND_RETRY_US);
+      $fdisplay(fd, "  \"to_presence_us\": %0d,", presence_timeout_us);
 
       // Channel events
       foreach (phases[i]) begin
