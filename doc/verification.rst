@@ -133,7 +133,8 @@ seeds listed in ``RANDOM_SEEDS`` in the Makefile.
 
 The scenario object holds the link and the order of events as ``rand`` fields with constraints.
 Verilator mishandles array size constraints, so only the counts are random variables and the event
-list is built in ``post_randomize``.
+list is built in ``post_randomize``. Verilator solves the constraints with ``z3`` at run time, so the
+draw fails (and the seed with it) on a machine without ``z3``.
 
 .. list-table::
    :header-rows: 1
@@ -272,9 +273,34 @@ on one core. The failing seeds stay in the suite and are listed in ``dv/known_is
        soft reset (seed 9)
      - Pass
 
-``make top-random SEEDS=16`` was also run once for seeds 13 to 16 on an earlier state of the bench,
-whose draws differ. Seed 13 tripped the same ``bgm_cic`` assertion on a commit from D = 16 to D = 4,
-seed 15 showed two gains commits that never completed at 65 Mbps and D = 1, and seed 16 (raw) passed.
+``make top-random SEEDS=16`` gave the same results for seeds 1 to 12, and for the seeds outside the
+suite:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Seed
+     - Scenario
+     - Result
+   * - 13
+     - framed, 4.79 Mbps, reconfiguration to 18.97 Mbps (D from 16 to 4)
+     - Fails. The same ``bgm_cic`` assertion as seed 4.
+   * - 14
+     - raw, 1.32 Mbps, two phase jumps, a fade, gains commit
+     - Fails. The gains commit never completes. A raw beat right after the -90° jump has 3 wrong bits
+       and no flag.
+   * - 15
+     - framed, 65.2 Mbps at D = 1, stalls with overrun, soft reset
+     - Fails. The gains commit never completes, and the soft reset in TRACK trips the RTL assertion
+       ``a_err_follows_c0`` in ``bgm_costas`` about 125 cycles after it is written.
+   * - 16
+     - raw, 16.4 Mbps, disable, two phase jumps, an 18 dB fade of 133 µs
+     - Fails. Raw beats inside the fade carry wrong bits without a flag.
+
+In raw mode a beat carries only the flags of its own bits, so a flag that a detector raises late
+(up to ``FLAG_LAG`` bits) cannot reach it. The specification does not say how raw mode reports such
+bits, so we count seed 14 as a specification gap rather than a design fault.
 
 Test plan
 ---------

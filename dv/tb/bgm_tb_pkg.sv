@@ -21,7 +21,7 @@ package bgm_tb_pkg;
   localparam real NCO_TOLERANCE_HZ = 1000.0;  // plus a share of the bit rate for loop noise
   localparam real NCO_TOLERANCE_RATE = 0.002;
   localparam int MATCH_WINDOW = 64;  // frames searched ahead when matching a received frame
-  localparam int MATCH_PREFIX = 64;  // bits compared before a whole frame is
+  localparam int MATCH_PREFIX = 64;  // leading bits compared before the whole frame
   localparam longint COMMIT_LIMIT = 1_080_000;  // 3 ms
 
   // REPORTING
@@ -209,10 +209,10 @@ package bgm_tb_pkg;
           stream_offset.push_back(at);
           stream_start.push_back(longint'(a));
           stream_count.push_back(longint'(b));
-          total = at + 8 * ((b + 7) / 8);
+          total = at + 8 * ((longint'(b) + 7) / 8);
         end
         $fclose(fd);
-        stream_bits = new[total];
+        stream_bits = new[int'(total)];
         pd = open_file("stream.bin", "rb");
         for (longint k = 0; k < total; k += 8) begin
           int c8 = $fgetc(pd);
@@ -327,10 +327,10 @@ package bgm_tb_pkg;
     endtask
 
     // Any transfer, with the error response left to the caller
-    task access(bit write, logic [APB_AW-1:0] addr, logic [APB_DW-1:0] wdata,
+    task access(bit is_write, logic [APB_AW-1:0] addr, logic [APB_DW-1:0] wdata,
                 logic [APB_DW/8-1:0] strb, output logic [APB_DW-1:0] rdata, output bit err);
       lock.get();
-      transfer(write, addr, wdata, rdata, err, 0, strb);
+      transfer(is_write, addr, wdata, rdata, err, 0, strb);
       lock.put();
     endtask
   endclass
@@ -404,7 +404,8 @@ package bgm_tb_pkg;
   // bits under all four forms and then followed beat by beat. A new alignment is only accepted
   // after a flagged beat, a close or a reset, and never behind the last bit checked.
   class bgm_raw_board;
-    localparam int ALIGN_BITS = 96;  // longer than any marker, so a marker alone never aligns
+    localparam longint ALIGN_BITS = 96;  // longer than any marker, so a marker alone never aligns
+    localparam longint BEAT_BITS = BITS_PER_BEAT;
     localparam int ALIGN_SLIDE = 48;  // beats dropped before giving up, one presence window of noise
 
     bgm_case tc;
@@ -448,7 +449,7 @@ package bgm_tb_pkg;
       longint last = longint'(tc.stream_bits.size()) - ALIGN_BITS;
       for (longint k = last_good; k <= last; k++) begin
         for (int f = 0; f < 4; f++) begin
-          int n = 0;
+          longint n = 0;
           while (n < ALIGN_BITS && expected_bit(k + n, f) == pending[n]) n++;
           if (n == ALIGN_BITS) begin
             pos = k + ALIGN_BITS;
@@ -475,22 +476,22 @@ package bgm_tb_pkg;
       if (flagged) begin
         flagged_beats++;
         broken = 1;
-        if (aligned) pos += BITS_PER_BEAT;
+        if (aligned) pos += BEAT_BITS;
         pending.delete();
         return;
       end
 
       if (aligned) begin
         int errs = 0;
-        if (pos + BITS_PER_BEAT <= longint'(tc.stream_bits.size()))
-          for (int k = 0; k < BITS_PER_BEAT; k++)
+        if (pos + BEAT_BITS <= longint'(tc.stream_bits.size()))
+          for (longint k = 0; k < BEAT_BITS; k++)
             errs += int'(data[SOFT_W*k+SOFT_W-1] != expected_bit(pos + k, form));
         else errs = BITS_PER_BEAT;
         if (errs == 0) begin
           verified.push_back(pos);
-          pos += BITS_PER_BEAT;
+          pos += BEAT_BITS;
           last_good = pos;
-          checked_bits += BITS_PER_BEAT;
+          checked_bits += BEAT_BITS;
           broken = 0;
           return;
         end
@@ -507,12 +508,12 @@ package bgm_tb_pkg;
         slid = 0;
       end
 
-      for (int k = 0; k < BITS_PER_BEAT; k++) pending.push_back(data[SOFT_W*k+SOFT_W-1]);
+      for (longint k = 0; k < BEAT_BITS; k++) pending.push_back(data[SOFT_W*k+SOFT_W-1]);
       if (pending.size() < ALIGN_BITS) return;
       if (search()) begin
         $display("[%0d] raw stream aligned at stream bit %0d, form %0d", at, pos - ALIGN_BITS,
                  form);
-        for (longint k = pos - ALIGN_BITS; k < pos; k += BITS_PER_BEAT) verified.push_back(k);
+        for (longint k = pos - ALIGN_BITS; k < pos; k += BEAT_BITS) verified.push_back(k);
         checked_bits += ALIGN_BITS;
         last_good = pos;
         aligned = 1;
@@ -520,13 +521,13 @@ package bgm_tb_pkg;
         pending.delete();
         return;
       end
-      repeat (BITS_PER_BEAT) void'(pending.pop_front());
+      repeat (BEAT_BITS) void'(pending.pop_front());
       slid++;
       if (slid == ALIGN_SLIDE)
         tb_error($sformatf(
                  "[%0d] %0d raw bits match no transmitted bits after stream bit %0d",
                  at,
-                 ALIGN_BITS + ALIGN_SLIDE * BITS_PER_BEAT,
+                 ALIGN_BITS + ALIGN_SLIDE * BEAT_BITS,
                  last_good
                  ));
     endfunction
@@ -746,7 +747,7 @@ package bgm_tb_pkg;
       foreach (rx.beats[b]) begin
         for (int k = 0; k < BITS_PER_BEAT; k++) begin
           logic signed [SOFT_W-1:0] v = rx.beats[b][SOFT_W*k+:SOFT_W];
-          soft_sum += (v < 0) ? -int'(v) : int'(v);
+          soft_sum += longint'((v < 0) ? -int'(v) : int'(v));
           soft_count++;
           if (v == 0) soft_zero++;
         end
@@ -1096,7 +1097,7 @@ package bgm_tb_pkg;
         end
         default: begin
           if (addr >= REG_CNT_SLIP && addr <= REG_CNT_OVR_BURST) begin
-            int n = int'((addr - REG_CNT_SLIP) >> 2);
+            int n = (int'(addr) - int'(REG_CNT_SLIP)) >> 2;
             if (longint'(value) < last_count[n])
               tb_error($sformatf("[%0d] counter %03h went back from %0d to %0d", smp.index, addr,
                                  last_count[n], value));
@@ -1268,8 +1269,9 @@ package bgm_tb_pkg;
         tb_error($sformatf("[%0d] refused CTRL write cleared CNT_FRAME_GOOD (%0d, was %0d)",
                            smp.index, value, good_before));
       wait_commit_done(COMMIT_LIMIT);
+      apb.read(REG_CTRL, value);
       apb.read(REG_IRQ_STATUS, irq);
-      if (!irq[IRQ_COMMIT_DONE])
+      if (!value[CTRL_COMMIT] && !irq[IRQ_COMMIT_DONE])
         tb_error($sformatf("[%0d] commit completed without IRQ_STATUS.COMMIT_DONE", smp.index));
     endtask
 
@@ -1382,7 +1384,7 @@ package bgm_tb_pkg;
       if (in_track && ring_samples > longint'(RING_DEPTH) * 6 / 5 + slack && count_after == count_before)
         tb_error($sformatf("[%0d] stall of %0d ring samples in TRACK without a ring overrun",
                            smp.index, ring_samples));
-      if (in_track && ring_samples < RING_DEPTH / 2 && count_after != count_before)
+      if (in_track && ring_samples < longint'(RING_DEPTH) / 2 && count_after != count_before)
         tb_error($sformatf("[%0d] ring overrun in a stall of only %0d ring samples", smp.index,
                            ring_samples));
     endtask
@@ -1462,7 +1464,7 @@ package bgm_tb_pkg;
           if (tc.events[i].at <= off_upto[k] && tc.events[i].arg >= off_from[k]) off = 1;
         if (!off) bursts++;
       end
-      if (longint'(count[9]) < bursts)
+      if (longint'(count[9]) < longint'(bursts))
         tb_error($sformatf("CNT_OVR_BURST = %0d after %0d saturation bursts", count[9], bursts));
 
       if (raw != null) begin

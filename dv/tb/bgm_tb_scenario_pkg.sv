@@ -3,6 +3,7 @@ package bgm_tb_scenario_pkg;
   import bgm_pkg::*;
 
   /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off DECLFILENAME */
 
   localparam int F_CLK_KHZ = 360_000;
   localparam int RATE_MIN_KBPS = 1_000;
@@ -168,10 +169,10 @@ package bgm_tb_scenario_pkg;
       commit_offset_us inside {[-200 : 100]};
     }
 
-    function new(int unsigned draw_seed);
-      seed = draw_seed;
-      this.srandom(draw_seed);
-      void'($urandom(draw_seed));
+    function new(int unsigned value);
+      seed = value;
+      this.srandom(value);
+      void'($urandom(value));
     endfunction
 
     function int frame_us(int bits, int rate);
@@ -390,5 +391,6 @@ package bgm_tb_scenario_pkg;
     endfunction
   endclass
 
+  /* verilator lint_on DECLFILENAME */
   /* verilator lint_on UNUSEDSIGNAL */
 endpackage

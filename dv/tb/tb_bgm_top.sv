@@ -62,8 +62,8 @@ module tb_bgm_top;
 
     // Draw a random scenario for the model instead of running a case
     if ($value$plusargs("draw=%d", seed)) begin
-      bgm_tb_scenario_pkg::bgm_scenario scenario;
-      string path;
+      automatic bgm_tb_scenario_pkg::bgm_scenario scenario;
+      automatic string path;
       scenario = new(seed);
       if (!$value$plusargs("scenario=%s", path)) path = "scenario.json";
       if (scenario.randomize() == 0) $fatal(1, "scenario %0d: randomize() failed", seed);
