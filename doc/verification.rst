@@ -154,7 +154,7 @@ draw fails (and the seed with it) on a machine without ``z3``.
    * - Estimate
      - 1,024 or 2,048 points, always 2,048 below 4 Mbps
    * - Marker
-     - 16 to 64 bits in steps of 8, random value, tolerance at most ``marker_len/8 - 2``
+     - 16 to 64 bits in steps of 8, random value
    * - Frame length
      - multiple of 8, payload at least ``MIN_PAYLOAD_BITS``, 40 to 400 µs long and at most 16,384 bits
    * - Output mode
@@ -169,7 +169,7 @@ draw fails (and the seed with it) on a machine without ``z3``.
 
 A tolerance of 3 on a 16-bit marker accepts about one random 16-bit word in 23 in some form, so the
 synchronizer keeps opening false frames and does not lock within a run. The tolerance is therefore
-drawn below ``marker_len/8 - 1``.
+drawn from 0 to ``marker_len/8 - 2``, and a 16-bit marker only comes with frames of up to 2,048 bits.
 
 The events are laid out after the first lock, each in a stretch long enough to recover and carry three
 frames and the flag lag. Recovery allows a blind retry of 400 µs, the estimate and 1.5 ms for pull-in
