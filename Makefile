@@ -76,7 +76,8 @@ unit-%:
 # Every unit test and top-level case runs, $(JOBS) at a time. A failure of a test listed in
 # dv/known_issues.txt is reported but does not fail the suite; a listed test that passes is reported
 # too, so that its entry can be removed.
-SUITE = $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_CASES))
+SUITE = $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_CASES)) \
+        $(addprefix top-random-,$(RANDOM_SEEDS))
 
 test:
 	@rm -rf $(BUILD)/suite; mkdir -p $(BUILD)/suite
@@ -117,7 +118,7 @@ TOP_RUN     = ../obj/Vtb_bgm_top +verilator+rand+reset+2 +case=.
 TOP_OPT    := -MAKEFLAGS "OPT_FAST=-O2"
 JOBS       ?= $(shell nproc)
 
-.PHONY: top-all top-targets top-acq top-falselock top-ber top-jitter top-recovery model-yardstick
+.PHONY: top-all top-random top-targets top-acq top-falselock top-ber top-jitter top-recovery model-yardstick
 
 $(TOP_TB): $(TOP_F) $(TOP_SRCS) $(TOP_TB_F) $(filter %.sv,$(shell cat $(TOP_TB_F)))
 	@mkdir -p $(BUILD)/top
@@ -141,6 +142,25 @@ top-all: $(TOP_TB)
 	  '$(PYTHON) dv/model/case.py dv/tests/cases/{}.json $(BUILD)/top/{} > $(BUILD)/top-{}.log 2>&1 && \
 	   cd $(BUILD)/top/{} && { $(TOP_RUN) > run.log 2>&1; grep -q "TEST PASSED" run.log; } && \
 	   echo "PASS top-{}" || echo "FAIL top-{}"'
+
+# RANDOM SCENARIOS
+# top-random-<seed> draws a scenario in the bench from the seed, renders it with the model and runs
+# it, again in the bench. top-random runs seeds 1 to $(SEEDS), $(JOBS) at a time, outside the suite.
+SEEDS ?= 16
+RANDOM_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12
+
+top-random-%: $(TOP_DEP)
+	@rm -rf $(BUILD)/top/random-$*; mkdir -p $(BUILD)/top/random-$*
+	cd $(BUILD)/top/random-$* && ../obj/Vtb_bgm_top +draw=$* +scenario=scenario.json > draw.log 2>&1; \
+	  status=$$?; cat draw.log; grep -q "written to" draw.log && [ $$status -eq 0 ]
+	$(PYTHON) dv/model/case.py $(BUILD)/top/random-$*/scenario.json $(BUILD)/top/random-$*
+	cd $(BUILD)/top/random-$* && $(TOP_RUN) > run.log 2>&1; \
+	  status=$$?; tail -8 run.log; grep -q "TEST PASSED" run.log && [ $$status -eq 0 ]
+
+top-random: $(TOP_TB)
+	@seq 1 $(SEEDS) | xargs -P $(JOBS) -I{} sh -c \
+	  '$(MAKE) --no-print-directory SUITE_RUN=1 top-random-{} > $(BUILD)/top/random-{}.log 2>&1 && \
+	   echo "PASS top-random-{}" || echo "FAIL top-random-{}"'
 
 # MEASURED TARGETS
 # Seeded case sets outside the default suite. Each writes its cases, runs them $(JOBS) at a time

@@ -116,6 +116,192 @@ With ``+phase_dump=FILE`` the bench writes the ring read index and NCO phase of 
 carries ``probe_nco_phase_valid``. The jitter target compares this phase with the true carrier phase of
 the channel at the same ring index.
 
+Random scenarios
+----------------
+
+The directed cases above are joined by seeded random scenarios. ``make top-random-<seed>`` runs one
+seed in three steps, all in ``$(BUILD)/top/random-<seed>``:
+
+- The bench is started with ``+draw=<seed>``. It randomizes a ``bgm_scenario`` object
+  (``dv/tb/bgm_tb_scenario_pkg.sv``) seeded with the seed and writes it as a case JSON.
+- ``case.py`` renders the JSON into a case folder like any directed case.
+- The bench runs the folder. ``bench.txt`` carries ``random 1``, which turns on the stimulus the
+  bench draws itself during the run.
+
+``make top-random SEEDS=N`` runs seeds 1 to N in parallel outside the suite. The suite runs the
+seeds listed in ``RANDOM_SEEDS`` in the Makefile.
+
+The scenario object holds the link and the order of events as ``rand`` fields with constraints.
+Verilator mishandles array size constraints, so only the counts are random variables and the event
+list is built in ``post_randomize``. Verilator solves the constraints with ``z3`` at run time, so the
+draw fails (and the seed with it) on a machine without ``z3``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Field
+     - Range
+   * - Bit rate and D
+     - 1 to 90 Mbps, D a power of two with 4 to 8 samples per bit, so both choices are drawn at the
+       boundary rates
+   * - Carrier
+     - offset within ±200 kHz, ramp within ±3 kHz/s, random phase and timing offset
+   * - Eb/N0
+     - 14 to 30 dB, high enough that a good frame must be exact
+   * - Onset
+     - 50 to 300 µs after the presence warm-up of eight windows
+   * - Estimate
+     - 1,024 or 2,048 points, always 2,048 below 4 Mbps
+   * - Marker
+     - 16 to 64 bits in steps of 8, random value
+   * - Frame length
+     - multiple of 8, payload at least ``MIN_PAYLOAD_BITS``, 40 to 400 µs long and at most 16,384 bits
+   * - Output mode
+     - raw in one scenario of four
+   * - Events
+     - one to four of: a fade (10 to 20 dB, 30 to 150 µs), dropouts (100 to 200 µs), phase jumps
+       (90°, -90° or 180°, only ±90° in raw mode), saturation bursts (+20 to +30 dB, 10 to 40 µs),
+       bench slots, backpressure stalls (20 µs to 3 ms), and at most one reconfiguration, placed last
+   * - Reconfiguration
+     - the transmitter changes rate (within a factor of 4), framing or both, and the commit is written
+       200 µs before to 100 µs after the change
+
+A tolerance of 3 on a 16-bit marker accepts about one random 16-bit word in 23 in some form, so the
+synchronizer keeps opening false frames and does not lock within a run. The tolerance is therefore
+drawn from 0 to ``marker_len/8 - 2``, and a 16-bit marker only comes with frames of up to 2,048 bits.
+
+The events are laid out after the first lock, each in a stretch long enough to recover and carry three
+frames and the flag lag. Recovery allows a blind retry of 400 µs, the estimate and 1.5 ms for pull-in
+and verify after resets, dropouts and reconfiguration, and 0.3 to 1 ms after the other events.
+
+Stimulus drawn by the bench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- ``TREADY`` duty changes every 20 to 300 µs between 100, 90, 60, 30, 10 and 5 %, until the last
+  stretch of the run, which is always ready.
+- About every second status poll makes one more access of a random kind: a read of any readable
+  register, a write and a read of an unmapped or misaligned address (``PSLVERR`` expected for both),
+  a write to a read-only register (``PSLVERR``, ``ID`` unchanged), a write with no byte strobe to a
+  read-write register (no error, value unchanged), ``C0_ADDR`` and ``C0_DATA`` including taps 21 and
+  above, a write that clears ``CNT_FALSE_LOCK``, ``CNT_EST_FAIL`` or ``CNT_TIMEOUT``, and a read of
+  every counter.
+- A bench slot starts with one of: a soft reset, clearing ``CTRL.ENABLE``, a hardware reset of 2 to 20
+  cycles, or a gains commit.
+- A backpressure stall holds ``TREADY`` low for a drawn time. In half of them a gains commit is
+  written halfway through the stall.
+- A gains commit changes both carrier and timing gain mantissas by about 6 %, writes ``COMMIT`` and at
+  once writes ``COMMIT`` again together with ``CLEAR_COUNTERS``.
+
+Every reset is followed by an access in the first cycle after it ends: the ``ID`` read on the edge
+that releases ``i_rst_n``, and after a soft reset or disable the ``STATUS`` poll that finds ``BUSY``
+clear and the ``ID`` read right after it.
+
+Random checks
+~~~~~~~~~~~~~
+
+On top of the checks of the directed cases:
+
+- Every read of a read-write register returns the value last written under its field mask, starting
+  from the reset values of the register package. Reserved bits of every register read as 0.
+  ``RING_LEVEL`` never exceeds 65,536 and a counter never goes back except after a clear or a
+  hardware reset.
+- The second commit of a gains commit must get ``PSLVERR``, and ``CNT_FRAME_GOOD`` must not be
+  cleared by it. The commit must then complete with ``COMMIT_DONE``.
+- When ``BUSY`` clears after a soft reset or a disable, no frame may be open at the port, a close from
+  frame lock in TRACK or HOLD must have ended a frame with ``ABORT`` (raw mode: a close beat),
+  ``CLOSE_DONE`` must be set and, after a disable, the state must be IDLE.
+- After a stall in TRACK whose ring samples exceed 1.2 times the ring plus what the output FIFO, the
+  frame queue and the pipeline still take, ``CNT_OVERFLOW`` must have grown. A stall of less than half
+  the ring must not overrun it.
+- At least one good frame must have been sent between the end of each recovery and the end of its
+  stretch. Frames spanning the start of a fade, a dropout, a phase jump or a burst must not be good.
+- At the end, each counter with an interrupt bit is nonzero exactly when the bit is set (unless the
+  bench cleared the counter), ``LOCK`` is set when TRACK was seen, ``CNT_SLIP`` is at least the number
+  of frames with ``SLIP``, ``CNT_LOCK_LOSS`` is nonzero when a frame had ``NOTRACK``, a frame with
+  ``GAP`` needs an overrun or a lost head, and ``CNT_OVR_BURST`` is at least the number of bursts
+  sent while the datapath ran.
+- No soft value is -8.
+- In raw mode every beat has ``RAW`` set and ``TLAST`` exactly with ``ABORT``. The bench aligns the
+  bits to the transmitted stream (``stream.bin``) under the four forms from 96 clean bits and then
+  follows it beat by beat. An unflagged beat that differs is an error unless a flagged beat, a close
+  or a reset came after the last matching one, and a new alignment never goes back. ``CNT_FRAME_GOOD``
+  must stay 0.
+
+A reset, a disable and a commit may lose the frames in flight, so each lets the next good frame skip
+transmitted frames, as a flagged frame does. A good frame is searched up to 1,024 frames ahead of the
+expected one.
+
+Where the specification fixes no exact value we check only what it does fix. Counters are checked
+for "at least one" and for never going back, not for an exact count after an event. The soft values
+are only logged. Their scaling is given as a formula (y·m/var(y), clipped to ±7) without a tolerance,
+so the bench prints the mean magnitude over good frames and the final ``EBN0`` reading.
+
+Random seed results
+~~~~~~~~~~~~~~~~~~~
+
+Seeds 1 to 12 run in ``make test``. Each takes 50 to 95 s of simulation and about 12 s of model time
+on one core. The failing seeds stay in the suite and are listed in ``dv/known_issues.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Seed
+     - Scenario
+     - Result
+   * - 1
+     - raw, 1.76 Mbps, stall with a gains commit, two slots, rate change to 6.23 Mbps
+     - Fails. The gains commit never completes, so the commit of the rate change is refused.
+   * - 2
+     - framed, 3.49 Mbps, two dropouts and a fade
+     - Passes
+   * - 3
+     - framed, 88.5 Mbps at D = 1, gains commit in TRACK, two dropouts, a short stall
+     - Fails. The gains commit never completes.
+   * - 4
+     - framed, 1.60 Mbps, fade, two phase jumps, reconfiguration to 6.15 Mbps (D from 32 to 8)
+     - Fails. RTL assertion in ``bgm_cic`` when the new D is applied.
+   * - 5
+     - framed, 37.4 Mbps, two dropouts, a disable and a hardware reset
+     - Passes
+   * - 6
+     - framed, 68.9 Mbps, dropouts and a 12 dB fade of 42 µs
+     - Fails. The frame spanning the fade onset is good (with correct bits).
+   * - 7 to 12
+     - framed, 2.26 to 28.9 Mbps, with stalls, fades, dropouts, bursts, phase jumps, a disable and a
+       soft reset (seed 9)
+     - Pass
+
+``make top-random SEEDS=16`` gave the same results for seeds 1 to 12, and for the seeds outside the
+suite:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Seed
+     - Scenario
+     - Result
+   * - 13
+     - framed, 4.79 Mbps, reconfiguration to 18.97 Mbps (D from 16 to 4)
+     - Fails. The same ``bgm_cic`` assertion as seed 4.
+   * - 14
+     - raw, 1.32 Mbps, two phase jumps, a fade, gains commit
+     - Fails. The gains commit never completes. A raw beat right after the -90° jump has 3 wrong bits
+       and no flag.
+   * - 15
+     - framed, 65.2 Mbps at D = 1, stalls with overrun, soft reset
+     - Fails. The gains commit never completes, and the soft reset in TRACK trips the RTL assertion
+       ``a_err_follows_c0`` in ``bgm_costas`` about 125 cycles after it is written.
+   * - 16
+     - raw, 16.4 Mbps, disable, two phase jumps, an 18 dB fade of 133 µs
+     - Fails. Raw beats inside the fade carry wrong bits without a flag.
+
+In raw mode a beat carries only the flags of its own bits, so a flag that a detector raises late
+(up to ``FLAG_LAG`` bits) cannot reach it. The specification does not say how raw mode reports such
+bits, so we count seed 14 as a specification gap rather than a design fault.
+
 Test plan
 ---------
 
@@ -207,6 +393,9 @@ Test plan
      - ``loop_fade_replay_4m``
      - 4 Mbps, 12 dB, a 30 dB fade of 150 µs between onset and lock. No good frame with wrong bits and
        the first frame after the onset delivered.
+   * - Random scenarios, bench-drawn accesses, resets, commits and backpressure
+     - ``random-1`` to ``random-12``
+     - The random checks above, with the checks of the directed cases
 
 The last six cases fail on the RTL as committed and are listed with their reasons in
 ``dv/known_issues.txt``.
@@ -443,7 +632,8 @@ Status
 ------
 
 Every default case in ``dv/tests/cases`` passes on the RTL as committed (``make test``, which also runs
-every unit test). The measured targets were run once each on the RTL before the last two controller and
+every unit test). Four of the twelve random seeds of the suite fail and are listed in
+``dv/known_issues.txt``. The measured targets were run once each on the RTL before the last two controller and
 ring changes (the VERIFY frequency check and the raised rewind floor):
 
 .. list-table::
