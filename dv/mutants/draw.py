@@ -3,7 +3,8 @@
 
 Candidate lines are drawn with shuf from the units' RTL, half from control logic and half from the
 datapath. Each drawn line gets the first fault from a fixed operator list that applies to it. Rows
-already in the table are kept; later draws only add rows.
+already in the table are kept; a later draw only adds rows, enough to bring each kind back to
+PER_KIND after rows have left the table, with ids after the highest one used.
 """
 import csv
 import hashlib
@@ -150,18 +151,20 @@ def main():
     lines = [c for c in candidates(files) if (str(c[0].relative_to(ROOT)), str(c[1])) not in taken]
     control = [c for c in lines if CONTROL_WORDS.search(c[2])]
     datapath = [c for c in lines if not CONTROL_WORDS.search(c[2])]
+    next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
     for kind, pool in (("control", control), ("datapath", datapath)):
-        drawn = 0
+        drawn = sum(1 for r in rows if r["kind"] == kind)
         for path, number, text in shuffled(pool, "bilby-mutants"):
-            if drawn == PER_KIND:
+            if drawn >= PER_KIND:
                 break
             new = mutate(text)
             if new is None or new == text:
                 continue
             drawn += 1
-            rows.append({"id": f"M{len(rows) + 1:02d}", "file": str(path.relative_to(ROOT)),
+            rows.append({"id": f"M{next_id:02d}", "file": str(path.relative_to(ROOT)),
                          "line": str(number), "kind": kind, "old": text.strip(),
                          "new": new.strip(), "test": f"unit-{test_for(path.stem)}"})
+            next_id += 1
     with TABLE.open("w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
         writer.writeheader()
