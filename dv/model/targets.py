@@ -177,15 +177,27 @@ def judge_jitter(folder):
         rec = np.fromfile(path, dtype="<u4").reshape(-1, 2)
         index = rec[:, 0].astype(np.int64)
         phase = rec[:, 1].astype(np.float64) * 2.0 * np.pi / 2.0 ** 32
-        # Use the live stretch after the last reader jump, skipping its first 20,000 samples
-        jumps = np.nonzero(np.diff(index) < 0)[0]
-        first = (jumps[-1] + 1 if jumps.size else 0) + 20000
+        d = program.rate_plan(case["rate_bps"])["d"]
+        text = open(os.path.join(sub, "run.log")).read()
+        changes = re.findall(r"^\[(\d+)\] STATUS (ST_\w+)", text, re.M)
+        track = next((n for n, (_, state) in enumerate(changes) if state == "ST_TRACK"), None)
+        if not track:
+            print("%s: never in TRACK: FAIL" % name)
+            ok = False
+            continue
+        # The first record can come from before reset, when there is no ring index yet. Measure from
+        # the last reader jump after the reader passed the sample of the status change before the
+        # first TRACK, or from that sample when there is no rewind (D = 1), and skip the first 20,000
+        # samples of the stretch.
+        start = 1 if index.size > 1 and index[1] < index[0] else 0
+        live = start + int(np.argmax(index[start:] >= int(changes[track - 1][0]) // d))
+        jumps = np.nonzero(np.diff(index[live:]) < 0)[0]
+        first = live + (jumps[-1] + 1 if jumps.size else 0) + 20000
         if index.size - first < JITTER_MIN_SAMPLES:
-            print("%s: %d phase samples after the last reader jump, fewer than %d: FAIL" % (
+            print("%s: %d phase samples in the measured stretch, fewer than %d: FAIL" % (
                 name, max(index.size - first, 0), JITTER_MIN_SAMPLES))
             ok = False
             continue
-        d = program.rate_plan(case["rate_bps"])["d"]
         segments, chan = scenario.build(case)
         t = index[first:] * d / program.F_CLK
         err = chan.carrier_phase(t) - phase[first:]
