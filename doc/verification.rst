@@ -442,9 +442,14 @@ register reset value of 0.02.
 Status
 ------
 
-Every default case in ``dv/tests/cases`` passes on the RTL as committed (``make test``, which also runs
-every unit test). The measured targets were run once each on the RTL before the last two controller and
-ring changes (the VERIFY frequency check and the raised rewind floor):
+The default cases that predate the disable, overrun, excursion, refused-access, commit and loop cases
+passed on the RTL as committed when ``make test`` last ran, together with every unit test. The newer
+cases were run one by one with ``make top-<case>``. ``disable_10m``, ``backpressure_overrun_10m``
+(``CNT_OVERFLOW`` read 7), ``corner_excursion_10m`` and ``apb_refused_10m`` pass. The six cases listed in
+``dv/known_issues.txt`` fail as described there. ``make top-acq``, ``make top-falselock`` and
+``make top-ber`` were run once each on the RTL before the last two controller and ring changes (the
+VERIFY frequency check and the raised rewind floor). ``make top-recovery`` and ``make top-jitter`` were
+run on the RTL as committed.
 
 .. list-table::
    :header-rows: 1
@@ -467,8 +472,18 @@ ring changes (the VERIFY frequency check and the raised rewind floor):
        5 dB run delivered no bits, and at 10 Mbps it counted 195,552 bits.
    * - ``make top-jitter``
      - Phase-error variance within twice the bound from 5 to 10 dB
-     - 1.71 times at 7 dB and 1.58 times at 10 dB. At 5 dB 17.2 times, dominated by timing slips of the
-       squared-signal detector. Not met.
+     - At 10 Mbps 17.2, 1.71 and 1.58 times the bound at 5, 7 and 10 dB. The 5 dB figure is dominated
+       by timing slips of the squared-signal detector. At 90 Mbps 1.78 times at 7 dB and 1.39 times
+       at 10 dB, and at 5 dB the block never reached TRACK. At 1 Mbps 2.71 times at 7 dB and 2.54
+       times at 10 dB, and at 5 dB the block lost lock repeatedly and the last reacquisition left
+       too little of the run to measure. Not met.
+   * - ``make top-recovery``
+     - After a 100 µs dropout, lock and frame sync back within 0.5 ms, every spanning frame flagged,
+       16 seeds at each rate
+     - 90 Mbps: 16 of 16, worst 444 µs. 10 Mbps: 13 of 16, worst 1,127 µs. 4 Mbps: 14 of 16, worst
+       1,097 µs. 1 Mbps: 9 of 16, worst 38 µs among the seeds that came back. At 1 Mbps five seeds were
+       not in TRACK with all locks when the dropout began and two lost lock again after it. One of the
+       five reached TRACK only after the dropout and delivered a frame that spans it as good. Not met.
 
 The float model (``make model-yardstick``) reaches BER 1e-3 at 7.30 dB at 10 Mbps and 7.22 dB at 90 Mbps,
 and a phase-error variance of 4.65, 1.55 and 1.42 times the bound at 5, 7 and 10 dB with the timing
