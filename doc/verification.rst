@@ -483,7 +483,9 @@ run on the RTL as committed.
      - 90 Mbps: 16 of 16, worst 444 µs. 10 Mbps: 13 of 16, worst 1,127 µs. 4 Mbps: 14 of 16, worst
        1,097 µs. 1 Mbps: 9 of 16, worst 38 µs among the seeds that came back. At 1 Mbps five seeds were
        not in TRACK with all locks when the dropout began and two lost lock again after it. One of the
-       five reached TRACK only after the dropout and delivered a frame that spans it as good. Not met.
+       five reached TRACK only after the dropout, and its replay delivered as good a frame whose marker
+       began 1.9 µs before the end of the dropout. Its payload was exact, but the bench counts the
+       marker as part of the spanning frame. Not met.
 
 The float model (``make model-yardstick``) reaches BER 1e-3 at 7.30 dB at 10 Mbps and 7.22 dB at 90 Mbps,
 and a phase-error variance of 4.65, 1.55 and 1.42 times the bound at 5, 7 and 10 dB with the timing
