@@ -67,7 +67,7 @@ Ports
    * - ``i_paddr``
      - in
      - 12
-     - APB4 byte address. Bits 1:0 are ignored.
+     - APB4 byte address. An access with bits 1:0 not zero is refused with PSLVERR.
    * - ``i_pwdata``
      - in
      - 32
