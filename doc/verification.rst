@@ -39,10 +39,11 @@ The input is scaled so that signal plus noise after the onset has an RMS of 256 
 peaks at 362 LSB.
 
 The float receiver uses an ideal AGC (the C0 output is scaled to unit symbol amplitude), an arm-parity
-decision from leaky arm energies, and the timing detector of the timing section: a Gardner detector on
-the squared C0 output averaged over eight bits. It can instead use a Gardner detector on the active arm
-in track (``--track-ted arm``), which we used to compare. The model is a yardstick for BER and carrier
-jitter, not a bit-true model of any unit.
+decision from leaky arm energies, and the timing detectors of the timing section: a Gardner detector on
+the squared C0 output, averaged over eight bits, in pull-in, and a Gardner detector on the active arm in
+verify, track and hold, as in the RTL. The squared detector can be kept in track for comparison
+(``--track-ted squared``). The model is a yardstick for BER and carrier jitter, not a bit-true model of
+any unit.
 
 Case folders
 ------------
