@@ -198,7 +198,10 @@ module bgm_cic
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rlog2 >= 3'd1 && i_rlog2 <= 3'(RLOG2_MAX));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_r |=> !take_r);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= ratio_m1);
+  // A new ratio arrives together with the flush, and the count from the old ratio is only
+  // cleared at the end of that clock, so the range check skips the flush clock.
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(i_rlog2) || i_flush);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush || count_r <= ratio_m1);
 `endif
 
 endmodule

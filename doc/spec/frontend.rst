@@ -394,9 +394,10 @@ in ``cond_front/gen.py``), and the benches run on fixed seeds with random gaps i
        ``i_clear`` in the middle of a burst.
    * - decim
      - Bit-true outputs and ``ovr`` at every D, at full rate and with gaps, on an impulse followed by
-       tones, noise and a full-scale stretch that saturates the halfbands. Epoch marking, a ratio
-       change in mid-traffic, reset and ``i_clear`` at D = 16, 64 and 1. The frequency response table
-       above comes from the same coefficients.
+       tones, noise and a full-scale stretch that saturates the halfbands. Epoch marking, ratio
+       changes in mid-traffic (including drops of D in the middle of a CIC group), reset and
+       ``i_clear`` at D = 16, 64 and 1. The frequency response table above comes from the same
+       coefficients.
    * - agc
      - Bit-true outputs and the final gain over seven level steps including a burst freeze,
        ``agc_hold`` and single freeze pulses between samples, gain constant while frozen, reset and

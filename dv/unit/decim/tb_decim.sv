@@ -204,6 +204,17 @@ module tb_decim;
     repeat (cycles) @(posedge clk);
   endtask
 
+  // Stops a few samples into a CIC group, so the phase count is past the end of the smaller
+  // group when the ratio drops.
+  task automatic lower_mid_group(input int from, input int to);
+    start_case(from, 1'b0);
+    drive(from, 0, stim[from].size() / 2 + 5, 80);
+    cfg.dlog2 <= 3'(to);
+    repeat (2) @(posedge clk);
+    expect_quiet(40);
+    run_case(to, 90, 1'b1);
+  endtask
+
   // SEQUENCE
   initial begin
     int half;
@@ -232,6 +243,10 @@ module tb_decim;
     repeat (2) @(posedge clk);
     expect_quiet(40);
     run_case(2, 90, 1'b1);
+
+    // lower ratio in mid-group, within the CIC and out of it
+    lower_mid_group(5, 3);
+    lower_mid_group(4, 2);
 
     // reset in mid-traffic
     start_case(4, 1'b0);
