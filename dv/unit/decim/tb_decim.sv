@@ -204,15 +204,31 @@ module tb_decim;
     repeat (cycles) @(posedge clk);
   endtask
 
-  // Stops a few samples into a CIC group, so the phase count is past the end of the smaller
-  // group when the ratio drops.
+  // The old stream stops a few samples into a CIC group, so the phase count is past the end of
+  // the smaller group when the ratio drops. The new stream follows without a clear.
   task automatic lower_mid_group(input int from, input int to);
+    int marks_before;
     start_case(from, 1'b0);
     drive(from, 0, stim[from].size() / 2 + 5, 80);
     cfg.dlog2 <= 3'(to);
     repeat (2) @(posedge clk);
     expect_quiet(40);
-    run_case(to, 90, 1'b1);
+
+    marks_before = epoch_seen;
+    epoch <= 1'b1;
+    @(posedge clk);
+    epoch <= 1'b0;
+    cur_d    = to;
+    got      = 0;
+    checking = 1'b1;
+    drive(to, 0, stim[to].size(), 90);
+    idle(80 * (1 << to) + 100);
+    if (got != expect_data[to].size()) begin
+      $fatal(1, "D=%0d after D=%0d: %0d outputs, expected %0d", 1 << to, 1 << from, got,
+             expect_data[to].size());
+    end
+    if (epoch_seen != marks_before + 1) $fatal(1, "D=%0d: epoch not marked once", 1 << to);
+    $display("D=%2d after D=%2d: %0d outputs match", 1 << to, 1 << from, got);
   endtask
 
   // SEQUENCE
