@@ -261,7 +261,8 @@ on one core. The failing seeds stay in the suite and are listed in ``dv/known_is
      - Fails. The gains commit never completes.
    * - 4
      - framed, 1.60 Mbps, fade, two phase jumps, reconfiguration to 6.15 Mbps (D from 32 to 8)
-     - Fails. RTL assertion in ``bgm_cic`` when the new D is applied.
+     - Fails. Frames and bits are correct across the change of D, but the bench expects nonzero
+       ``C0_DATA`` reads at taps 17 to 20, which read 0 as the register map specifies.
    * - 5
      - framed, 37.4 Mbps, two dropouts, a disable and a hardware reset
      - Passes
@@ -285,7 +286,7 @@ suite:
      - Result
    * - 13
      - framed, 4.79 Mbps, reconfiguration to 18.97 Mbps (D from 16 to 4)
-     - Fails. The same ``bgm_cic`` assertion as seed 4.
+     - Fails. The same ``C0_DATA`` read check as seed 4.
    * - 14
      - raw, 1.32 Mbps, two phase jumps, a fade, gains commit
      - Fails. The gains commit never completes. A raw beat right after the -90° jump has 3 wrong bits
