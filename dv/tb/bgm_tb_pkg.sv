@@ -1153,7 +1153,7 @@ package bgm_tb_pkg;
         end
         REG_C0_DATA: begin
           int tap = int'(shadow[W_C0_ADDR]);
-          logic [31:0] expected = (tap < C0_TAPS) ? 32'(C0_RESET[tap]) : '0;
+          logic [31:0] expected = (tap < C0_COEFS) ? 32'(C0_RESET[tap]) : '0;
           if (value !== expected)
             tb_error($sformatf("[%0d] C0_DATA at tap %0d = %08h, expected %08h", smp.index, tap,
                                value, expected));
@@ -1249,7 +1249,7 @@ package bgm_tb_pkg;
           apb.access(1, REG_C0_ADDR, data, 4'hF, value, err);
           note_write(REG_C0_ADDR, data);
           if (err) tb_error($sformatf("[%0d] write to C0_ADDR answered PSLVERR", smp.index));
-          if (data >= C0_TAPS) begin
+          if (data >= C0_COEFS) begin
             apb.access(1, REG_C0_DATA, $urandom, 4'hF, value, err);
             if (err)
               tb_error($sformatf("[%0d] C0_DATA write at tap %0d answered PSLVERR", smp.index, data));
