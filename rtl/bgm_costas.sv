@@ -201,9 +201,11 @@ module bgm_costas
 `ifndef SYNTHESIS
   a_arm_on_strobe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_c0_valid && o_c0.flags.arm |-> o_c0.flags.strobe);
+  // A clear drops the C0 sample of its own cycle, whose error would be due in the cycle after
+  // it, where the disable no longer holds.
   a_err_follows_c0 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) o_err_valid == $past(
-      o_c0_valid
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid == $past(
+      o_c0_valid && !i_clear
   ));
   a_probe_in_track :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_probe_valid |-> o_err_valid);

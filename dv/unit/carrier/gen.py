@@ -99,10 +99,14 @@ def main():
     gear[3000:] = 1
     freeze[6800:7200] = 1
     events = {1000: EV_NONE, 1200: EV_RESET, 1500: EV_NONE, 2000: EV_NONE, 3000: EV_NONE, 3400: EV_CLEAR,
-              5800: EV_NEXT_CFG, 6800: EV_NONE, 7200: EV_NONE, 8000: EV_CLEAR, 10000: EV_LOAD}
+              5800: EV_NEXT_CFG, 6800: EV_NONE, 7200: EV_NONE, 8000: EV_CLEAR, 9500: EV_CLEAR,
+              10000: EV_LOAD}
     gaps = np.where(rng.random(n) < 0.5, 0, rng.integers(1, 4, n))
     for s, ev in events.items():
         gaps[s] = 0 if ev == EV_RESET else 40
+
+    # The clear at 9500 follows back-to-back samples, so it hits every stage with a sample in it.
+    gaps[9470:9501] = 0
 
     model = cm.Carrier(cfgs[0])
     rcfg = cfgs[0]
