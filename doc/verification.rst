@@ -291,12 +291,20 @@ suite:
      - Fails. The gains commit never completes. A raw beat right after the -90° jump has 3 wrong bits
        and no flag.
    * - 15
-     - framed, 65.2 Mbps at D = 1, stalls with overrun, soft reset
-     - Fails. The gains commit never completes, and the soft reset in TRACK trips the RTL assertion
-       ``a_err_follows_c0`` in ``bgm_costas`` about 125 cycles after it is written.
+     - framed, 65.2 Mbps at D = 1, stalls with overrun, two disables in TRACK
+     - Fails. The gains commit never completes. Eight reads of ``C0_DATA`` at taps 17, 18 and 20
+       return 0 where the bench expects the reset taps, although the register map holds only taps
+       0 to 10.
    * - 16
      - raw, 16.4 Mbps, disable, two phase jumps, an 18 dB fade of 133 µs
      - Fails. Raw beats inside the fade carry wrong bits without a flag.
+
+When the table was first recorded, seed 15 drew a soft reset in TRACK, and the single-cycle clear of
+that soft reset tripped the RTL assertion ``a_err_follows_c0`` in ``bgm_costas``. The assertion
+expected the error of the C0 sample dropped by the clear, and has been corrected. ``make
+unit-carrier`` now clears the carrier unit straight after back-to-back samples. On the current RTL
+the seed draws two disables instead, and the row above is the result of ``make top-random-15``
+after the correction.
 
 In raw mode a beat carries only the flags of its own bits, so a flag that a detector raises late
 (up to ``FLAG_LAG`` bits) cannot reach it. The specification does not say how raw mode reports such
