@@ -265,6 +265,10 @@ The rewind runs when TRACK is entered and has two passes:
   N·F + N(N-1)/2·R for the N samples it saw in the settle pass, and the Farrow restarts at its settle-pass
   start position plus the net timing correction of that pass. Bits are delivered from here.
 
+In both passes the controller holds the loop integrators and both lock detectors while the reader is
+before the presence decision point, the write index at which the mark was set. That stretch starts with
+noise before the onset, and the loops coast through it on the frequency and rate of the live lock.
+
 The target is the latest of the mark, the oldest sample that stays in the ring through the settle pass,
 the first sample written since the clear, and the first sample not yet delivered. Delivered sample indices
 therefore strictly increase. If the ring overwrote the mark, the head is lost, counted and flagged. The

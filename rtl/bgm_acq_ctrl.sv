@@ -46,6 +46,7 @@ module bgm_acq_ctrl
     output logic               o_gear,
     output logic               o_freeze,
     output logic               o_tim_freeze,
+    output logic               o_replay_hold,
     output logic               o_nco_est_load,
     output logic               o_nco_rescale,
     output logic               o_nco_ramp_load,
@@ -138,6 +139,35 @@ module bgm_acq_ctrl
 
   assign replaying = signed'(i_rd_index - live_index_r) < 0;
   assign hold_off  = i_rewind_busy || replaying;
+
+  // PRESENCE DECISION POINT
+  // The write index when the ring takes the mark. A replay from the mark crosses noise before
+  // the onset until the reader passes this point, so the loop integrators and both lock
+  // detectors are held there. A mark taken at the oldest sample has no decision point.
+  logic [INDEX_W-1:0] decision_index_r;
+  logic               decision_valid_r;
+  logic               replay_hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || !i_enable) begin
+      decision_index_r <= '0;
+      decision_valid_r <= 1'b0;
+    end else if (o_mark_set) begin
+      decision_index_r <= i_wr_index;
+      decision_valid_r <= 1'b1;
+    end else if (o_mark_clear || o_mark_oldest) begin
+      decision_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      replay_hold_r <= 1'b0;
+    end else begin
+      replay_hold_r <= state_r == ST_TRACK && !state_change && decision_valid_r && hold_off &&
+          signed'(i_rd_index - decision_index_r) < 0;
+    end
+  end
 
   // ESTIMATOR HANDSHAKE
   // A start waits until the estimator is idle, and only the done of our own start is taken.
@@ -651,6 +681,7 @@ module bgm_acq_ctrl
   assign o_gear          = o_car_mode;
   assign o_freeze        = state_r == ST_HOLD;
   assign o_tim_freeze    = state_r inside {ST_IDLE, ST_PRESENCE, ST_ESTIMATE, ST_HOLD};
+  assign o_replay_hold   = replay_hold_r;
   assign o_nco_est_load  = nco_est_load_r;
   assign o_nco_rescale   = nco_rescale_r;
   assign o_ev_lock       = ev_lock_r;
@@ -719,6 +750,8 @@ module bgm_acq_ctrl
   assert property (@(posedge i_clk) !i_rst_n || !(idle_go_r && state_r == ST_IDLE));
   ap_deliver_states :
   assert property (@(posedge i_clk) !i_rst_n || !(o_deliver && state_r != ST_TRACK && state_r != ST_HOLD));
+  ap_replay_hold_track :
+  assert property (@(posedge i_clk) !i_rst_n || !(o_replay_hold && state_r != ST_TRACK));
   ap_mark_exclusive :
   assert property (@(posedge i_clk) !i_rst_n || !(o_mark_clear && (o_mark_set || o_mark_oldest)));
 

@@ -16,6 +16,7 @@ module bgm_carrier
     input  logic                 i_mode,
     input  logic                 i_gear,
     input  logic                 i_freeze,
+    input  logic                 i_replay_hold,
     output logic                 o_lock,
     output logic                 o_err_valid,
     output logic signed   [15:0] o_err
@@ -93,6 +94,7 @@ module bgm_carrier
       .i_mode     (i_mode),
       .i_gear     (i_gear),
       .i_freeze   (i_freeze),
+      .i_hold     (i_replay_hold),
       .i_nco_valid(i_nco_valid),
       .o_corr     (o_corr),
       .i_c0_valid (filt_valid),
@@ -100,6 +102,15 @@ module bgm_carrier
   );
 
   // LOCK DETECTOR
+  // Strobes are dropped during a replay hold so that the detector keeps its level. The epoch
+  // flag still passes because it loads the detector configuration.
+  bgm_bb_smp_t lock_smp;
+
+  always_comb begin
+    lock_smp = o_c0;
+    lock_smp.flags.strobe = o_c0.flags.strobe && !i_replay_hold;
+  end
+
   bgm_phase_lock u_lock (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
@@ -107,7 +118,7 @@ module bgm_carrier
       .i_cfg_load(cfg_load_r),
       .i_cfg     (cfg_r.car_lock),
       .i_valid   (o_c0_valid),
-      .i_smp     (o_c0),
+      .i_smp     (lock_smp),
       .o_lock    (o_lock)
   );
 

@@ -21,6 +21,7 @@ module bgm_carrier_loop
     input  logic                      i_mode,
     input  logic                      i_gear,
     input  logic                      i_freeze,
+    input  logic                      i_hold,       // integrators only
     input  logic                      i_nco_valid,  // a sample enters the NCO and takes o_corr
     output bgm_car_corr_t             o_corr,
     input  logic                      i_c0_valid,
@@ -128,8 +129,8 @@ module bgm_carrier_loop
     line_in.gear = i_gear;
     line_in.reload = epoch || reload_pending_r;
     line_in.hold_phase = i_freeze;
-    line_in.hold_integ = i_freeze || i_flags.settle;
-    line_in.hold_ramp = i_freeze || i_flags.settle || !ramp_en;
+    line_in.hold_integ = i_freeze || i_hold || i_flags.settle;
+    line_in.hold_ramp = i_freeze || i_hold || i_flags.settle || !ramp_en;
   end
 
   always_ff @(posedge i_clk) begin
@@ -288,7 +289,7 @@ module bgm_carrier_loop
     exc_shift_p_r <= kp.shift;
     exc_shift_i_r <= ki.shift;
     exc_hold_phase_r <= i_freeze;
-    exc_hold_integ_r <= i_freeze || i_flags.settle;
+    exc_hold_integ_r <= i_freeze || i_hold || i_flags.settle;
     // The settle pass re-acquires phase on purpose after a reader jump, so it restarts the
     // excursion references as mode 0 does.
     watch_r <= i_mode && !i_flags.settle;

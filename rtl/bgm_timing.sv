@@ -20,6 +20,7 @@ module bgm_timing
     input  bgm_bb_smp_t          i_c0,
     input  logic                 i_gear,
     input  logic                 i_freeze,
+    input  logic                 i_replay_hold,
     input  logic                 i_rate_reset,
     output logic                 o_lock,
     output logic          [31:0] o_rate,
@@ -156,7 +157,7 @@ module bgm_timing
   always_ff @(posedge i_clk) begin
     push_data.strobe <= ted_strobe;
     push_data.track  <= ted_track;
-    push_data.hold   <= i_freeze || ted_settle;
+    push_data.hold   <= i_freeze || i_replay_hold || ted_settle;
     push_data.err    <= ted_err;
   end
 
@@ -185,6 +186,7 @@ module bgm_timing
       .i_rst_n (i_rst_n),
       .i_clear (i_clear),
       .i_valid (sq_valid),
+      .i_hold  (i_replay_hold),
       .i_strobe(sq_strobe),
       .i_re    (sq_re),
       .i_im    (sq_im),

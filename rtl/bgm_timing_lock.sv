@@ -10,6 +10,7 @@ module bgm_timing_lock
     input  logic                 i_rst_n,
     input  logic                 i_clear,
     input  logic                 i_valid,
+    input  logic                 i_hold,    // level kept, window restarted
     input  logic                 i_strobe,
     input  logic signed   [15:0] i_re,
     input  logic signed   [15:0] i_im,
@@ -138,6 +139,7 @@ module bgm_timing_lock
   end
 
   logic rot_valid_r;
+  logic rot_hold_r;
   logic rot_strobe_r;
   logic [15:0] rot_mag_r;
   logic signed [19:0] a_re_r;
@@ -148,8 +150,10 @@ module bgm_timing_lock
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       rot_valid_r <= 1'b0;
+      rot_hold_r  <= 1'b0;
     end else begin
       rot_valid_r <= i_valid;
+      rot_hold_r  <= i_hold;
     end
   end
 
@@ -163,6 +167,8 @@ module bgm_timing_lock
   end
 
   // WINDOW ACCUMULATION
+  // A hold empties the window and makes no decision, so the level is kept and the first decision
+  // after the hold judges a full window of samples taken after it.
   acc_t up_re_r;
   acc_t up_im_r;
   acc_t low_re_r;
@@ -173,10 +179,17 @@ module bgm_timing_lock
   logic [15:0] last;
 
   assign last = 16'((32'd1 << i_cfg.window) - 1);
-  assign done = rot_valid_r && rot_strobe_r && (bits_r == last);
+  assign done = rot_valid_r && rot_strobe_r && !rot_hold_r && (bits_r == last);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
+      up_re_r <= '0;
+      up_im_r <= '0;
+      low_re_r <= '0;
+      low_im_r <= '0;
+      mag_acc_r <= '0;
+      bits_r <= '0;
+    end else if (rot_hold_r) begin
       up_re_r <= '0;
       up_im_r <= '0;
       low_re_r <= '0;

@@ -136,6 +136,7 @@ module bgm_top
   logic               gear;
   logic               freeze;
   logic               tim_freeze;
+  logic               replay_hold;
   logic               nco_est_load;
   logic               nco_rescale;
   logic               nco_ramp_load;
@@ -266,6 +267,7 @@ module bgm_top
     .i_c0        (c0_smp),
     .i_gear      (gear),
     .i_freeze    (tim_freeze),
+    .i_replay_hold(replay_hold),
     .i_rate_reset(nco_est_load),
     .o_lock      (tim_lock),
     .o_rate      (tim_rate),
@@ -312,6 +314,7 @@ module bgm_top
     .i_mode        (car_mode),
     .i_gear        (gear),
     .i_freeze      (freeze),
+    .i_replay_hold (replay_hold),
     .o_lock        (car_lock),
     .o_err_valid   (car_phase_err_valid),
     .o_err         (car_phase_err)
@@ -407,6 +410,7 @@ module bgm_top
     .o_gear          (gear),
     .o_freeze        (freeze),
     .o_tim_freeze    (tim_freeze),
+    .o_replay_hold   (replay_hold),
     .o_nco_est_load  (nco_est_load),
     .o_nco_rescale   (nco_rescale),
     .o_nco_ramp_load (nco_ramp_load),

@@ -47,6 +47,10 @@ Ports
    * - ``i_freeze``
      - in
      - all corrections are zero (HOLD)
+   * - ``i_replay_hold``
+     - in
+     - frequency and ramp corrections are zero and the lock detector ignores strobes, so it keeps its
+       level (a replay before the presence decision point)
    * - ``o_lock``
      - out
      - phase lock level
@@ -54,9 +58,10 @@ Ports
      - out
      - per-bit detector output in track mode, a probe for phase jitter
 
-``i_mode``, ``i_gear`` and ``i_freeze`` are levels sampled as each sample passes the stage that uses
-them, so a change applies from a sample boundary that depends on traffic. The controller changes them
-only at state changes, where one or two samples either way do not matter.
+``i_mode``, ``i_gear``, ``i_freeze`` and ``i_replay_hold`` are levels sampled as each sample passes
+the stage that uses them, so a change applies from a sample boundary that depends on traffic. The
+controller changes the first three only at state changes, where one or two samples either way do not
+matter. ``i_replay_hold`` follows the ring read index a few clocks ahead of the samples it applies to.
 
 ``i_clear`` empties every pipeline, zeroes the filter delay line and the detector averages, primes
 the loop delay line again and drops lock. It keeps the configuration. The NCO must be cleared on the
@@ -282,7 +287,8 @@ Each gain is K = mant·2^(24 − shift). For every input sample the unit emits
 
 Kp and Ki are the pull-in or track pair chosen by ``i_gear``. ``dramp`` is zero unless ``car_ramp_en``
 is set. On a sample with ``flags.settle`` ``dfreq`` and ``dramp`` are zero and ``phase`` is kept. While
-``i_freeze`` is high all three are zero. The NCO holds the integrators F_ext and R_ext, so freezing the
+``i_freeze`` is high all three are zero. While ``i_replay_hold`` is high ``dfreq`` and ``dramp`` are
+zero, as on a settle sample. The NCO holds the integrators F_ext and R_ext, so freezing the
 corrections freezes the loop.
 
 Loop delay
@@ -311,10 +317,10 @@ detector output pushes one 22-bit entry:
      - ``i_freeze``
    * - ``hold_integ``
      - 1
-     - ``i_freeze`` or ``flags.settle``
+     - ``i_freeze``, ``i_replay_hold`` or ``flags.settle``
    * - ``hold_ramp``
      - 1
-     - ``i_freeze``, ``flags.settle`` or ``car_ramp_en`` clear
+     - ``i_freeze``, ``i_replay_hold``, ``flags.settle`` or ``car_ramp_en`` clear
 
 Every ``i_nco_valid`` pops one entry into three gain stages (product, shift, saturation) that advance
 only with ``i_nco_valid``. The line is primed with K − 3 = 29 zero entries and the three stages start

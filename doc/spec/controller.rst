@@ -124,6 +124,29 @@ starts at the nominal rate. The carrier loop runs free before PULLIN, and the es
 its frequency. Holding the carrier as well would delay its phase lock to PULLIN, and the frequency
 transient of that late pull-in is still decaying in TRACK, where the excursion detector flags it.
 
+Replay hold
+^^^^^^^^^^^
+
+``o_replay_hold`` goes to both loops. While it is high the carrier holds its frequency and ramp
+integrators, the timing unit holds its rate integrator, and both lock detectors keep their level.
+The proportional paths keep running, so the loops still follow the phase of the replayed samples.
+The carrier detector ignores strobes, and the timing detector empties its window and makes no
+decision, so its first decision after the hold judges a full window read after it.
+
+The controller records the presence decision point, which is ``i_wr_index`` in the cycle of
+``o_mark_set``. It is the write index the ring backdates the mark from, so the samples between the
+mark and this point are the presence window, which starts with noise before the onset. The point is
+valid from ``o_mark_set`` until ``o_mark_clear``, ``o_mark_oldest``, ``i_clear`` or a disable. A
+mark at the oldest sample has no decision point and no hold.
+
+``o_replay_hold`` is registered. It is high in the cycle after one in which the controller stays in
+TRACK, the replay hold-off applies (see the transitions below), the decision point is valid and
+``i_rd_index`` lies before it (compared modulo 2^40). The hold therefore covers the part of both
+rewind passes that lies before the decision point, and ends as the reader passes it. Without the
+hold the loops crossed this stretch with the track gains and both integrators running. At 1 Mbps
+they lost the state reached in the live lock, and the lock detectors stayed low for hundreds of bits
+after the onset, which flagged those frames NOTRACK although their bits were right.
+
 Transitions
 ^^^^^^^^^^^
 
@@ -416,11 +439,11 @@ Bounds
 
 Each bound is an assertion in the RTL, written as a clocked ``assert property`` of one expression over a
 cycles-in-state or cycles-in-group counter, so that both Verilator and the formal flow read it.
-``formal/acq_ctrl`` proves all of them with ``abc pdr`` (an unbounded proof) on the controller with
+``formal/acq_ctrl`` proves all of them, and that ``o_replay_hold`` is high only in TRACK, with ``abc pdr`` (an unbounded proof) on the controller with
 3-bit timeouts and a 2-bit tick divider. There a timed state is left within 7 · 3 + 1 = 22 cycles and
 the group within 4 · 22 = 88 cycles. Lowering the VERIFY bound or the group bound by one cycle makes the
 proof fail, and so does a fallback that leaves its flag set. The proof is run by
-``make formal FORMAL_SBY=formal/acq_ctrl/acq_ctrl.sby`` (13 assertions, 65 s on a loaded machine).
+``make formal FORMAL_SBY=formal/acq_ctrl/acq_ctrl.sby`` (14 assertions, 30 s).
 
 Verification
 ^^^^^^^^^^^^
@@ -428,7 +451,8 @@ Verification
 ``make unit-acq_ctrl`` compares the controller with a cycle model written from this section, on every
 output in every cycle. A directed walk covers each transition with its pulses, the exact verify-window
 and hold-timeout lengths, a loss of lock held off during a rewind and during the replay that follows
-it (up to one sample before the live index), a false lock from a 40 kHz estimate
+it (up to one sample before the live index), a replay hold that lasts from a rewind to one
+sample before the presence decision point and ends at it, a false lock from a 40 kHz estimate
 error at 10 Mbps, a rate epoch in TRACK and a periodic run with ramp preload, checked against
 Δ · NCO_SCALE · 5/3 / 2^P. The verify frequency check has its own directed cases:
 
@@ -468,7 +492,7 @@ The multiplier checks every product against the simulator's own 64-bit product i
    * - Cycle model, directed walk and random inputs
      - passed, with 258 false locks, 17 ramp preloads and 472 verify fallbacks
      - ``make unit-acq_ctrl``
-   * - Bounds, group bound and multiplier ownership, 13 assertions
+   * - Bounds, group bound, multiplier ownership and replay hold, 14 assertions
      - proved, unbounded
      - ``make formal``
    * - Acquisition at 4 Mbps and 5 dB, 16 seeds

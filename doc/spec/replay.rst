@@ -147,9 +147,13 @@ frame status reaches back only ``FLAG_LAG`` = 256 bits. The first bits of a fade
 left to LOWQ from the detector, and this flag covers the stretch in which the loops have lost
 lock.
 
-After a rewind the detectors also drop on the noise that pass 2 replays between the mark and the
-onset, and at 1 Mbps they can stay low for hundreds of bits after it. The first frames after the
-onset are then flagged NOTRACK although their bits are right (see the top-level results below).
+A rewind from a mark set by a presence rise first replays the presence window, which begins with
+noise before the onset. The controller therefore holds both lock detectors, along with the loop
+integrators, while the reader is before the presence decision point (the write index when the
+mark was set). The levels the ring takes into notrack are then those of the live lock until the
+reader passes that point, and the detectors judge every sample read after it. A bit read after the
+decision point with either detector low is flagged, as before. A rewind from a mark at the oldest
+sample has no decision point and no hold.
 
 Mark
 ----
@@ -226,9 +230,9 @@ top-level results got worse and the change is not in the design:
   every sample of the pass. Lengthening every pass by the backdate lost the first frame after the
   onset in ``make top-doppler_4m``.
 
-Holding both integrators in pass 2 until the reader passes the presence decision would keep the
-settled state through the noise. That needs the controller, and only then does a longer settle
-pass pay off.
+The controller now holds both integrators and both lock detectors in both passes until the reader
+passes the presence decision point, so the loops coast through the noise on the frequency and rate
+of the live lock. The longer settle pass has not been tried again with this hold.
 
 The first undelivered sample never moves back, and the target is never before it, so the
 indices of samples read with dlv set strictly increase across rewinds.
@@ -397,8 +401,8 @@ notrack, it fails at clock 5,232 on the flags of a sample read with a lock level
 Top level
 ~~~~~~~~~
 
-The cases below were run with ``make top-<case>`` on this ring. The frames count those delivered as
-good and as flagged.
+The cases below were run with ``make top-<case>`` on this ring, with the replay hold of the
+controller. The frames count those delivered as good and as flagged, aborted frames included.
 
 .. list-table::
    :header-rows: 1
@@ -407,32 +411,36 @@ good and as flagged.
      - Good, flagged frames
      - Result
    * - ``clean_4m``
-     - 8, 1
+     - 8, 1 (NOTRACK)
      - pass
    * - ``doppler_4m``
-     - 7, 2 (NOTRACK)
+     - 8, 1 (NOTRACK)
      - pass
    * - ``dropout_4m``
-     - 7, 2
+     - 6, 3
      - pass
    * - ``corner_rate_change_4m``
-     - 8, 2
+     - 7, 3
      - pass
    * - ``corner_bin_edge_4m``
-     - 4, 8
+     - 10, 2
      - pass
    * - ``clean_1m``
      - 4, 0
      - pass
    * - ``doppler_1m``
-     - 1, 3 (NOTRACK)
-     - fail, listed in ``dv/known_issues.txt``
+     - 4, 0
+     - pass
    * - ``corner_quarter_rate_1m``
-     - 1, 7
-     - fail, listed in ``dv/known_issues.txt``
+     - 4, 4
+     - pass
 
-The ring before the lock terms were added to notrack delivered 4 good frames in ``doppler_1m`` and
-6 good and 2 flagged in ``corner_quarter_rate_1m``, and both cases passed.
+Without the hold, ``doppler_1m`` delivered 1 good and 3 NOTRACK frames and
+``corner_quarter_rate_1m`` 1 good and 7 flagged, and both failed. In ``corner_quarter_rate_1m`` the
+first two frames after the onset are still flagged NOTRACK. Timing lock holds through the replay
+until the decision point, but the first full window after it fails, and lock returns one window
+later. The rewind after the reacquisition in that case starts from a mark at the oldest sample,
+which has no decision point, and its frames are good.
 
 Formal
 ~~~~~~

@@ -45,6 +45,9 @@ Ports
    * - ``i_freeze``
      - in
      - integrator held (IDLE, PRESENCE, ESTIMATE and HOLD)
+   * - ``i_replay_hold``
+     - in
+     - integrator held and lock level kept, while a replay is before the presence decision point
    * - ``i_rate_reset``
      - in
      - integrator set to zero, so the rate returns to FARROW_RATIO (pulse with each estimate load)
@@ -103,8 +106,8 @@ Loop corrections
 ^^^^^^^^^^^^^^^^
 
 Every C0 sample pushes one 19-bit entry into a FIFO: the detector error e (16 bits), the strobe flag,
-the detector in use (``i_gear`` when the sample reached the detector) and a hold flag (``i_freeze`` or
-``flags.settle``). Every output pops one entry. The gains are applied after the FIFO in a pipeline of
+the detector in use (``i_gear`` when the sample reached the detector) and a hold flag (``i_freeze``,
+``i_replay_hold`` or ``flags.settle``). Every output pops one entry. The gains are applied after the FIFO in a pipeline of
 four stages, which moves only when an output is made, so the FIFO is primed with K − 4 zero entries
 for a total delay of K = TIM_LOOP_DELAY = 64 outputs at any output spacing. The correction from C0
 sample n is used when output n + K is made. Its proportional part p moves output n + K + 1 and its
@@ -417,6 +420,10 @@ On noise alone (16,000 windows of 256 bits) λ has mean 1.56 and follows close t
 Over 2 ms of noise at 4 Mbps (31 windows) that is a chance of 1.7 % that timing lock is set once.
 A false lock of the controller also needs carrier lock in the same window. ``o_lock`` changes ten
 clocks after the last strobe of a window enters ``i_c0``.
+
+While ``i_replay_hold`` is high (``i_hold`` of ``bgm_timing_lock``) the sums are set to zero and no
+window ends, so ``o_lock`` keeps its level. The first window after the hold starts with the first
+sample that enters ``i_c0`` after it.
 
 Rewind
 ^^^^^^

@@ -48,6 +48,7 @@ module tb_acq_ctrl;
   logic                      gear;
   logic                      freeze;
   logic                      tim_freeze;
+  logic                      replay_hold;
   logic                      nco_est_load;
   logic                      nco_rescale;
   logic                      nco_ramp_load;
@@ -97,6 +98,7 @@ module tb_acq_ctrl;
       .o_gear         (gear),
       .o_freeze       (freeze),
       .o_tim_freeze   (tim_freeze),
+      .o_replay_hold  (replay_hold),
       .o_nco_est_load (nco_est_load),
       .o_nco_rescale  (nco_rescale),
       .o_nco_ramp_load(nco_ramp_load),
@@ -162,6 +164,9 @@ module tb_acq_ctrl;
   logic        [       31:0] m_nco_d3;
   logic        [       31:0] m_thresh_prev;
   logic                      m_fallback_ok;  // a loss of lock in VERIFY may go to REACQUIRE
+  logic        [INDEX_W-1:0] m_decision;  // write index at the last o_mark_set
+  logic                      m_decision_valid;
+  logic                      m_replay_hold;
   int                        fallbacks = 0;
 
   function automatic logic signed [31:0] sat(longint value);
@@ -205,6 +210,9 @@ module tb_acq_ctrl;
     m_ref_wait     = 0;
     m_fill         = 0;
     m_fallback_ok  = 1'b0;
+    m_decision     = '0;
+    m_decision_valid = 1'b0;
+    m_replay_hold  = 1'b0;
   endtask
 
   task automatic m_step();
@@ -377,6 +385,19 @@ module tb_acq_ctrl;
     end
     changed = next != m_state;
 
+    // replay hold until the reader passes the presence decision point
+    m_replay_hold = m_state == ST_TRACK && !changed && m_decision_valid && hold_off &&
+        $signed(rd_index - m_decision) < 0;
+    if (clear || !enable) begin
+      m_decision       = '0;
+      m_decision_valid = 1'b0;
+    end else if (m_pulse.mark_set) begin
+      m_decision       = wr_index;
+      m_decision_valid = 1'b1;
+    end else if (m_pulse.mark_clear || m_pulse.mark_oldest) begin
+      m_decision_valid = 1'b0;
+    end
+
     // reference capture and compare fill
     if (m_state == ST_ESTIMATE && next == ST_PULLIN) begin
       m_ref_next  = to_word(est_freq, nco_scale);
@@ -530,6 +551,7 @@ module tb_acq_ctrl;
       if (freeze !== (m_state == ST_HOLD)) fail("o_freeze");
       if (tim_freeze !== (m_state inside {ST_IDLE, ST_PRESENCE, ST_ESTIMATE, ST_HOLD}))
         fail("o_tim_freeze");
+      if (replay_hold !== m_replay_hold) fail("o_replay_hold");
       if (est_start !== m_pulse.est_start) fail("o_est_start");
       if (mark_set !== m_pulse.mark_set) fail("o_mark_set");
       if (mark_clear !== m_pulse.mark_clear) fail("o_mark_clear");
@@ -895,6 +917,47 @@ module tb_acq_ctrl;
     step();
     if (state != ST_IDLE || !mark_clear) $fatal(1, "clear from TRACK");
     step(3);
+    clear = 1'b0;
+    wait_state(ST_PRESENCE, 3);
+
+    // replay hold from the mark to the presence decision point
+    presence = 1'b0;
+    set_lock(1'b0);
+    wr_index = 40'd9000;
+    rd_index = 40'd9000;
+    step(2);
+    presence = 1'b1;
+    wait_state(ST_ESTIMATE, 3);
+    expect_pulse("mark_set", mark_set);
+    run_estimate(1'b1, 32'sd715_827_883);
+    wait_state(ST_PULLIN, 3);
+    nco_freq = to_word(32'sd715_827_883, nco_scale);
+    step(REF_AT);
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    wr_index = 40'd12000;
+    rd_index = 40'd12000;
+    wait_state(ST_TRACK, 40);
+    step(2);
+    if (replay_hold) $fatal(1, "replay hold with the reader live");
+    rewind_busy = 1'b1;
+    rd_index = 40'd8000;
+    step(2);
+    if (!replay_hold) $fatal(1, "no replay hold in the rewind before the decision point");
+    rewind_busy = 1'b0;
+    rd_index = 40'd8999;
+    step(2);
+    if (!replay_hold) $fatal(1, "no replay hold one sample before the decision point");
+    set_lock(1'b0);
+    step(2);
+    if (state != ST_TRACK) $fatal(1, "lock loss taken while replaying");
+    set_lock(1'b1);
+    rd_index = 40'd9000;
+    step(2);
+    if (replay_hold) $fatal(1, "replay hold at the decision point");
+    rd_index = 40'd12000;
+    clear = 1'b1;
+    step(4);
     clear = 1'b0;
     wait_state(ST_PRESENCE, 3);
   endtask

@@ -44,6 +44,7 @@ module tb_timing;
       .i_c0        (c0_smp),
       .i_gear      (gear),
       .i_freeze    (freeze),
+      .i_replay_hold(1'b0),
       .i_rate_reset(rate_reset),
       .o_lock      (lock),
       .o_rate      (rate),

@@ -9,6 +9,7 @@ module tb_timing_lock;
   logic clk;
   logic rst_n;
   logic clear;
+  logic hold;
   logic valid;
   logic strobe;
   logic signed [15:0] re;
@@ -27,6 +28,7 @@ module tb_timing_lock;
       .i_rst_n (rst_n),
       .i_clear (clear),
       .i_valid (valid),
+      .i_hold  (hold),
       .i_strobe(strobe),
       .i_re    (re),
       .i_im    (im),
@@ -156,12 +158,14 @@ module tb_timing_lock;
 
   // SEQUENCE
   initial begin
-    int index;
+    int   index;
+    logic lock_held;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
     load();
     void'($urandom(20261220));
     rst_n  = 1'b0;
     clear  = 1'b0;
+    hold   = 1'b0;
     valid  = 1'b0;
     strobe = 1'b0;
     re     = '0;
@@ -196,6 +200,20 @@ module tb_timing_lock;
                segments[k].off, segments[k].gaps, lock, segments[k].never != 0 ? ", never set" : "");
     end
     if (index != num_samples) $fatal(1, "%0d samples driven, %0d in the file", index, num_samples);
+
+    // HOLD
+    // Every segment is driven again under a hold, so the samples would both set and clear lock.
+    hold <= 1'b1;
+    idle(1);
+    lock_held = lock;
+    for (int n = 0; n < num_samples; n++) begin
+      drive(n, 0);
+      if (lock !== lock_held) $fatal(1, "sample %0d: lock changed during a hold", n);
+    end
+    idle(SETTLE);
+    if (lock !== lock_held) $fatal(1, "lock changed at the end of a hold");
+    hold <= 1'b0;
+    $display("hold: lock kept at %b over %0d samples", lock_held, num_samples);
 
     $display("TEST PASSED");
     $finish;
