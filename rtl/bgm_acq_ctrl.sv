@@ -144,6 +144,8 @@ module bgm_acq_ctrl
   // The write index when the ring takes the mark. A replay from the mark crosses noise before
   // the onset until the reader passes this point, so the loop integrators and both lock
   // detectors are held there. A mark taken at the oldest sample has no decision point.
+  // The point is dropped once the reader is live again in TRACK, so that the modulo compare is
+  // never made against a point more than one replay old.
   logic [INDEX_W-1:0] decision_index_r;
   logic               decision_valid_r;
   logic               replay_hold_r;
@@ -156,6 +158,8 @@ module bgm_acq_ctrl
       decision_index_r <= i_wr_index;
       decision_valid_r <= 1'b1;
     end else if (o_mark_clear || o_mark_oldest) begin
+      decision_valid_r <= 1'b0;
+    end else if (state_r == ST_TRACK && !o_rewind_req && !hold_off) begin
       decision_valid_r <= 1'b0;
     end
   end

@@ -136,7 +136,9 @@ decision, so its first decision after the hold judges a full window read after i
 The controller records the presence decision point, which is ``i_wr_index`` in the cycle of
 ``o_mark_set``. It is the write index the ring backdates the mark from, so the samples between the
 mark and this point are the presence window, which starts with noise before the onset. The point is
-valid from ``o_mark_set`` until ``o_mark_clear``, ``o_mark_oldest``, ``i_clear`` or a disable. A
+valid from ``o_mark_set`` until ``o_mark_clear``, ``o_mark_oldest``, ``i_clear`` or a disable, and
+until a cycle in TRACK without ``o_rewind_req`` in which the replay hold-off does not apply. It
+therefore serves one replay only, and the modulo compare is never made against an old point. A
 mark at the oldest sample has no decision point and no hold.
 
 ``o_replay_hold`` is registered. It is high in the cycle after one in which the controller stays in
@@ -443,7 +445,7 @@ cycles-in-state or cycles-in-group counter, so that both Verilator and the forma
 3-bit timeouts and a 2-bit tick divider. There a timed state is left within 7 · 3 + 1 = 22 cycles and
 the group within 4 · 22 = 88 cycles. Lowering the VERIFY bound or the group bound by one cycle makes the
 proof fail, and so does a fallback that leaves its flag set. The proof is run by
-``make formal FORMAL_SBY=formal/acq_ctrl/acq_ctrl.sby`` (14 assertions, 30 s).
+``make formal FORMAL_SBY=formal/acq_ctrl/acq_ctrl.sby`` (14 assertions, 61 s on a loaded machine).
 
 Verification
 ^^^^^^^^^^^^
@@ -452,7 +454,8 @@ Verification
 output in every cycle. A directed walk covers each transition with its pulses, the exact verify-window
 and hold-timeout lengths, a loss of lock held off during a rewind and during the replay that follows
 it (up to one sample before the live index), a replay hold that lasts from a rewind to one
-sample before the presence decision point and ends at it, a false lock from a 40 kHz estimate
+sample before the presence decision point and ends at it, no hold in a second replay after the
+reader was live, a false lock from a 40 kHz estimate
 error at 10 Mbps, a rate epoch in TRACK and a periodic run with ramp preload, checked against
 Δ · NCO_SCALE · 5/3 / 2^P. The verify frequency check has its own directed cases:
 

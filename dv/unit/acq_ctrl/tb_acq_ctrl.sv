@@ -396,6 +396,8 @@ module tb_acq_ctrl;
       m_decision_valid = 1'b1;
     end else if (m_pulse.mark_clear || m_pulse.mark_oldest) begin
       m_decision_valid = 1'b0;
+    end else if (m_state == ST_TRACK && !m_pulse.rewind_req && !hold_off) begin
+      m_decision_valid = 1'b0;
     end
 
     // reference capture and compare fill
@@ -938,9 +940,10 @@ module tb_acq_ctrl;
     wr_index = 40'd12000;
     rd_index = 40'd12000;
     wait_state(ST_TRACK, 40);
+    step();
+    rewind_busy = 1'b1;
     step(2);
     if (replay_hold) $fatal(1, "replay hold with the reader live");
-    rewind_busy = 1'b1;
     rd_index = 40'd8000;
     step(2);
     if (!replay_hold) $fatal(1, "no replay hold in the rewind before the decision point");
@@ -955,6 +958,13 @@ module tb_acq_ctrl;
     rd_index = 40'd9000;
     step(2);
     if (replay_hold) $fatal(1, "replay hold at the decision point");
+    rd_index = 40'd12000;
+    step(2);
+    rewind_busy = 1'b1;
+    rd_index = 40'd8000;
+    step(2);
+    if (replay_hold) $fatal(1, "replay hold after the reader was live again");
+    rewind_busy = 1'b0;
     rd_index = 40'd12000;
     clear = 1'b1;
     step(4);
