@@ -51,7 +51,11 @@ module bgm_wiener
   // SPAN FLAGS
   bgm_flags_t span_flags;
   logic centre_arm;
+  logic epoch_pend_r;
+  logic epoch_pend_nxt;
 
+  // An epoch sample between strobes would be dropped with its sample, so it is held and put on the
+  // next bit. The frame synchronizer needs it to finish the commit.
   always_comb begin
     span_flags = line_r[CENTRE].flags;
     for (int k = 0; k < SPAN; k++) begin
@@ -61,7 +65,18 @@ module bgm_wiener
       span_flags.parity = span_flags.parity | line_r[k].flags.parity;
       span_flags.excursion = span_flags.excursion | line_r[k].flags.excursion;
     end
+    span_flags.epoch = line_r[CENTRE].flags.epoch || epoch_pend_r;
     centre_arm = line_r[CENTRE].flags.arm;
+
+    epoch_pend_nxt = epoch_pend_r;
+    if (shifted_r) begin
+      epoch_pend_nxt = span_flags.epoch && !line_r[CENTRE].flags.strobe;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) epoch_pend_r <= 1'b0;
+    else epoch_pend_r <= epoch_pend_nxt;
   end
 
   // EQUALIZER

@@ -81,7 +81,9 @@ takes the arm that ``flags.arm`` names for that centre and forms
    y = sat18(floor((w0·a[n−8] + w1·a[n] + w2·a[n+8] + 2^13) / 2^14))
 
 with n the centre. The taps sit at the arm's symbol spacing of two bits. The bit takes the flags of the
-centre sample with ``ovr``, ``gap``, ``lowq``, ``parity`` and ``excursion`` ORed over all 17.
+centre sample with ``ovr``, ``gap``, ``lowq``, ``parity`` and ``excursion`` ORed over all 17. An epoch
+sample that is not a strobe passes its ``epoch`` flag to the next bit, because the frame synchronizer
+finishes a commit only on a bit that carries it.
 
 Negating the Q arm makes the output follow the data directly. With zero phase error and the precoding
 a[k] = (−1)^k·d[k]·d[k−1], y has the sign of d[k]. A lock at 180° inverts every bit and a lock at ±90°
@@ -151,8 +153,8 @@ GMSK with the Gaussian BT = 0.25 phase pulse at four samples per bit, adds noise
 normalization to an RMS of 4,096 LSB, filters with the float C0 and quantizes. The bench streams it with
 random idle gaps and compares every bit (soft value and all flags) with the bit-true model in
 ``detector_model.py``, and ``o_ebn0`` at idle points. The stream has stretches at 8, 10, 5 and 7 dB, a
-400-bit dropout, an epoch with new Wiener taps, ``i_cfg_load`` with ``soft_fixed``, a reset in
-mid-traffic and ``i_clear``.
+400-bit dropout, an epoch with new Wiener taps on a sample between strobes, ``i_cfg_load`` with
+``soft_fixed``, a reset in mid-traffic and ``i_clear``.
 
 The model itself is checked against the transmitted data on 4,000 bits per point:
 

@@ -9,7 +9,7 @@ HANGOVER = 16
 SINCE_MAX = 63
 Y_W = 18
 
-F_ARM, F_STROBE, F_LOWQ = 8, 7, 9
+F_ARM, F_STROBE, F_LOWQ, F_EPOCH = 8, 7, 9, 2
 STICKY = 0b111000000011  # excursion, parity, lowq, gap, ovr
 
 
@@ -45,6 +45,7 @@ class Detector:
                        mean4=0, recip5=0, lead5=0, mean5=0, scale6=0, lead6=0, mean6=0, est7=0,
                        lead7=0, ebn0=0)
         self.pending = []
+        self.epoch_pend = 0
         self.fill = 0
         self.since = SINCE_MAX
 
@@ -59,6 +60,7 @@ class Detector:
         self.line = [(i, q, flags)] + self.line[:-1]
         ci, cq, cf = self.line[SPACING]
         if not cf >> F_STROBE & 1:
+            self.epoch_pend |= cf >> F_EPOCH & 1
             return []
         arm = cf >> F_ARM & 1
         val = lambda s: s[0] if arm else -s[1]
@@ -68,6 +70,8 @@ class Detector:
         bf = cf & ~STICKY
         for s in self.line:
             bf |= s[2] & STICKY
+        bf |= self.epoch_pend << F_EPOCH
+        self.epoch_pend = 0
         return self.bit(y, bf)
 
     def bit(self, y, flags):

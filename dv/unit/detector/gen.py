@@ -103,6 +103,9 @@ def main():
                 bits.append(f"{seg} {soft & 0xF} {bf}")
                 stats.append((soft, bf >> dm.F_LOWQ & 1))
     ebn0_checks.append(f"{seg} {model.ebn0}")
+    # The epoch sample sits between strobes and must still reach exactly one bit.
+    epoch_bits = sum(int(b.split()[2]) >> 2 & 1 for b in bits)
+    assert epoch_bits == 1, f"{epoch_bits} epoch bits expected"
     with open(os.path.join(out, "exp_bits.txt"), "w") as f:
         f.write(f"{len(bits)}\n" + "\n".join(bits) + "\n")
     with open(os.path.join(out, "exp_ebn0.txt"), "w") as f:
