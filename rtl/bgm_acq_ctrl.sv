@@ -125,19 +125,29 @@ module bgm_acq_ctrl
   // After a rewind the lock detectors judge replayed samples, which may begin with noise before
   // the onset. A loss of lock is therefore ignored until the reader is back at the sample that
   // was being written when TRACK was entered.
+  // The live point is dropped once the reader has reached it, because the modulo compare turns
+  // over after 2^39 samples and would then ignore every later loss of lock.
   logic [INDEX_W-1:0] live_index_r;
+  logic               live_valid_r;
+  logic               behind_live;
   logic               replaying;
   logic               hold_off;
+
+  assign behind_live = signed'(i_rd_index - live_index_r) < 0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       live_index_r <= '0;
+      live_valid_r <= 1'b0;
     end else if (state_r == ST_VERIFY && state_nxt == ST_TRACK) begin
       live_index_r <= i_wr_index;
+      live_valid_r <= 1'b1;
+    end else if (!behind_live && !i_rewind_busy && !o_rewind_req) begin
+      live_valid_r <= 1'b0;
     end
   end
 
-  assign replaying = signed'(i_rd_index - live_index_r) < 0;
+  assign replaying = live_valid_r && behind_live;
   assign hold_off  = i_rewind_busy || replaying;
 
   // PRESENCE DECISION POINT
