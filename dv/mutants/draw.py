@@ -16,6 +16,7 @@ import tempfile
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
+RETIRED = ROOT / "dv" / "mutants" / "retired.tsv"  # rows that left the table, never drawn again
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test"]
 
 # Fixed operator list, tried in order on each drawn line.
@@ -148,7 +149,12 @@ def main():
         with TABLE.open() as handle:
             rows = list(csv.DictReader(handle, delimiter="\t"))
     taken = {(r["file"], r["line"]) for r in rows}
-    lines = [c for c in candidates(files) if (str(c[0].relative_to(ROOT)), str(c[1])) not in taken]
+    retired = set()
+    if RETIRED.exists():
+        with RETIRED.open() as handle:
+            retired = {(r["file"], r["old"]) for r in csv.DictReader(handle, delimiter="\t")}
+    lines = [c for c in candidates(files) if (str(c[0].relative_to(ROOT)), str(c[1])) not in taken
+             and (str(c[0].relative_to(ROOT)), c[2].strip()) not in retired]
     control = [c for c in lines if CONTROL_WORDS.search(c[2])]
     datapath = [c for c in lines if not CONTROL_WORDS.search(c[2])]
     next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
