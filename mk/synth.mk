@@ -5,7 +5,7 @@ SYN_CONFIG     = $(abspath $(SYN_ROOT))/syn/config.mk
 SYN_WORK      := $(abspath $(BUILD))/syn
 SYN_RESULTS    = $(SYN_WORK)/results/asap7/bgm_top/full
 SYN_REPORT     = $(SYN_WORK)/report.txt
-SYN_SECTIONS  := CELLS SETUP HOLD WORST_PATHS_WC FAILING_ENDPOINTS_WC ARRAYS RESULT
+SYN_SECTIONS  := CELLS UNIT_CELLS SETUP HOLD WORST_PATHS_WC FAILING_ENDPOINTS_WC ARRAYS RESULT
 ORFS           = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                  DESIGN_CONFIG=$(SYN_CONFIG) BGM_ROOT=$(abspath $(SYN_ROOT))
 
@@ -43,6 +43,12 @@ synth: syn-tools
 	done; \
 	test $$(sed -n '/^== WORST PATHS WC$$/,/^$$/p' $(SYN_REPORT) | grep -c ' -> ') -eq 10 || \
 	  { echo "synth: fewer than ten worst paths"; status=1; }; \
+	units=$$(grep -cE '^\s*bgm_[a-z0-9_]+ u_[a-z0-9_]+ \($$' $(SYN_ROOT)/rtl/bgm_top.sv); \
+	rows=$$(sed -n '/^== UNIT CELLS$$/,/^$$/p' $(SYN_REPORT) | grep -c '^u_'); \
+	test "$$rows" -eq "$$units" -a "$$units" -gt 0 || \
+	  { echo "synth: $$rows unit rows for $$units instances of bgm_top"; status=1; }; \
+	grep -qE '^counted ([0-9]+) of \1$$' $(SYN_REPORT) || \
+	  { echo "synth: unit cells do not add up to the total"; status=1; }; \
 	grep -q '^FAIL' $(SYN_REPORT) && { echo "synth: FAIL"; status=1; }; \
 	exit $$status
 

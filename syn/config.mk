@@ -43,4 +43,8 @@ export MACRO_PLACE_HALO = 2 2
 # Hold is repaired on global-route estimates, and extracted wires shift it by a few picoseconds at
 # BC, so the repair aims 20 ps above zero.
 export HOLD_SLACK_MARGIN ?= 20
+# Hold buffer cap for unit ports, see syn/repair.tcl
+export PRE_CTS_TCL = $(BGM_ROOT)/syn/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(BGM_ROOT)/syn/repair.tcl
+export BGM_MAX_BUFFER_PERCENT ?= 60
 export GDS_ALLOW_EMPTY = fake.*

@@ -80,6 +80,48 @@ puts $out "== CELLS"
 puts $out "cells $cells"
 puts $out "macros $macros"
 
+# CELLS BY UNIT
+# Rows are instances of bgm_top, each followed by its own sub-units, for choosing what to shrink.
+set dbu [$block getDbUnitsPerMicron]
+set tally [dict create]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr { double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu) }]
+  set flop [regexp {^(DFF|SDF|ASYNC_DFF|DHL|DLL)} [$master getName]]
+  set path [unit_of [$inst getName]]
+  set names [list [lindex [split $path /] 0]]
+  if { [llength [split $path /]] == 2 } {
+    lappend names $path
+  }
+  foreach name $names {
+    if { ![dict exists $tally $name] } {
+      dict set tally $name {0 0 0 0.0}
+    }
+    lassign [dict get $tally $name] count flops blocks total
+    dict set tally $name [list [expr { $count + 1 }] [expr { $flops + $flop }] \
+      [expr { $blocks + [$master isBlock] }] [expr { $total + $area }]]
+  }
+}
+puts $out ""
+puts $out "== UNIT CELLS"
+puts $out [format "%-30s %8s %7s %6s %10s %6s" instance cells flops macros "area um2" "%"]
+set counted 0
+foreach name [lsort [dict keys $tally]] {
+  if { [string first / $name] >= 0 } {
+    continue
+  }
+  lassign [dict get $tally $name] count flops blocks total
+  incr counted $count
+  puts $out [format "%-30s %8d %7d %6d %10.0f %6.1f" $name $count $flops $blocks $total \
+    [expr { 100.0 * $count / $cells }]]
+  foreach sub [lsort [dict keys $tally $name/*]] {
+    lassign [dict get $tally $sub] count flops blocks total
+    puts $out [format "  %-28s %8d %7d %6d %10.0f %6.1f" [lindex [split $sub /] 1] $count $flops \
+      $blocks $total [expr { 100.0 * $count / $cells }]]
+  }
+}
+puts $out "counted $counted of $cells"
+
 # SETUP AND HOLD
 puts $out ""
 puts $out "== SETUP"
