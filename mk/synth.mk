@@ -69,7 +69,7 @@ pnr: syn-tools
 pnr-%: syn-tools
 	@command -v klayout > /dev/null || { echo "klayout not found"; exit 1; }
 	rm -f $(PNR_WORK)/$*.txt
-	$(ORFS) WORK_HOME=$(PNR_WORK) DESIGN_NAME=$* FLOW_VARIANT=unit NUM_CORES=$(PNR_CORES) finish
-	$(ORFS) WORK_HOME=$(PNR_WORK) DESIGN_NAME=$* FLOW_VARIANT=unit RUN_LOG_NAME_STEM=bgm_check \
+	$(ORFS) WORK_HOME=$(PNR_WORK) BGM_UNIT=$* FLOW_VARIANT=unit NUM_CORES=$(PNR_CORES) finish
+	$(ORFS) WORK_HOME=$(PNR_WORK) BGM_UNIT=$* FLOW_VARIANT=unit RUN_LOG_NAME_STEM=bgm_check \
 	  RUN_SCRIPT=$(abspath $(SYN_ROOT))/syn/pnr_check.tcl BGM_PNR_REPORT=$(PNR_WORK)/$*.txt run
 	@cat $(PNR_WORK)/$*.txt

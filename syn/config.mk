@@ -1,8 +1,26 @@
 export PLATFORM    = asap7
-export DESIGN_NAME ?= bgm_top
-export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 BGM_ROOT ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
+
+# LAYOUT UNITS
+# BGM_UNIT names a layout run. It is a module name, or a variant below that lays out one instance
+# of a module with that instance's parameters. Coefficients are read from the parent's RTL.
+bgm_param = $(if $(2),$(or $(shell python3 $(BGM_ROOT)/syn/unit_params.py \
+  $(BGM_ROOT)/rtl/$(1).sv $(2)),$(error no value for $(2) in rtl/$(1).sv)))
+
+BGM_MODULE_bgm_decim_hb1 = bgm_halfband
+BGM_PARAMS_bgm_decim_hb1 = TAPS 7 COEF $(call bgm_param,bgm_decim,HB1_COEF)
+BGM_MODULE_bgm_decim_hb2 = bgm_halfband
+BGM_PARAMS_bgm_decim_hb2 = TAPS 11 COEF $(call bgm_param,bgm_decim,HB2_COEF)
+
+ifdef BGM_UNIT
+export DESIGN_NAME = $(or $(BGM_MODULE_$(BGM_UNIT)),$(BGM_UNIT))
+export DESIGN_NICKNAME = $(BGM_UNIT)
+export VERILOG_TOP_PARAMS = $(BGM_PARAMS_$(BGM_UNIT))
+else
+export DESIGN_NAME ?= bgm_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+endif
 
 # SOURCES
 # Package first, then the other packages, then the units, then the top. A unit run picks its own
