@@ -11,7 +11,7 @@ GATE_LOGIC    = $(wildcard $(GATE_CELLS)/asap7sc7p5t_*_RVT_*.v)
 GATE_PKGS     = $(filter rtl/%_pkg.sv,$(TOP_SRCS))
 GATE_TB       = $(GATE_WORK)/obj/Vtb_bgm_gate
 GATE_VFLAGS   = --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-                --x-assign unique --x-initial unique --timescale 1ps/1ps -Irtl
+                -Werror-MODDUP --x-assign unique --x-initial unique --timescale 1ps/1ps -Irtl
 
 .PHONY: gate-top gate-xreset gate-netlist
 
@@ -27,7 +27,8 @@ $(GATE_TB): $(GATE_NETLIST) dv/gate/tb_bgm_gate.sv dv/gate/bgm_gate_flops.sv \
 	@mkdir -p $(GATE_WORK)
 	$(VERILATOR) $(GATE_VFLAGS) -MAKEFLAGS "OPT_FAST=-O1" -Mdir $(GATE_WORK)/obj \
 	  --top-module tb_bgm_gate -o Vtb_bgm_gate \
-	  $(filter-out %_SEQ_RVT_%,$(GATE_LOGIC)) $(GATE_CELLS)/dff.v $(GATE_CELLS)/empty.v \
+	  $(foreach file,$(GATE_LOGIC),$(if $(findstring _SEQ_,$(file)),,$(file))) \
+	  $(GATE_CELLS)/dff.v $(GATE_CELLS)/empty.v \
 	  dv/gate/bgm_gate_flops.sv dv/gate/bgm_fakeram_models.sv $(GATE_NETLIST) \
 	  $(GATE_PKGS) dv/tb/bgm_tb_if.sv dv/tb/bgm_tb_pkg.sv dv/gate/tb_bgm_gate.sv \
 	  > $(GATE_WORK)/build.log 2>&1 || (tail -40 $(GATE_WORK)/build.log; exit 1)
