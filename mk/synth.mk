@@ -5,11 +5,16 @@ SYN_CONFIG     = $(abspath $(SYN_ROOT))/syn/config.mk
 SYN_WORK      := $(abspath $(BUILD))/syn
 SYN_RESULTS    = $(SYN_WORK)/results/asap7/bgm_top/full
 SYN_REPORT     = $(SYN_WORK)/report.txt
-SYN_SECTIONS  := CELLS SETUP HOLD WORST_PATHS_WC FAILING_ENDPOINTS_WC ARRAYS RESULT
+SYN_SECTIONS  := CELLS UNIT_CELLS SETUP HOLD WORST_PATHS_WC FAILING_ENDPOINTS_WC ARRAYS RESULT
 ORFS           = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                  DESIGN_CONFIG=$(SYN_CONFIG) BGM_ROOT=$(abspath $(SYN_ROOT))
 
-PNR_UNITS     ?= bgm_nco_phase bgm_carrier_loop bgm_timing_loop bgm_fft_butterfly
+# Every unit of bgm_top once, whole below 40,000 cells and otherwise by its sub-units
+PNR_UNITS     ?= bgm_cond_front bgm_cic bgm_decim_hb1 bgm_decim_hb2 bgm_decim_comp bgm_agc \
+                 bgm_presence bgm_est_front bgm_fft bgm_est_peak bgm_replay bgm_farrow bgm_ted \
+                 bgm_timing_loop bgm_timing_lock bgm_nco_phase bgm_sincos bgm_derotator \
+                 bgm_c0_filter bgm_costas bgm_phase_lock bgm_carrier_loop bgm_detector \
+                 bgm_framesync bgm_output bgm_acq_ctrl bgm_regs
 PNR_WORK      := $(abspath $(BUILD))/pnr
 PNR_JOBS      ?= 4
 PNR_CORES     ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) )))
@@ -43,6 +48,12 @@ synth: syn-tools
 	done; \
 	test $$(sed -n '/^== WORST PATHS WC$$/,/^$$/p' $(SYN_REPORT) | grep -c ' -> ') -eq 10 || \
 	  { echo "synth: fewer than ten worst paths"; status=1; }; \
+	units=$$(grep -cE '^\s*bgm_[a-z0-9_]+ u_[a-z0-9_]+ \($$' $(SYN_ROOT)/rtl/bgm_top.sv); \
+	rows=$$(sed -n '/^== UNIT CELLS$$/,/^$$/p' $(SYN_REPORT) | grep -c '^u_'); \
+	test "$$rows" -eq "$$units" -a "$$units" -gt 0 || \
+	  { echo "synth: $$rows unit rows for $$units instances of bgm_top"; status=1; }; \
+	grep -qE '^counted ([0-9]+) of \1$$' $(SYN_REPORT) || \
+	  { echo "synth: unit cells do not add up to the total"; status=1; }; \
 	grep -q '^FAIL' $(SYN_REPORT) && { echo "synth: FAIL"; status=1; }; \
 	exit $$status
 
@@ -63,7 +74,7 @@ pnr: syn-tools
 pnr-%: syn-tools
 	@command -v klayout > /dev/null || { echo "klayout not found"; exit 1; }
 	rm -f $(PNR_WORK)/$*.txt
-	$(ORFS) WORK_HOME=$(PNR_WORK) DESIGN_NAME=$* FLOW_VARIANT=unit NUM_CORES=$(PNR_CORES) finish
-	$(ORFS) WORK_HOME=$(PNR_WORK) DESIGN_NAME=$* FLOW_VARIANT=unit RUN_LOG_NAME_STEM=bgm_check \
+	$(ORFS) WORK_HOME=$(PNR_WORK) BGM_UNIT=$* FLOW_VARIANT=unit NUM_CORES=$(PNR_CORES) finish
+	$(ORFS) WORK_HOME=$(PNR_WORK) BGM_UNIT=$* FLOW_VARIANT=unit RUN_LOG_NAME_STEM=bgm_check \
 	  RUN_SCRIPT=$(abspath $(SYN_ROOT))/syn/pnr_check.tcl BGM_PNR_REPORT=$(PNR_WORK)/$*.txt run
 	@cat $(PNR_WORK)/$*.txt
