@@ -149,15 +149,16 @@ def main():
         with TABLE.open() as handle:
             rows = list(csv.DictReader(handle, delimiter="\t"))
     taken = {(r["file"], r["line"]) for r in rows}
-    retired = set()
+    retired_rows = []
     if RETIRED.exists():
         with RETIRED.open() as handle:
-            retired = {(r["file"], r["old"]) for r in csv.DictReader(handle, delimiter="\t")}
+            retired_rows = list(csv.DictReader(handle, delimiter="\t"))
+    retired = {(r["file"], r["old"]) for r in retired_rows}
     lines = [c for c in candidates(files) if (str(c[0].relative_to(ROOT)), str(c[1])) not in taken
              and (str(c[0].relative_to(ROOT)), c[2].strip()) not in retired]
     control = [c for c in lines if CONTROL_WORDS.search(c[2])]
     datapath = [c for c in lines if not CONTROL_WORDS.search(c[2])]
-    next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
+    next_id = max((int(r["id"][1:]) for r in rows + retired_rows), default=0) + 1
     for kind, pool in (("control", control), ("datapath", datapath)):
         drawn = sum(1 for r in rows if r["kind"] == kind)
         for path, number, text in shuffled(pool, "bilby-mutants"):

@@ -53,6 +53,13 @@ def run_one(row):
     test = row["test"]
     unit = test.removeprefix("unit-")
     env = dict(os.environ, TMPDIR="/tmp")
+    # Verilator accepts some out-of-range selects that the shipped build refuses, so a mutant must
+    # first pass slang on the whole design, or it does not build and leaves the table.
+    check = subprocess.run(["slang", "-q", "-f", "rtl/bgm_top.f", "--top", "bgm_top"], cwd=copy,
+                           capture_output=True, text=True, env=env)
+    if check.returncode != 0:
+        (copy / "result.log").write_text(check.stdout + check.stderr)
+        return row, "does not build"
     try:
         build = subprocess.run(
             ["make", "--no-print-directory", "-C", str(copy), test, "BUILD=build"],
