@@ -6,6 +6,13 @@ requirements and the plan. They worked concrete cases through it and recomputed 
 reading of the plan and the requirements later added the cases marked B1 to B5. Each row gives the
 failing case, its severity, the fix now in the design and the test or run that covers it.
 
+Four later changes to the plan were reviewed the same way, by a reviewer who had no part in them and
+read only the requirements and the specification: the fallback from VERIFY to REACQUIRE, the replay
+hold before the presence decision point, the active-arm timing detector with the lock strength test
+and the narrow loop delays, and the rescaled verify reference with one shared multiplier. Its cases
+are C1 to C7. None of them is fixed yet, so each row gives the fix proposed and says that no test
+covers it, and the README lists every one as a known issue.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 30 8 32 25
@@ -113,3 +120,38 @@ failing case, its severity, the fix now in the design and the test or run that c
      - When the epoch bit arrives and the synchronizer is not locked, the frame-level fields switch at
        that bit and any open frame is aborted.
      - ``make unit-framesync`` (marker change switched at the epoch bit while unlocked)
+   * - C1
+     - A commit that changes the rate while the controller is in PULLIN, VERIFY or REACQUIRE leaves the mark before the epoch sample. The rewind at TRACK replays old-rate samples through the new configuration with the rescaled NCO word, the epoch sample is taken a second time and rescales the NCO again, and REACQUIRE then times out into a full estimate.
+     - high
+     - Proposed: clear or move the mark to the epoch sample on every rate epoch, let the ring refuse a rewind target before its newest epoch sample, and raise the epoch pulse only on the first take of an epoch sample.
+     - None yet. A top-level case with a commit in PULLIN or VERIFY is needed.
+   * - C2
+     - At 1 Mbps a 100 µs dropout can drop timing lock through the strength test, because a 256-bit window then holds the whole dropout. The next window that can set lock ends about 400 µs later, after ``TO_HOLD``, so HOLD goes to REACQUIRE, the open frame is aborted and frame sync needs two more markers.
+     - high
+     - Proposed: use the strength test only to set timing lock, or return from HOLD on the hold levels, and give ``TO_HOLD`` per rate at least the dropout plus two lock windows.
+     - ``make top-recovery`` at 1 Mbps (not met). A ``dropout_1m`` case is needed.
+   * - C3
+     - The strength levels (6 to set, 3 to hold) are fixed while lambda on a signal grows with the lock window. At 8 samples per bit and 5 dB about 1 % of windows fall below the hold level, so a locked loop drops to HOLD hundreds of times a second, and with ``TIM_LOCK_CFG.WINDOW`` of 6 a clean signal never sets lock.
+     - medium
+     - Proposed: make the two levels register fields that scale with the window, or restrict the window field.
+     - None yet.
+   * - C4
+     - A presence rise in REACQUIRE, which the VERIFY fallback now puts on the first acquisition path, moves a valid mark past a fade, so the bits before the fade are never delivered although the ring still holds them.
+     - medium
+     - Proposed: set the mark on a presence rise only when the controller holds no valid mark.
+     - ``top-loop_fade_replay_4m`` shows the same loss through ESTIMATE (listed in ``dv/known_issues.txt``).
+   * - C5
+     - A rate epoch within 15 cycles of an estimate load rescales the word from before the load, so the estimate is lost and VERIFY checks against the stray word.
+     - low
+     - Proposed: defer the rescale until the loaded word is visible, and prove it in ``formal/acq_ctrl``.
+     - None yet.
+   * - C6
+     - A rate epoch during an in-track check takes the shared multiplier from the check, whose ramp load can then write a wrong ramp word.
+     - low
+     - Proposed: cancel a running check on any state change or reference start, and prove that the ramp load comes only in TRACK with the check's own product.
+     - None yet.
+   * - C7
+     - The controller's presence decision point is never raised to the oldest ring sample, so after 2^39 samples at D = 1 with presence held it can wrap and hold the loops for a whole replay.
+     - low
+     - Proposed: drop the decision point when it falls behind the oldest sample, as the ring does for its mark.
+     - None yet.
