@@ -697,27 +697,118 @@ filter, with K = 32, and compares the phase variance with B_L·T/(Eb/N0) (40,000
 The per-bit detector stays within twice the bound up to B_L·T = 0.01. At 0.02 the 10.5-bit loop delay
 widens the true noise bandwidth beyond the design value and the ratio reaches about 3.
 
-At the top level, ``make top-jitter`` measures the phase variance at 10 Mbit/s in track against
-B_L·T/(Eb/N0) with B_L·T = 0.005, 60,000 bits per point.
+At the top level, ``make top-jitter`` measures the phase variance in track against B_L·T/(Eb/N0) with
+B_L·T = 0.005, 60,000 bits per point, at 1, 10 and 90 Mbit/s.
 
 .. list-table:: Results of the last run of ``make top-jitter`` (limit 2)
    :header-rows: 1
 
    * - Eb/N0
-     - ratio to the bound
+     - 1 Mbit/s
+     - 10 Mbit/s
+     - 90 Mbit/s
    * - 5 dB
-     - 17.2
+     - 2.31
+     - 1.57
+     - 1.55
    * - 7 dB
-     - 1.71
-   * - 10 dB
+     - 2.16
      - 1.58
+     - 1.26
+   * - 10 dB
+     - 2.44
+     - 1.50
+     - 1.30
 
-At 5 dB the timing loop slips. At 7 and 10 dB the margin to the limit is 15 % and 21 %. The float loop
-alone with perfect timing (``jitter_check.py`` above) stays at 1.37 and 1.40, and the loop delay
-accounts for a factor of 1.18 of that. The rest of the excess at the top level arises ahead of the
-carrier loop, mostly from the timing jitter of the squared-signal detector, and the float receiver
-of ``dv/model`` shows it as well. Other track gains move the variance and the bound together, and
-more damping widens the noise bandwidth slightly, so we keep the track design.
+The float loop alone with perfect timing (``jitter_check.py`` above) stays at 1.37 to 1.56, and the
+loop delay accounts for a factor of 1.18 of that. Other track gains move the variance and the bound
+together, and more damping widens the noise bandwidth slightly, so we keep the track design.
+
+Excess at 1 Mbit/s
+^^^^^^^^^^^^^^^^^^
+
+The 1 Mbit/s points miss the limit for two reasons, neither of them in the carrier loop.
+
+- The DC tracker of ``bgm_cond_front`` runs at the 360 MHz input rate, so its high-pass corner is
+  fixed in hertz, about 3.5 kHz at the reset value of ``dc_shift`` (14), which ``program.py`` leaves in
+  place. At 1 Mbit/s that notch is ten times wider against the bit rate than at 10 Mbit/s, and it takes
+  out the centre of the signal spectrum. The loss shows in the bit errors as well as in the phase.
+- The phase record is stamped with the ring read index, which moves in steps of four decimated
+  samples. At D = 64 a step lasts 0.71 µs, over which the 10 kHz carrier of the jitter cases turns by
+  0.045 rad. The stamp alone then adds about 1.7e-4 rad² to the measured variance, which is 0.33 of the
+  bound at 10 dB, 0.17 at 7 dB and 0.10 at 5 dB. At 10 Mbit/s a step lasts 89 ns and the effect is
+  below 0.05.
+
+The gain design is not the cause. ``program.py`` takes K_D from the signal share of the AGC output, and
+the per-bit detector output recovered from the NCO steps in the phase record has the same spread
+against that K_D at both rates (0.95, 0.90 and 0.85 rad at 5, 7 and 10 dB). A fit of the detector
+output against the phase error gives 0.80 of the design K_D at 1 Mbit/s and 0.87 at 10 Mbit/s, each to
+about 20 %, so the loop is not wider at 1 Mbit/s. The float receiver of ``dv/model``, which has no DC
+tracker, gives 1.79, 1.44 and 1.42 at 5, 7 and 10 dB at 1 Mbit/s (two seeds of 40,000 bits with the
+10 kHz carrier of the jitter cases) and 1.34 at 7 dB at 10 Mbit/s.
+
+We checked the DC tracker by rerunning the 1 Mbit/s cases of the jitter set on the bench with
+``DC_CFG`` written ahead of the other registers, first cut to 24 ms and then at full length. The
+same stimulus was used in every run.
+
+.. list-table:: 1 Mbit/s cases cut to 24 ms, ratio to the bound (limit 2) and bit error rate
+   :header-rows: 1
+
+   * - Eb/N0
+     - ``dc_shift`` 14
+     - ``dc_shift`` 15
+     - ``dc_bypass``
+   * - 5 dB
+     - 2.91, 1.5e-2
+     - 1.74, 1.3e-2
+     - not run
+   * - 7 dB
+     - not run
+     - not run
+     - 1.55, 1.6e-3
+   * - 10 dB
+     - 2.18, 3.9e-4
+     - 1.97, 2.4e-4
+     - 1.74, 9.7e-5
+
+The 5 dB run at ``dc_shift`` 14 fell back from PULLIN to ESTIMATE once and entered TRACK 0.8 ms later
+than the others, so its measured stretch begins while the loop settles (6.9 times the bound over its
+first 10,000 samples).
+
+At full length with ``dc_bypass`` set, the judge of ``targets.py`` gives the 1 Mbit/s points within the
+limit, and the bit error rates match those of the 10 Mbit/s run.
+
+.. list-table:: 1 Mbit/s cases at full length with ``dc_bypass``, against the last ``make top-jitter``
+   :header-rows: 1
+
+   * - Eb/N0
+     - ratio, ``dc_shift`` 14
+     - ratio, ``dc_bypass``
+     - BER, ``dc_shift`` 14
+     - BER, ``dc_bypass``
+   * - 5 dB
+     - 2.31
+     - 1.90
+     - 1.4e-2
+     - 8.7e-3
+   * - 7 dB
+     - 2.16
+     - 1.64
+     - 4.0e-3
+     - 1.8e-3
+   * - 10 dB
+     - 2.44
+     - 1.83
+     - 2.9e-4
+     - 0 in 58,080 bits
+
+With the index stamp replaced by a straight-line fit, the bypassed runs give 1.80, 1.48 and 1.50,
+against 1.55, 1.54 and 1.46 at 10 Mbit/s.
+
+Note that ``dc_shift`` 15 is the slowest setting and only halves the excess. The tracker needs a time
+constant that scales with D (for example by stepping it once per decimated sample), and the phase
+record needs the sample position of each NCO phase rather than the ring read index. Neither change has
+been made.
 
 Not run yet: the every-sample detector in closed loop against the bound, the pull-in range beyond
 1 kHz, a loop slip at low signal-to-noise ratio, and a gate-level check.
