@@ -242,7 +242,8 @@ Random seed results
 ~~~~~~~~~~~~~~~~~~~
 
 Seeds 1 to 12 run in ``make test``. Each takes 50 to 95 s of simulation and about 12 s of model time
-on one core. The failing seeds stay in the suite and are listed in ``dv/known_issues.txt``.
+on one core. The failing seeds stay in the suite and are listed in ``dv/known_issues.txt``. The results
+below are from the last ``make test`` run on the RTL as committed.
 
 .. list-table::
    :header-rows: 1
@@ -253,17 +254,18 @@ on one core. The failing seeds stay in the suite and are listed in ``dv/known_is
      - Result
    * - 1
      - raw, 1.76 Mbps, stall with a gains commit, two slots, rate change to 6.23 Mbps
-     - Fails. The gains commit never completes, so the commit of the rate change is refused.
+     - Passes. It failed before the epoch flag was held in the Wiener equalizer (the gains commit never
+       completed) and before the CIC range check allowed a lower D at a flush.
    * - 2
      - framed, 3.49 Mbps, two dropouts and a fade
      - Passes
    * - 3
      - framed, 88.5 Mbps at D = 1, gains commit in TRACK, two dropouts, a short stall
-     - Fails. The gains commit never completes.
+     - Passes. It failed on the same commit fault as seed 1.
    * - 4
      - framed, 1.60 Mbps, fade, two phase jumps, reconfiguration to 6.15 Mbps (D from 32 to 8)
-     - Fails. Frames and bits are correct across the change of D, but the bench expects nonzero
-       ``C0_DATA`` reads at taps 17 to 20, which read 0 as the register map specifies.
+     - Passes. It failed on the CIC range assertion when D was lowered, and on a bench check that still
+       expected 21 programmable C0 taps.
    * - 5
      - framed, 37.4 Mbps, two dropouts, a disable and a hardware reset
      - Passes
@@ -275,8 +277,8 @@ on one core. The failing seeds stay in the suite and are listed in ``dv/known_is
        soft reset (seed 9)
      - Pass
 
-``make top-random SEEDS=16`` gave the same results for seeds 1 to 12, and for the seeds outside the
-suite:
+Seeds 13 to 16 run only with ``make top-random SEEDS=16``. They were last run before the commit,
+CIC and C0 bench faults above were fixed, so their results below are out of date:
 
 .. list-table::
    :header-rows: 1
@@ -284,29 +286,25 @@ suite:
 
    * - Seed
      - Scenario
-     - Result
+     - Result when last run
    * - 13
      - framed, 4.79 Mbps, reconfiguration to 18.97 Mbps (D from 16 to 4)
-     - Fails. The same ``C0_DATA`` read check as seed 4.
+     - Failed on the bench's ``C0_DATA`` check, since corrected.
    * - 14
      - raw, 1.32 Mbps, two phase jumps, a fade, gains commit
-     - Fails. The gains commit never completes. A raw beat right after the -90° jump has 3 wrong bits
+     - Failed. The gains commit never completed. A raw beat right after the -90° jump had 3 wrong bits
        and no flag.
    * - 15
      - framed, 65.2 Mbps at D = 1, stalls with overrun, two disables in TRACK
-     - Fails. The gains commit never completes. Eight reads of ``C0_DATA`` at taps 17, 18 and 20
-       return 0 where the bench expects the reset taps, although the register map holds only taps
-       0 to 10.
+     - Failed on the gains commit and the bench's ``C0_DATA`` check.
    * - 16
      - raw, 16.4 Mbps, disable, two phase jumps, an 18 dB fade of 133 µs
-     - Fails. Raw beats inside the fade carry wrong bits without a flag.
+     - Failed. Raw beats inside the fade carried wrong bits without a flag.
 
-When the table was first recorded, seed 15 drew a soft reset in TRACK, and the single-cycle clear of
-that soft reset tripped the RTL assertion ``a_err_follows_c0`` in ``bgm_costas``. The assertion
-expected the error of the C0 sample dropped by the clear, and has been corrected. ``make
-unit-carrier`` now clears the carrier unit straight after back-to-back samples. On the current RTL
-the seed draws two disables instead, and the row above is the result of ``make top-random-15``
-after the correction.
+When seed 15 was first drawn it wrote a soft reset in TRACK, and the single-cycle clear of that soft
+reset tripped the RTL assertion ``a_err_follows_c0`` in ``bgm_costas``. The assertion expected the
+error of the C0 sample dropped by the clear, and has been corrected. ``make unit-carrier`` now clears
+the carrier unit straight after back-to-back samples.
 
 In raw mode a beat carries only the flags of its own bits, so a flag that a detector raises late
 (up to ``FLAG_LAG`` bits) cannot reach it. The specification does not say how raw mode reports such
@@ -407,7 +405,8 @@ Test plan
      - ``random-1`` to ``random-12``
      - The random checks above, with the checks of the directed cases
 
-The last six cases fail on the RTL as committed and are listed with their reasons in
+Of these, ``loop_residual_1m``, ``loop_rate_change_verify_4m``, ``loop_fade_replay_4m`` and
+``corner_commit_rate_change_4m`` fail on the RTL as committed and are listed with their reasons in
 ``dv/known_issues.txt``.
 
 Cover points
@@ -591,9 +590,9 @@ returns, plus one frame and its flag lag, so that a late return is still measure
 Float model results
 -------------------
 
-We ran ``yardstick.py`` with 200,000 bits per BER point, a 200 kHz offset and a 3 kHz/s ramp. Loop
-bandwidths are B_L·T = 0.005 for the carrier in pull-in and track, and 0.002 and 0.001 for timing in
-pull-in and track.
+We ran ``yardstick.py`` (``make model-yardstick``) with 200,000 bits per BER point, a 200 kHz offset and
+a 3 kHz/s ramp, and the active-arm timing detector in track. Loop bandwidths are B_L·T = 0.008 for the
+carrier in pull-in and 0.005 in track, and 0.002 and 0.001 for timing in pull-in and track.
 
 .. list-table::
    :header-rows: 1
@@ -602,32 +601,25 @@ pull-in and track.
      - BER at 10 Mbps
      - BER at 90 Mbps
    * - 5 dB
-     - 3.11e-2 (12 timing slips)
-     - 3.15e-2 (13 timing slips)
+     - 1.37e-2 (3 timing slips)
+     - 8.04e-3
    * - 6 dB
-     - 4.12e-3
      - 3.84e-3
+     - 3.43e-3
    * - 7 dB
-     - 1.44e-3
-     - 1.34e-3
+     - 1.43e-3
+     - 1.20e-3
    * - 8 dB
      - 4.2e-4
-     - 3.5e-4
+     - 3.4e-4
 
-The BER reaches 1e-3 at 7.30 dB (10 Mbps) and 7.22 dB (90 Mbps). These are the reference values of
-``make top-ber``.
+The BER reaches 1e-3 at 7.29 dB (10 Mbps) and 7.14 dB (90 Mbps). These are the reference values of
+``make top-ber``. The carrier phase-error variance in track, four seeds of 60,000 bits at 10 Mbps, was
+1.61, 1.40 and 1.35 times B_L·T/(Eb/N0) at 5, 7 and 10 dB.
 
-The carrier phase-error variance in track, four seeds of 60,000 bits at 10 Mbps, was 4.65, 1.55 and
-1.42 times B_L·T/(Eb/N0) at 5, 7 and 10 dB. At 7 and 10 dB this confirms the per-bit active-arm
-detector against the factor of two. At 5 dB three of the four seeds exceed it, because the bit timing
-slips by one or two bits every 10,000 to 20,000 bits and the carrier detector then works on the wrong
-samples for a while.
-
-The slips come from the squared-signal timing detector, whose pattern noise is large at 5 dB. We ran
-the same yardstick with a Gardner detector on the active arm in track, keeping the squared one for
-pull-in where there is no carrier lock (``--track-ted arm``). The jitter ratios then were 1.56, 1.40
-and 1.35 at 5, 7 and 10 dB, inside the target at every point. The 5 dB BER fell to 1.38e-2 at 10 Mbps
-(3 slips) and 7.8e-3 at 90 Mbps (none), and the Eb/N0 at 1e-3 stayed at 7.29 and 7.14 dB.
+With the squared-signal detector kept in track (``--track-ted squared``) the model slips timing once or
+twice every 10,000 to 20,000 bits at 5 dB, and the carrier variance there rose to 4.65 times the bound
+in an earlier run. This is why the active-arm detector takes over from VERIFY on.
 
 The squared detector also needs B_L·T of 0.002 or less in pull-in at 5 dB. At 0.004 the timing did
 not settle in any of the four runs tried (two seeds at 10 and 90 Mbps). ``program.py`` therefore
@@ -641,51 +633,11 @@ now design pull-in for B_L·T = 0.008 and ζ = 1 on the measured slope (carrier 
 Status
 ------
 
-The default cases that predate the disable, overrun, excursion, refused-access, commit and loop cases
-passed on the RTL as committed when ``make test`` last ran, together with every unit test. The newer
-cases were run one by one with ``make top-<case>``. ``disable_10m``, ``backpressure_overrun_10m``
-(``CNT_OVERFLOW`` read 7), ``corner_excursion_10m`` and ``apb_refused_10m`` pass. The six cases listed in
-``dv/known_issues.txt`` fail as described there. ``make top-acq``, ``make top-falselock`` and
-``make top-ber`` were run once each on the RTL before the last two controller and ring changes (the
-VERIFY frequency check and the raised rewind floor). ``make top-recovery`` and ``make top-jitter`` were
-run on the RTL as committed.
+The last ``make test`` on the RTL as committed passed every unit test, every directed case and every
+random seed of the suite except the five listed in ``dv/known_issues.txt``. The measured targets
+(``make top-acq``, ``make top-falselock``, ``make top-ber``, ``make top-jitter``, ``make top-recovery``
+and ``make model-yardstick``) were each run once on the integrated RTL. The README's table of measured
+results gives their figures and says which late changes each run predates. ``make top-acq``,
+``make top-falselock`` and ``make top-ber`` meet their targets. ``make top-jitter`` meets it at 10 and
+90 Mbps and misses it at 1 Mbps, for the reason given in the carrier section (excess at 1 Mbit/s).
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 38 40
-
-   * - Target run
-     - Requirement
-     - Result
-   * - ``make top-acq``
-     - 15 of 16 seeds lock within 2.5 ms at 5 dB from any offset within 200 kHz, no bit lost at 4 Mbps
-     - 14 of 16. Seeds 0 and 15 lose lock in VERIFY after a pull-in at 5 dB, fall back to ESTIMATE and
-       miss 2.5 ms. Every seed that reached TRACK delivered from the first frame after the onset. Not met.
-   * - ``make top-falselock``
-     - No lock in 2 ms of noise on 16 seeds
-     - 16 of 16. Met.
-   * - ``make top-ber``
-     - BER 1e-3 within 0.5 dB of the float model at 10 and 90 Mbps, 200,000 bits per point
-     - At 1e-3 the RTL needs 7.49 dB at 10 Mbps and 7.45 dB at 90 Mbps against the model's 7.30 and
-       7.22 dB. The run reports the target not met because two 5 dB points fall short: at 90 Mbps the
-       5 dB run delivered no bits, and at 10 Mbps it counted 195,552 bits.
-   * - ``make top-jitter``
-     - Phase-error variance within twice the bound from 5 to 10 dB
-     - At 10 Mbps 17.2, 1.71 and 1.58 times the bound at 5, 7 and 10 dB. The 5 dB figure is dominated
-       by timing slips of the squared-signal detector. At 90 Mbps 1.78 times at 7 dB and 1.39 times
-       at 10 dB, and at 5 dB the block never reached TRACK. At 1 Mbps 2.71 times at 7 dB and 2.54
-       times at 10 dB, and at 5 dB the block lost lock repeatedly and the last reacquisition left
-       too little of the run to measure. Not met.
-   * - ``make top-recovery``
-     - After a 100 µs dropout, lock and frame sync back within 0.5 ms, every spanning frame flagged,
-       16 seeds at each rate
-     - 90 Mbps: 16 of 16, worst 444 µs. 10 Mbps: 13 of 16, worst 1,127 µs. 4 Mbps: 14 of 16, worst
-       1,097 µs. 1 Mbps: 9 of 16, worst 38 µs among the seeds that came back. At 1 Mbps five seeds were
-       not in TRACK with all locks when the dropout began and two lost lock again after it. One of the
-       five reached TRACK only after the dropout, and its replay delivered as good a frame whose marker
-       began 1.9 µs before the end of the dropout. Its payload was exact, but the bench counts the
-       marker as part of the spanning frame. Not met.
-
-The float model (``make model-yardstick``) reaches BER 1e-3 at 7.30 dB at 10 Mbps and 7.22 dB at 90 Mbps,
-and a phase-error variance of 4.65, 1.55 and 1.42 times the bound at 5, 7 and 10 dB with the timing
-detector of the timing section.
