@@ -4,7 +4,9 @@
 # starts in whichever of the two holds every listed file.
 FORMAL_SBY      = $(sort $(wildcard formal/*/*.sby))
 FORMAL_DIR      = $(BUILD)/formal
-FORMAL_TIMEOUT ?= 480
+# The replay induction and the two bounded replay runs take four to five minutes each on an idle
+# machine and twice that under load, so each task gets fifteen minutes.
+FORMAL_TIMEOUT ?= 900
 FORMAL_TOOLS    = sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla boolector timeout
 
 .PHONY: formal
