@@ -19,16 +19,21 @@ through an APB4 register port and one level interrupt. Four instances are meant 
   pull-in, with half-bin search and droop equalization.
 - 65,536-sample replay ring, written from signal presence and replayed at the first lock with a two-pass
   rewind, handing over to live samples without a gap.
-- Laurent C0 matched filter, Costas loop with an every-sample detector in pull-in and a per-bit
-  active-arm detector in track, optional third-order ramp path, phase lock and excursion detectors.
-- Timing loop on the C0 output, independent of the carrier phase.
+- Laurent C0 matched filter with 11 programmable symmetric coefficients, Costas loop with an
+  every-sample detector in pull-in and a per-bit active-arm detector in track, optional third-order
+  ramp path, phase lock and excursion detectors.
+- Timing loop on the C0 output: a squared-signal Gardner detector in pull-in and an active-arm Gardner
+  detector from verify on, with a lock detector that tests both the timing phase and the line strength.
+- Loop delays that carry the narrow detector error, with the gains applied after the fixed delay.
 - Three-tap Wiener equalizer, hard and soft decisions scaled by a running Eb/N0 estimate.
 - Frame synchronizer with a 16- to 64-bit marker in four rotations, flywheel, slip detection and
   per-frame status.
 - Acquisition controller (presence, estimate, pull-in, verify, track, hold, reacquire), every state
-  bounded by a programmable timeout.
+  bounded by a programmable timeout, with one fallback from VERIFY to REACQUIRE per estimate and a
+  verify frequency check rescaled at a rate change.
 - Shadowed configuration applied at a frame boundary and carried through the datapath as epochs.
 - 32-bit saturating counters, W1C interrupt status and a clean close path for soft reset and disable.
+- APB read data and error returned from registers, with FREQ_FRAC latched by the FREQ read.
 
 ## Layout
 
@@ -39,7 +44,8 @@ through an APB4 register port and one level interrupt. Four instances are meant 
 | `doc/` | Specification, interface, register map, design review, verification plan (reStructuredText) |
 | `dv/unit/` | Unit benches with their NumPy models |
 | `dv/model/`, `dv/tb/`, `dv/tests/cases/` | Reference model, top-level bench and its cases |
-| `dv/mutants/` | Deliberate test bugs: the mutant table, its draw script and its runner |
+| `dv/mutants/` | Deliberate test bugs: the mutant table, the rows retired from it, its draw script and its runner |
+| `dv/gate/` | Gate-level benches: a short top-level case on the netlist and the reset check from X |
 | `formal/` | SymbiYosys proofs |
 | `syn/` | ORFS configuration and constraints for ASAP7 |
 
@@ -52,34 +58,43 @@ make ci
 ```
 
 Individual targets: `make lint`, `make elab`, `make test`, `make unit-<name>`, `make top-<case>`,
-`make formal`, `make coverage`, `make mutants`, `make synth`, `make pnr`. The target runs `make top-acq`,
-`make top-falselock`, `make top-ber` and `make top-jitter` sit outside `make ci`. `make synth` takes the
-full-size design, while `make pnr` lays out sub-units one by one from the same configuration and SDC in
-`syn/`, because the full design is far past 40,000 cells (see `syn/README.rst`).
+`make top-random-<seed>`, `make formal`, `make coverage`, `make mutants`, `make synth`, `make pnr`,
+`make gate-top` and `make gate-xreset`. The target runs `make top-acq`, `make top-falselock`,
+`make top-ber`, `make top-jitter`, `make top-recovery` and `make top-random SEEDS=N` sit outside
+`make ci`. `make synth` takes the full-size design, while `make pnr` lays out every unit of `bgm_top`
+one by one, or by its sub-units, from the same configuration and SDC in `syn/`, because the full design
+is far past 40,000 cells (see `syn/README.rst`). The bench's constraint solver needs `z3` at run time,
+which `.ci/run` installs with the other tools.
 
 ## Measured results
 
-Each figure names the make target that measured it. The target runs were made once on the RTL before
-the last controller, ring and decimator changes, and the synthesis run on the RTL before the last timing fixes.
+Each figure names the make target that measured it. The target runs were made on the integrated RTL
+of this release. `make top-acq` and `make top-recovery` ran on it without the held epoch flag of the
+Wiener equalizer, which acts only at a commit. `make top-ber`, `make top-jitter` and
+`make top-falselock` ran before three later changes as well: the replay hold before the presence
+decision point, the controller's live-point drop and that epoch flag. None of these acts in the live
+stretch that the BER and jitter runs measure, and none of them was rerun.
 
 | Measure | Requirement | Result | Target |
 | --- | --- | --- | --- |
-| Acquisition, 4 Mbps, 5 dB, 2,048 points, 16 seeds | 15 of 16 within 2.5 ms, no bit lost | 14 of 16 (not met) | `make top-acq` |
-| False lock, 2 ms of noise, 16 seeds | no lock | 16 of 16 | `make top-falselock` |
-| Eb/N0 at BER 1e-3, 10 Mbps | within 0.5 dB of the float model | 7.49 dB against 7.30 dB | `make top-ber` |
-| Eb/N0 at BER 1e-3, 90 Mbps | within 0.5 dB of the float model | 7.45 dB against 7.22 dB | `make top-ber` |
-| Phase-error variance over the bound, 5 / 7 / 10 dB | at most 2 | 17.2 / 1.71 / 1.58 (5 dB not met) | `make top-jitter` |
-| Float model BER 1e-3, 10 / 90 Mbps | yardstick | 7.30 / 7.22 dB | `make model-yardstick` |
-| Default test suite | all pass | 34 of 34 (16 unit tests, 18 top-level cases) | `make test` |
-| RTL line and branch coverage, unit and top-level runs | 90 % | 99.3 % of lines, 98.7 % of branches; 26 of 31 cover points hit, 5 listed in `dv/coverage/unhit.txt` | `make coverage` |
-| Formal proofs | all proved | 5 of 5: controller bounds unbounded, NCO phase continuity by induction at depth 4, ring order and data bounded at depths 32 and 24, ring covers reached | `make formal` |
-| Mutants | 30, at most two waived | 28 killed, 2 waived (`dv/mutants/waivers.tsv`) | `make mutants` |
-| Worst setup slack at the slow corner, 2.777 ns | no negative slack | -415 ps in the Eb/N0 reciprocal, since replaced by a constant table and not rerun | `make synth` |
-| Cell count, full size | none stated | 606,523 cells and 34 RAM macros | `make synth` |
-
-`make top-ber` itself reports the target as not met, because two of its 5 dB points fall short of
-200,000 bits (at 90 Mbps the 5 dB run delivered nothing, at 10 Mbps it counted 195,552 bits). The
-1e-3 crossings above come from the 6 to 8 dB points.
+| Acquisition, 4 Mbps, 5 dB, 2,048 points, 16 seeds | 15 of 16 within 2.5 ms, no bit lost | 15 of 16, TRACK 1.90 to 2.45 ms after the onset (met) | `make top-acq` |
+| False lock, 2 ms of noise, 16 seeds | no lock | 16 of 16 (met) | `make top-falselock` |
+| Eb/N0 at BER 1e-3, 10 Mbps, 200,000 bits or more per point | within 0.5 dB of the float model | 7.46 dB against 7.29 dB (met) | `make top-ber` |
+| Eb/N0 at BER 1e-3, 90 Mbps, 200,000 bits or more per point | within 0.5 dB of the float model | 7.41 dB against 7.14 dB (met) | `make top-ber` |
+| Phase-error variance over the bound at 5 / 7 / 10 dB, 10 Mbps | at most 2 | 1.57 / 1.58 / 1.50 (met) | `make top-jitter` |
+| The same at 90 Mbps | at most 2 | 1.55 / 1.26 / 1.30 (met) | `make top-jitter` |
+| The same at 1 Mbps | at most 2 | 2.31 / 2.16 / 2.44 (not met) | `make top-jitter` |
+| Lock and frame sync after a 100 µs dropout, 16 seeds per rate | within 0.5 ms, spanning frames flagged | 63 of 64. Worst return 38, 84, 158 and 364 µs at 1, 4, 10 and 90 Mbps, every spanning frame flagged. One 1 Mbps seed was still acquiring when the dropout began (not met) | `make top-recovery` |
+| Float model BER 1e-3, 10 / 90 Mbps | yardstick | 7.29 / 7.14 dB | `make model-yardstick` |
+| Float model phase-error variance over the bound, 10 Mbps, 5 / 7 / 10 dB | yardstick | 1.61 / 1.40 / 1.35 | `make model-yardstick` |
+| Default test suite | all pass | 51 of 56 pass (16 unit tests, 28 directed and 12 random top-level cases); the 5 failing cases are listed in `dv/known_issues.txt` | `make test` |
+| RTL line and branch coverage | 90 % | not yet measured on this release | `make coverage` |
+| Formal proofs | all proved | acq_ctrl bounds proved unbounded (14 assertions), NCO continuity by induction at depth 4, ring order by induction at depth 3 (34 assertions) and bounded at depth 32, ring data bounded at depth 24, ring covers reached | `make formal` |
+| Mutants | 30, at most two waived | not yet measured on this release | `make mutants` |
+| Setup slack at the slow corner before placement, 2,777 ps | no negative slack | +321 ps at commit 59cc8d9, before this release's changes; the release RTL was not synthesized in full | `make synth` |
+| Cell count, full size | below 470,000 (area aim) | 587,519 cells and 34 RAM macros at commit 59cc8d9. Since then the C0 filter, the two loop delays and the controller multipliers were reduced (see the known issues); the release RTL was not synthesized in full | `make synth` |
+| Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | `bgm_cond_front` (3,005 cells) and `bgm_output` (2,249 cells) pass at commit 59cc8d9; the other units are not yet laid out (see `syn/README.rst`) | `make pnr` |
+| Gate-level checks | one top-level case on the netlist, control outputs known after reset from X | Run once on the netlist of commit 59cc8d9: the reset check found `o_tlast` unknown after reset, now reset in the RTL, and neither check was rerun (see `syn/README.rst`) | `make gate-top`, `make gate-xreset` |
 
 ## Limits
 
@@ -91,46 +106,70 @@ the last controller, ring and decimator changes, and the synthesis run on the RT
 
 ## Known issues
 
-Each item is a missed target, a weakness found by a test, a probe or by reading, or a part not yet
-built. Failing test cases, if any, are listed with their reasons in `dv/known_issues.txt`.
+Each item is a missed target, a weakness found by a test, a probe, a review or by reading, or a part not
+yet built. Failing test cases are listed with their reasons in `dv/known_issues.txt`, and the review
+cases C1 to C7 are in `doc/design_review.rst`.
 
-- Acquisition target missed: 14 of 16 seeds (`make top-acq`). In the two failing seeds the loops lock
-  quickly in pull-in at 5 dB, lose lock in VERIFY and fall back to a full estimate, which costs 1.7 ms.
-  The timing lock metric cannot reject noise on its own (it spans nearly its whole range on noise), so
-  a premature timing lock in pull-in is possible.
-- Phase-jitter target missed at 5 dB: 17.2 times the bound (`make top-jitter`), from timing slips of the
-  squared-signal timing detector. The float model improves to 1.56 times with a Gardner detector on the
-  active arm in track, which is not built.
-- At 90 Mbps and 5 dB the `make top-ber` run delivered no bits.
-- VERIFY has no frequency check after a rate change, because the NCO rescales after the controller has
-  moved to REACQUIRE.
-- Two cover points of the top bench never fire although their cases pass (`c_rate_change_commit_applied`
-  and `c_clean_rewind_frame`). Both are bench faults not yet found and are listed in
-  `dv/coverage/unhit.txt`.
-- The coverage totals count the three generated constant tables (sine, twiddle and droop), which make up
-  about half of the counted lines. Without them an earlier unit-only run gave 98.6 % of lines and 96.1 %
-  of branches.
-- Synthesis and timing were not rerun after the Eb/N0 reciprocal became a constant table and the loop
-  correction FIFOs were cut to their primed depth.
-- Area: the full design synthesizes to about 606,000 cells (`make synth`, RTL before the last timing
-  fixes), too large for four instances per die as it stands. The C0 filter alone is about 148,000
-  cells because its 21 taps stay independently programmable, so they are not folded. The timing and NCO
-  units are the next largest.
-- APB read data is a combinational mux from `i_paddr` to `o_prdata`. It met the period before placement
-  with 315 ps to spare under the 30 % port budgets and was not checked after placement.
-- Layout (`make pnr`) ran unit by unit on four sub-units of about 12,000 cells each. `bgm_timing_loop`
-  routed with no DRC violation and positive setup slack at both corners, and missed hold at BC by
-  0.5 ps. The hold margin has since been raised and the run was not repeated. The other three units had
-  not finished routing. No gate-level simulation was run.
-- The settle pass of a rewind starts at the mark, which can lie up to one presence window before the
-  onset. At 1 Mbps the whole settle pass can then be noise, and pass 2 re-acquires on the replayed onset
-  with track gains.
+Missed targets
+
+- Phase jitter at 1 Mbps: 2.31, 2.16 and 2.44 times the bound at 5, 7 and 10 dB (`make top-jitter`).
+  The DC tracker of the input conditioning runs at 360 MHz, so its corner is fixed at about 3.5 kHz and
+  cuts the centre of the spectrum at low bit rates. With the tracker bypassed the same cases gave 1.90,
+  1.64 and 1.83. The tracker's time constant must scale with D, which is not built.
+- Recovery after a 100 µs dropout: 63 of 64 seeds (`make top-recovery`). At 1 Mbps seed 15 was still
+  acquiring when the dropout began, so the rate counts 15 of 16. Every seed that was locked returned
+  within 364 µs.
+- Area: the whole instance synthesized to 587,519 cells at commit 59cc8d9, against an aim of 470,000.
+  Since then the C0 filter was folded to 11 coefficients (85,908 to 49,484 cells in a generic Yosys
+  synthesis of the filter alone), the loop delays carry the narrow error (carrier loop and NCO 68,642 to
+  48,416 cells in the unit flow's synthesis; timing error delay 12,929 to 3,732 generic cells, offset by
+  the new detector and lock), and the controller shares one shift-and-add multiplier (15,277 to 4,624
+  cells). A full `make synth` of the release RTL had not finished, so the figure for the whole instance
+  is not known and the aim is not shown to be met. The largest units at 59cc8d9 after the C0 filter
+  were the timing unit (114,305 cells, Farrow 33,070) and the estimator (60,728).
+
+Failing cases (`dv/known_issues.txt`)
+
+- `loop_residual_1m`: with a 700 Hz carrier residual at the start of pull-in at 1 Mbps, every frame in
+  the first 1.7 ms of TRACK is flagged EXCURSION.
+- `loop_rate_change_verify_4m`: after a rate change the controller enters VERIFY on the lock left from
+  before the epoch and runs a full estimate instead of relocking from the rescaled NCO.
+- `loop_fade_replay_4m`: a fade between the onset and the lock moves the mark past the fade, so the first
+  two frames after the onset are never delivered (no frame is wrong or unflagged).
+- `corner_commit_rate_change_4m`: after a rate-change commit in TRACK every frame carries EXCURSION. The
+  case passed before the replay hold was merged, and the interaction has not been found.
+- `random-6`: a 12 dB fade of 42 µs with slow ramps is not flagged, because the AGC follows it. Its bits
+  were correct. Longer deep fades gave good frames with wrong bits on earlier draws, and wrong raw beats
+  with no flag, so fade flagging is a known data-integrity weakness.
+
+Weaknesses found by review, probes and reading
+
+- Review cases C1 to C7 (`doc/design_review.rst`), none fixed yet. The two high ones: a rate change before
+  TRACK leaves the mark before the epoch sample, so the rewind replays old-rate samples and the NCO is
+  rescaled twice; and at 1 Mbps a 100 µs dropout can drop timing lock through the strength test for
+  longer than `TO_HOLD`.
+- Acquisition seed 8 of `make top-acq` locks early in PULLIN, loses timing lock in VERIFY and does not
+  reach TRACK in the run. The lock is declared before the timing loop has settled.
+- The active-arm timing detector's slope falls as cos 2φ of the carrier phase error, so a large carrier
+  error pushes the timing away. The parity rule zeroes only the terms after a parity change.
+- The timing lock strength levels are fixed while the strength grows with the window (review case C3).
+- In raw mode a flag raised late cannot reach a beat already sent. A random draw delivered 3 wrong bits
+  after a 90-degree jump with no flag.
+- The estimate lead is not used: ESTIMATE lasts the whole collection plus the FFT, about 107 µs more
+  than needed at 2,048 points.
+- The replay's epoch-carry compare can carry an epoch wrongly when an epoch sample is exactly 2^40
+  samples old.
+- At 1 Mbps and a quarter of the bit rate the first two frames after the onset are flagged NOTRACK
+  (`corner_quarter_rate_1m` passes on the frames after them). A mark taken at the oldest sample gets no
+  replay hold.
+- The specification gives no tolerance for the soft-bit scaling, no exact counter increments after an
+  event, no bound on commit completion and no relock time after a reset, so the random bench checks only
+  what is fixed (signs, at least one, monotone). Whether a raw-mode close beat counts in
+  `CNT_FRAME_FLAGGED` is not specified, and a soft value of 0 counts as data 0.
+- The random bench's initial reset allows a gap, so "no bit lost from the onset" is checked only where a
+  case asks for the first frame after the onset.
 - The presence detector learns its noise floor after a clear, so a signal already present at enable is
   not detected as an onset. The blind-retry timeout of PRESENCE covers this.
-- The carrier loop's every-sample pull-in gains did not settle reliably on residuals of 500 Hz to 1 kHz at
-  1 Mbps in the carrier unit bench.
-- In the float model the squared-signal timing detector slips about once every 16,000 bits at 5 dB,
-  which puts the model's phase-error variance at 4.65 times the bound there (`make model-yardstick`).
 - The estimator combines only one of the two spectral lines of the squared signal. A 1,024-point
   estimate has no margin at 1 Mbps (11.7 dB with signal against 11.3 dB on noise, `make model-margin`
   with size 10), so software must use 2,048 or 4,096 points below 4 Mbps.
@@ -140,10 +179,15 @@ built. Failing test cases, if any, are listed with their reasons in `dv/known_is
   ambiguous. The lowest matching form wins.
 - The detector's Eb/N0 estimate reads 0.3 to 0.6 dB low because residual intersymbol interference
   counts as noise.
-- `FREQ` and `FREQ_FRAC` are separate registers and are not captured together.
-- The replay proofs are bounded (order at depth 32, data at depth 24). The NCO proof's induction depth of
-  4 is shorter than an estimator load, so a fault on that load shows as an undecided proof (which fails
-  the target) rather than a trace.
-- Verilator 5.052 accepts array indices past the end of an array without a warning, so two mutants
-  (M05 and M16) could not be told apart by simulation alone. M05 is caught by a check inside the
-  decimator bench, M16 is waived because slang rejects the line.
+- The replay data proof is bounded at depth 24. The NCO proof's induction depth of 4 is shorter than an
+  estimator load, so a fault on that load shows as an undecided proof (which fails the target).
+- The float model still slips timing 3 times in 200,000 bits at 10 Mbps and 5 dB.
+- Verilator 5.052 accepts selects past the end of a vector, so the mutant runner checks every mutant with
+  slang first. M16 and M32 did not build that way and M17's line went with the folded C0 filter; the
+  three rows are in `dv/mutants/retired.tsv` and later draws replaced them. M05 is caught by a check
+  inside the decimator bench.
+- Layout: only `bgm_cond_front` and `bgm_output` have been laid out and passed (`make pnr`, commit
+  59cc8d9). The other units are not yet laid out or were still routing, and `syn/README.rst` lists each.
+  Synthesis timing before placement is from commit 59cc8d9, before the APB read path was registered.
+- Gate-level: `make gate-xreset` on the netlist of commit 59cc8d9 found `o_tlast` unknown after reset.
+  TLAST now has a reset, but the netlist was not rebuilt and neither gate-level check was rerun.
