@@ -1,5 +1,3 @@
-# Sourced before clock tree synthesis and global routing.
-
 # A unit laid out on its own sees the whole clock insertion delay on every input path, so a unit
 # with wide input buses needs more hold buffers than the resizer allows by default (20 % of the
 # instances). The cap is raised here because the flow offers no setting for it.

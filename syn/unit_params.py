@@ -1,8 +1,4 @@
 #!/usr/bin/env python3
-"""Print a packed localparam of an RTL file as one hex literal, for a top-level parameter override.
-
-Usage: unit_params.py FILE NAME
-"""
 import re
 import sys
 
