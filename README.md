@@ -93,8 +93,8 @@ stretch that the BER and jitter runs measure, and none of them was rerun.
 | Mutants | 30, at most two waived | not yet measured on this release | `make mutants` |
 | Setup slack at the slow corner before placement, 2,777 ps | no negative slack | +321 ps at commit 59cc8d9, before this release's changes; the release RTL was not synthesized in full | `make synth` |
 | Cell count, full size | below 470,000 (area aim) | 587,519 cells and 34 RAM macros at commit 59cc8d9. Since then the C0 filter, the two loop delays and the controller multipliers were reduced (see the known issues); the release RTL was not synthesized in full | `make synth` |
-| Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | `bgm_cond_front` (3,005 cells) and `bgm_output` (2,249 cells) pass at commit 59cc8d9; the other units are not yet laid out (see `syn/README.rst`) | `make pnr` |
-| Gate-level checks | one top-level case on the netlist, control outputs known after reset from X | Run once on the netlist of commit 59cc8d9: the reset check found `o_tlast` unknown after reset, now reset in the RTL, and neither check was rerun (see `syn/README.rst`) | `make gate-top`, `make gate-xreset` |
+| Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | `bgm_cond_front`, `bgm_output`, `bgm_framesync` and `bgm_agc` (2,249 to 13,287 cells) pass at commit 59cc8d9; the other units are not yet laid out or were still routing (see `syn/README.rst`) | `make pnr` |
+| Gate-level checks | one top-level case on the netlist, control outputs known after reset from X | On the netlist of commit 59cc8d9 the reset check found `o_tlast` unknown after reset (now reset in the RTL, not rerun); the netlist case had not finished building (see `syn/README.rst`) | `make gate-top`, `make gate-xreset` |
 
 ## Limits
 
@@ -186,8 +186,9 @@ Weaknesses found by review, probes and reading
   slang first. M16 and M32 did not build that way and M17's line went with the folded C0 filter; the
   three rows are in `dv/mutants/retired.tsv` and later draws replaced them. M05 is caught by a check
   inside the decimator bench.
-- Layout: only `bgm_cond_front` and `bgm_output` have been laid out and passed (`make pnr`, commit
-  59cc8d9). The other units are not yet laid out or were still routing, and `syn/README.rst` lists each.
+- Layout: only `bgm_cond_front`, `bgm_output`, `bgm_framesync` and `bgm_agc` have been laid out and
+  passed (`make pnr`, commit 59cc8d9, unchanged in this release but for TLAST's reset in `bgm_output`). The other units are not yet laid out or were still routing, and `syn/README.rst` lists each.
   Synthesis timing before placement is from commit 59cc8d9, before the APB read path was registered.
 - Gate-level: `make gate-xreset` on the netlist of commit 59cc8d9 found `o_tlast` unknown after reset.
-  TLAST now has a reset, but the netlist was not rebuilt and neither gate-level check was rerun.
+  TLAST now has a reset, but the netlist was not rebuilt and the check was not rerun. The Verilator
+  build of `make gate-top` on that netlist had not finished after more than an hour.
