@@ -88,7 +88,7 @@ stretch that the BER and jitter runs measure, and none of them was rerun.
 | Float model BER 1e-3, 10 / 90 Mbps | yardstick | 7.29 / 7.14 dB | `make model-yardstick` |
 | Float model phase-error variance over the bound, 10 Mbps, 5 / 7 / 10 dB | yardstick | 1.61 / 1.40 / 1.35 | `make model-yardstick` |
 | Default test suite | all pass | 51 of 56 pass (16 unit tests, 28 directed and 12 random top-level cases); the 5 failing cases are listed in `dv/known_issues.txt` | `make test` |
-| RTL line and branch coverage | 90 % | not yet measured on this release | `make coverage` |
+| RTL line and branch coverage | 90 % | 99.2 % of lines, 98.7 % of branches; all 32 cover points of the test plan hit | `make coverage` |
 | Formal proofs | all proved | acq_ctrl bounds proved unbounded (14 assertions), NCO continuity by induction at depth 4, ring order by induction at depth 3 (34 assertions) and bounded at depth 32, ring data bounded at depth 24, ring covers reached | `make formal` |
 | Mutants | 30, at most two waived | not yet measured on this release | `make mutants` |
 | Setup slack at the slow corner before placement, 2,777 ps | no negative slack | +321 ps at commit 59cc8d9, before this release's changes; the release RTL was not synthesized in full | `make synth` |
@@ -182,6 +182,8 @@ Weaknesses found by review, probes and reading
 - The replay data proof is bounded at depth 24. The NCO proof's induction depth of 4 is shorter than an
   estimator load, so a fault on that load shows as an undecided proof (which fails the target).
 - The float model still slips timing 3 times in 200,000 bits at 10 Mbps and 5 dB.
+- The coverage totals count the three generated constant tables (sine, twiddle and droop), which make
+  up about half of the counted lines.
 - Verilator 5.052 accepts selects past the end of a vector, so the mutant runner checks every mutant with
   slang first. M16 and M32 did not build that way and M17's line went with the folded C0 filter; the
   three rows are in `dv/mutants/retired.tsv` and later draws replaced them. M05 is caught by a check
