@@ -90,7 +90,7 @@ stretch that the BER and jitter runs measure, and none of them was rerun.
 | Default test suite | all pass | 51 of 56 pass (16 unit tests, 28 directed and 12 random top-level cases); the 5 failing cases are listed in `dv/known_issues.txt` | `make test` |
 | RTL line and branch coverage | 90 % | 99.2 % of lines, 98.7 % of branches; all 32 cover points of the test plan hit | `make coverage` |
 | Formal proofs | all proved | acq_ctrl bounds proved unbounded (14 assertions), NCO continuity by induction at depth 4, ring order by induction at depth 3 (34 assertions) and bounded at depth 32, ring data bounded at depth 24, ring covers reached | `make formal` |
-| Mutants | 30, at most two waived | not yet measured on this release | `make mutants` |
+| Mutants | 30, at most two waived | 29 killed, 1 waived (M07, equivalent after reset, `dv/mutants/waivers.tsv`) | `make mutants` |
 | Setup slack at the slow corner before placement, 2,777 ps | no negative slack | +321 ps at commit 59cc8d9, before this release's changes; the release RTL was not synthesized in full | `make synth` |
 | Cell count, full size | below 470,000 (area aim) | 587,519 cells and 34 RAM macros at commit 59cc8d9. Since then the C0 filter, the two loop delays and the controller multipliers were reduced (see the known issues); the release RTL was not synthesized in full | `make synth` |
 | Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | `bgm_cond_front`, `bgm_output`, `bgm_framesync` and `bgm_agc` (2,249 to 13,287 cells) pass at commit 59cc8d9; the other units are not yet laid out or were still routing (see `syn/README.rst`) | `make pnr` |
@@ -185,8 +185,8 @@ Weaknesses found by review, probes and reading
 - The coverage totals count the three generated constant tables (sine, twiddle and droop), which make
   up about half of the counted lines.
 - Verilator 5.052 accepts selects past the end of a vector, so the mutant runner checks every mutant with
-  slang first. M16 and M32 did not build that way and M17's line went with the folded C0 filter; the
-  three rows are in `dv/mutants/retired.tsv` and later draws replaced them. M05 is caught by a check
+  slang first. M16, M26 and M32 did not build that way and M17's line went with the folded C0 filter;
+  the four rows are in `dv/mutants/retired.tsv` and later draws replaced them. M05 is caught by a check
   inside the decimator bench.
 - Layout: only `bgm_cond_front`, `bgm_output`, `bgm_framesync` and `bgm_agc` have been laid out and
   passed (`make pnr`, commit 59cc8d9, unchanged in this release but for TLAST's reset in `bgm_output`). The other units are not yet laid out or were still routing, and `syn/README.rst` lists each.
