@@ -91,8 +91,8 @@ stretch that the BER and jitter runs measure, and none of them was rerun.
 | RTL line and branch coverage | 90 % | 99.2 % of lines, 98.7 % of branches; all 32 cover points of the test plan hit | `make coverage` |
 | Formal proofs | all proved | acq_ctrl bounds proved unbounded (14 assertions), NCO continuity by induction at depth 4, ring order by induction at depth 3 (34 assertions) and bounded at depth 32, ring data bounded at depth 24, ring covers reached | `make formal` |
 | Mutants | 30, at most two waived | 29 killed, 1 waived (M07, equivalent after reset, `dv/mutants/waivers.tsv`) | `make mutants` |
-| Setup slack at the slow corner before placement, 2,777 ps | no negative slack | +321 ps at commit 59cc8d9, before this release's changes; the release RTL was not synthesized in full | `make synth` |
-| Cell count, full size | below 470,000 (area aim) | 587,519 cells and 34 RAM macros at commit 59cc8d9. Since then the C0 filter, the two loop delays and the controller multipliers were reduced (see the known issues); the release RTL was not synthesized in full | `make synth` |
+| Setup slack before placement, 2,777 ps, WC / BC | no negative slack | +910.9 / +1,033.4 ps, no failing endpoint | `make synth` |
+| Cell count, full size | below 470,000 (area aim) | 487,347 cells and 34 RAM macros, down from 587,519 (not met) | `make synth` |
 | Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | `bgm_cond_front`, `bgm_output`, `bgm_framesync` and `bgm_agc` (2,249 to 13,287 cells) pass at commit 59cc8d9; the other units are not yet laid out or were still routing (see `syn/README.rst`) | `make pnr` |
 | Gate-level checks | one top-level case on the netlist, control outputs known after reset from X | On the netlist of commit 59cc8d9 the reset check found `o_tlast` unknown after reset (now reset in the RTL, not rerun); the netlist case had not finished building (see `syn/README.rst`) | `make gate-top`, `make gate-xreset` |
 
@@ -119,14 +119,12 @@ Missed targets
 - Recovery after a 100 µs dropout: 63 of 64 seeds (`make top-recovery`). At 1 Mbps seed 15 was still
   acquiring when the dropout began, so the rate counts 15 of 16. Every seed that was locked returned
   within 364 µs.
-- Area: the whole instance synthesized to 587,519 cells at commit 59cc8d9, against an aim of 470,000.
-  Since then the C0 filter was folded to 11 coefficients (85,908 to 49,484 cells in a generic Yosys
-  synthesis of the filter alone), the loop delays carry the narrow error (carrier loop and NCO 68,642 to
-  48,416 cells in the unit flow's synthesis; timing error delay 12,929 to 3,732 generic cells, offset by
-  the new detector and lock), and the controller shares one shift-and-add multiplier (15,277 to 4,624
-  cells). A full `make synth` of the release RTL had not finished, so the figure for the whole instance
-  is not known and the aim is not shown to be met. The largest units at 59cc8d9 after the C0 filter
-  were the timing unit (114,305 cells, Farrow 33,070) and the estimator (60,728).
+- Area: the release RTL synthesizes to 487,347 cells (`make synth`), against an aim of 470,000 and
+  down from 587,519. The C0 filter fell from 148,519 to 88,955 cells, the NCO from 55,753 to 29,249 and
+  the controller from 29,337 to 7,188. The carrier loop grew by its delay line and gain stages (12,685
+  to 23,420), and the timing unit stayed at 112,608 because the narrower delay was offset by the new
+  detector and the lock strength test. The largest units are now the timing unit (Farrow 35,332, lock
+  33,528) and the C0 filter.
 
 Failing cases (`dv/known_issues.txt`)
 
@@ -190,7 +188,8 @@ Weaknesses found by review, probes and reading
   inside the decimator bench.
 - Layout: only `bgm_cond_front`, `bgm_output`, `bgm_framesync` and `bgm_agc` have been laid out and
   passed (`make pnr`, commit 59cc8d9, unchanged in this release but for TLAST's reset in `bgm_output`). The other units are not yet laid out or were still routing, and `syn/README.rst` lists each.
-  Synthesis timing before placement is from commit 59cc8d9, before the APB read path was registered.
+  Timing after placement is known only for those four units, and `make synth` times the whole block
+  before placement with ideal clocks.
 - Gate-level: `make gate-xreset` on the netlist of commit 59cc8d9 found `o_tlast` unknown after reset.
   TLAST now has a reset, but the netlist was not rebuilt and the check was not rerun. The Verilator
   build of `make gate-top` on that netlist had not finished after more than an hour.
