@@ -34,7 +34,8 @@ def _raised_cosine(t, start, length, ramp):
 
 
 class Channel:
-    """Carrier offset and ramp, phase jumps, fades, dropouts, bursts, AWGN and the 12-bit ADC.
+    """Carrier offset and ramp, phase jumps, fades, dropouts, bursts, AWGN, a static DC offset and
+    the 12-bit ADC.
 
     Times are in seconds from the first streamed sample.
     """
@@ -52,6 +53,9 @@ class Channel:
         self.fades = params.get("fades", [])
         self.dropouts = params.get("dropouts", [])
         self.bursts = params.get("bursts", [])
+        # Fractions of full scale on I and Q, added at the converter after the burst gain
+        dc_i, dc_q = params.get("dc_offset", (0.0, 0.0))
+        self.dc = FULL_SCALE * complex(dc_i, dc_q)
 
     def carrier_phase(self, t):
         phase = self.phase0 + 2.0 * np.pi * (self.freq * t + 0.5 * self.ramp * t * t)
@@ -83,7 +87,7 @@ class Channel:
         """Received complex samples in LSB (float) for unit-amplitude baseband."""
         signal = self.amplitude * baseband * self.gain(t) * present * np.exp(1j * self.carrier_phase(t))
         noise = self.sigma / np.sqrt(2.0) * (self.rng.standard_normal(t.size) + 1j * self.rng.standard_normal(t.size))
-        return (signal + noise) * self.burst_gain(t)
+        return (signal + noise) * self.burst_gain(t) + self.dc
 
 
 def quantize(x):
