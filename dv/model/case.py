@@ -231,6 +231,15 @@ def main(case_path, folder):
         checks.append(("irq_seen", IRQ_BITS[name]))
     for name, from_us, to_us in exp.get("no_state", []):
         checks.append(("no_state", "%d %d %d" % (STATES[name], int(round(from_us * US)), int(round(to_us * US)))))
+    for name, from_us, to_us in exp.get("state_seen", []):
+        checks.append(("state_seen", "%d %d %d" % (STATES[name], int(round(from_us * US)), int(round(to_us * US)))))
+    # Every timed state must be left within its timeout, with one poll interval for the read
+    if exp.get("state_bounds", False):
+        poll_us = case.get("bench", {}).get("poll_us", 5)
+        timeouts = dict((name, value) for name, value in program.controller_writes(case) if name.startswith("TO_"))
+        for name in ("PRESENCE", "ESTIMATE", "PULLIN", "VERIFY", "HOLD", "REACQUIRE"):
+            limit = timeouts["TO_" + {"REACQUIRE": "REACQ"}.get(name, name)] + poll_us
+            checks.append(("state_bound", "%d %d" % (STATES[name], int(round(limit * US)))))
     if "status_final" in exp:
         mask = sum(1 << STATUS_BITS[name] for name in exp["status_final"])
         value = sum(int(bit) << STATUS_BITS[name] for name, bit in exp["status_final"].items())

@@ -230,9 +230,10 @@ package bgm_tb_pkg;
         chk.key = key;
         case (key)
           "counter": void'($fscanf(fd, "%h %d %d", chk.arg0, chk.arg1, chk.arg2));
-          "relock", "good_after": void'($fscanf(fd, "%d %d", chk.arg0, chk.arg1));
+          "relock", "good_after", "state_bound":
+          void'($fscanf(fd, "%d %d", chk.arg0, chk.arg1));
           "status_final": void'($fscanf(fd, "%h %h", chk.arg0, chk.arg1));
-          "carrier", "recovery", "no_state", "good_between", "raw_between":
+          "carrier", "recovery", "no_state", "state_seen", "good_between", "raw_between":
           void'($fscanf(fd, "%d %d %d", chk.arg0, chk.arg1, chk.arg2));
           default: void'($fscanf(fd, "%d", chk.arg0));
         endcase
@@ -1652,6 +1653,30 @@ package bgm_tb_pkg;
                   poll.state(n) == bgm_state_e'(chk.arg0[2:0])) begin
                 tb_error($sformatf("STATUS shows %s at sample %0d, not allowed from %0d to %0d",
                                    state_name(poll.status[n]), poll.at[n], chk.arg1, chk.arg2));
+                break;
+              end
+            end
+          end
+          "state_seen": begin
+            bgm_state_e wanted = bgm_state_e'(chk.arg0[2:0]);
+            bit seen = 0;
+            foreach (poll.at[n])
+              if (poll.at[n] >= chk.arg1 && poll.at[n] <= chk.arg2 && poll.state(n) == wanted)
+                seen = 1;
+            if (!seen)
+              tb_error($sformatf("STATUS never shows %s between samples %0d and %0d",
+                                 wanted.name(), chk.arg1, chk.arg2));
+          end
+          // A poll can miss a short exit and re-entry, so a run of polls in one state only
+          // bounds the time in it from below.
+          "state_bound": begin
+            longint since = -1;
+            foreach (poll.at[n]) begin
+              if (poll.state(n) != bgm_state_e'(chk.arg0[2:0])) since = -1;
+              else if (since < 0) since = poll.at[n];
+              else if (poll.at[n] - since > chk.arg1) begin
+                tb_error($sformatf("STATUS shows %s from sample %0d to %0d, bound %0d samples",
+                                   state_name(poll.status[n]), since, poll.at[n], chk.arg1));
                 break;
               end
             end
