@@ -18,7 +18,9 @@ The model lives in ``dv/model`` (Python 3.11, NumPy and SciPy).
   any bit rate from 1 to 90 Mbps works with a fractional number of samples per bit.
 - ``channel.py`` adds the signal onset, carrier offset and ramp, frequency steps, phase jumps, fades,
   dropouts (signal removed, noise kept), saturating bursts (the whole input raised by a level in dB),
-  AWGN from the first sample at a given Eb/N0, and the 12-bit ADC with its overrange flag.
+  AWGN from the first sample at a given Eb/N0, a static DC offset on I and Q (``dc_offset``, as
+  fractions of full scale, added at the converter from the first sample) and the 12-bit ADC with its
+  overrange flag.
 - ``receiver.py`` is a float receiver of the same architecture: decimation to 4 to 8 samples per bit,
   the square-and-DFT coarse estimate, a cubic Farrow resampler to 4 samples per bit, derotation, the
   Laurent C0 matched filter, the Costas loop with the every-sample detector in pull-in and the per-bit
@@ -95,6 +97,12 @@ classes and one interface with a clocking block, and it reads the case folder gi
 - A status monitor polls ``STATUS`` and ``IRQ_STATUS`` every 5 µs and records the controller state,
   and the estimate and NCO frequency at the first PULLIN and the first TRACK. The bench enables every
   interrupt and never clears one, so ``o_irq`` must be high once any status bit is.
+- When a case asks for it, the status monitor's record is also checked against the state bounds:
+  no timed state may be seen in consecutive polls for longer than its timeout plus one poll
+  interval. Since a poll can miss a short exit and re-entry, a run of polls only bounds the time in
+  a state from below. A case that aims an event at a controller state also checks that the state
+  was seen just before the event, so that it fails rather than testing something else when the
+  timing of acquisition moves.
 - The scoreboard takes the hard bit of each soft value (sign bit, negative is 1), matches every received
   frame against the transmitted payloads and checks order, loss, duplication, status and counters.
 
@@ -401,13 +409,36 @@ Test plan
      - ``loop_fade_replay_4m``
      - 4 Mbps, 12 dB, a 30 dB fade of 150 µs between onset and lock. No good frame with wrong bits and
        the first frame after the onset delivered.
+   * - Static DC offset at the input
+     - ``dc_offset_1m``, ``dc_offset_doppler_4m``
+     - +3 % and -8 % of full scale on I and Q at 1 Mbps on the carrier, +8 % and -3 % at 4 Mbps with
+       -170 kHz and 3 kHz/s (2,048-point estimate, 20 dB). TRACK within 2.5 ms of the onset, the
+       first frame after the onset delivered, bits exact, estimate and NCO checks as the clean cases
+   * - Rate change committed before TRACK
+     - ``review_commit_pullin_4m``, ``review_commit_verify_4m``
+     - 4 to 2 Mbps committed in PULLIN or in a 300 µs VERIFY, checked to land there. Relock from the
+       rescaled NCO without an estimate or a timeout, good frames at the new rate, no loss,
+       duplicate or wrong bit after the first delivered frame, every timed state within its bound.
+       Frames sent before the commit need not arrive, because the commit clears the mark.
+   * - Dropout in REACQUIRE after the verify fallback
+     - ``review_reacquire_dropout_4m``
+     - 4 Mbps, a 200 µs dropout 20 µs into a 300 µs VERIFY, so that the loops lose lock and the
+       fallback enters REACQUIRE, where presence falls and rises. The first frame after the onset
+       must still be delivered, frames spanning the dropout flagged, every timed state within its
+       bound.
+   * - Acquisition at 1 Mbps and 10 dB
+     - ``acq_pullin_1m``
+     - The link of seed 15 of the 1 Mbps recovery set without its dropout: 151 kHz, -1.1 kHz/s,
+       2,048-point estimate. TRACK within 2.5 ms of the onset, the first frame after the onset
+       delivered, good frames, every timed state within its bound.
    * - Random scenarios, bench-drawn accesses, resets, commits and backpressure
      - ``random-1`` to ``random-12``
      - The random checks above, with the checks of the directed cases
 
-Of these, ``loop_residual_1m``, ``loop_rate_change_verify_4m``, ``loop_fade_replay_4m`` and
-``corner_commit_rate_change_4m`` fail on the RTL as committed and are listed with their reasons in
-``dv/known_issues.txt``.
+Of these, ``loop_residual_1m``, ``loop_rate_change_verify_4m``, ``loop_fade_replay_4m``,
+``corner_commit_rate_change_4m``, ``review_commit_pullin_4m``, ``review_commit_verify_4m``,
+``review_reacquire_dropout_4m`` and ``acq_pullin_1m`` fail on the RTL as committed and are listed
+with their reasons in ``dv/known_issues.txt``.
 
 Cover points
 ------------
