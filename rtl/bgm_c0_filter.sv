@@ -1,7 +1,9 @@
 // Programmable symmetric C0 matched filter on both arms at four samples per bit.
 module bgm_c0_filter
   import bgm_pkg::*;
-(
+#(
+    parameter int TAPS = C0_TAPS  // fewer only for a reduced layout, which uses the centre taps
+) (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
     input  logic                             i_clear,
@@ -12,10 +14,12 @@ module bgm_c0_filter
     output bgm_bb_smp_t                      o_smp
 );
 
-  localparam int CENTRE = C0_TAPS / 2;
+  localparam int CENTRE = TAPS / 2;
+  localparam int COEFS = CENTRE + 1;
+  localparam int FIRST_COEF = C0_COEFS - COEFS;
   localparam int PRE_W = BB_W + 1;
   localparam int PROD_W = PRE_W + 16;
-  localparam int N1 = (C0_COEFS + 1) / 2;
+  localparam int N1 = (COEFS + 1) / 2;
   localparam int N2 = (N1 + 1) / 2;
   localparam int N3 = (N2 + 1) / 2;
   localparam int N4 = (N3 + 1) / 2;
@@ -29,10 +33,10 @@ module bgm_c0_filter
 
   // Sticky flags are ORed over the span, the others come from the centre tap.
   function automatic bgm_flags_t span_flags(input bgm_flags_t centre,
-                                            input bgm_flags_t [C0_TAPS-1:0] line);
+                                            input bgm_flags_t [TAPS-1:0] line);
     bgm_flags_t f;
     f = centre;
-    for (int k = 0; k < C0_TAPS; k++) begin
+    for (int k = 0; k < TAPS; k++) begin
       f.ovr = f.ovr | line[k].ovr;
       f.gap = f.gap | line[k].gap;
       f.lowq = f.lowq | line[k].lowq;
@@ -48,29 +52,43 @@ module bgm_c0_filter
     return value[BB_W-1:0];
   endfunction
 
+  // Every add of the filter has a whole stage to itself, so a ripple carry is used instead of the
+  // much larger parallel-prefix adder that the flow maps a + to. Narrower operands are
+  // sign-extended in and the unused upper bits are removed by synthesis.
+  function automatic sum_t ripple_add(input sum_t a, input sum_t b);
+    sum_t total;
+    logic carry;
+    carry = 1'b0;
+    for (int k = 0; k < SUM_W; k++) begin
+      total[k] = a[k] ^ b[k] ^ carry;
+      carry = (a[k] & b[k]) | (carry & (a[k] ^ b[k]));
+    end
+    return total;
+  endfunction
+
   // DELAY LINE AND PRE-ADDER
   // The pre-adder reads the line as it stands after the shift and is registered with it, so a
   // sample meets the taps in the cycle after it enters, as it did before folding. The oldest sample
-  // is never stored, it is folded while it shifts out of line_i_r[C0_TAPS-2].
-  logic [C0_TAPS-2:0][BB_W-1:0] line_i_r;
-  logic [C0_TAPS-2:0][BB_W-1:0] line_q_r;
-  bgm_flags_t [C0_TAPS-1:0] line_flags_r;
-  logic [C0_TAPS-1:0][BB_W-1:0] window_i;
-  logic [C0_TAPS-1:0][BB_W-1:0] window_q;
-  logic [C0_COEFS-1:0][PRE_W-1:0] pre_i_nxt;
-  logic [C0_COEFS-1:0][PRE_W-1:0] pre_q_nxt;
-  logic [C0_COEFS-1:0][PRE_W-1:0] pre_i_r;
-  logic [C0_COEFS-1:0][PRE_W-1:0] pre_q_r;
+  // is never stored, it is folded while it shifts out of line_i_r[TAPS-2].
+  logic [TAPS-2:0][BB_W-1:0] line_i_r;
+  logic [TAPS-2:0][BB_W-1:0] line_q_r;
+  bgm_flags_t [TAPS-1:0] line_flags_r;
+  logic [TAPS-1:0][BB_W-1:0] window_i;
+  logic [TAPS-1:0][BB_W-1:0] window_q;
+  logic [COEFS-1:0][PRE_W-1:0] pre_i_nxt;
+  logic [COEFS-1:0][PRE_W-1:0] pre_q_nxt;
+  logic [COEFS-1:0][PRE_W-1:0] pre_i_r;
+  logic [COEFS-1:0][PRE_W-1:0] pre_q_r;
 
   assign window_i = {line_i_r, i_smp.i};
   assign window_q = {line_q_r, i_smp.q};
 
   always_comb begin
     for (int k = 0; k < CENTRE; k++) begin
-      pre_i_nxt[k] = {window_i[k][BB_W-1], window_i[k]} +
-          {window_i[C0_TAPS-1-k][BB_W-1], window_i[C0_TAPS-1-k]};
-      pre_q_nxt[k] = {window_q[k][BB_W-1], window_q[k]} +
-          {window_q[C0_TAPS-1-k][BB_W-1], window_q[C0_TAPS-1-k]};
+      pre_i_nxt[k] =
+          PRE_W'(ripple_add(sum_t'($signed(window_i[k])), sum_t'($signed(window_i[TAPS-1-k]))));
+      pre_q_nxt[k] =
+          PRE_W'(ripple_add(sum_t'($signed(window_q[k])), sum_t'($signed(window_q[TAPS-1-k]))));
     end
     pre_i_nxt[CENTRE] = {window_i[CENTRE][BB_W-1], window_i[CENTRE]};
     pre_q_nxt[CENTRE] = {window_q[CENTRE][BB_W-1], window_q[CENTRE]};
@@ -84,9 +102,9 @@ module bgm_c0_filter
       pre_i_r <= '0;
       pre_q_r <= '0;
     end else if (i_valid) begin
-      line_i_r <= window_i[C0_TAPS-2:0];
-      line_q_r <= window_q[C0_TAPS-2:0];
-      line_flags_r <= {line_flags_r[C0_TAPS-2:0], i_smp.flags};
+      line_i_r <= window_i[TAPS-2:0];
+      line_q_r <= window_q[TAPS-2:0];
+      line_flags_r <= {line_flags_r[TAPS-2:0], i_smp.flags};
       pre_i_r <= pre_i_nxt;
       pre_q_r <= pre_q_nxt;
     end
@@ -107,16 +125,29 @@ module bgm_c0_filter
   end
 
   // PRODUCTS
-  logic signed [C0_COEFS-1:0][PROD_W-1:0] prod_i_nxt;
-  logic signed [C0_COEFS-1:0][PROD_W-1:0] prod_q_nxt;
-  logic signed [C0_COEFS-1:0][PROD_W-1:0] prod_i_r;
-  logic signed [C0_COEFS-1:0][PROD_W-1:0] prod_q_r;
+  logic signed [COEFS-1:0][PROD_W-1:0] prod_i_nxt;
+  logic signed [COEFS-1:0][PROD_W-1:0] prod_q_nxt;
+  logic signed [COEFS-1:0][PROD_W-1:0] prod_i_r;
+  logic signed [COEFS-1:0][PROD_W-1:0] prod_q_r;
 
-  always_comb begin
-    for (int k = 0; k < C0_COEFS; k++) begin
-      prod_i_nxt[k] = $signed(pre_i_r[k]) * $signed(i_taps[k]);
-      prod_q_nxt[k] = $signed(pre_q_r[k]) * $signed(i_taps[k]);
-    end
+  for (genvar k = 0; k < COEFS; k++) begin : g_tap
+    bgm_mul #(
+        .A_W(PRE_W),
+        .B_W(16)
+    ) u_mul_i (
+        .i_a(pre_i_r[k]),
+        .i_b(i_taps[FIRST_COEF+k]),
+        .o_p(prod_i_nxt[k])
+    );
+
+    bgm_mul #(
+        .A_W(PRE_W),
+        .B_W(16)
+    ) u_mul_q (
+        .i_a(pre_q_r[k]),
+        .i_b(i_taps[FIRST_COEF+k]),
+        .o_p(prod_q_nxt[k])
+    );
   end
 
   // ADDER TREE
@@ -129,33 +160,33 @@ module bgm_c0_filter
     for (int k = 0; k < N1; k++) begin
       sum1_i_nxt[k] = sum_t'($signed(prod_i_r[2*k]));
       sum1_q_nxt[k] = sum_t'($signed(prod_q_r[2*k]));
-      if (2 * k + 1 < C0_COEFS) begin
-        sum1_i_nxt[k] = sum1_i_nxt[k] + sum_t'($signed(prod_i_r[2*k+1]));
-        sum1_q_nxt[k] = sum1_q_nxt[k] + sum_t'($signed(prod_q_r[2*k+1]));
+      if (2 * k + 1 < COEFS) begin
+        sum1_i_nxt[k] = ripple_add(sum1_i_nxt[k], sum_t'($signed(prod_i_r[2*k+1])));
+        sum1_q_nxt[k] = ripple_add(sum1_q_nxt[k], sum_t'($signed(prod_q_r[2*k+1])));
       end
     end
     for (int k = 0; k < N2; k++) begin
       sum2_i_nxt[k] = sum1_i_r[2*k];
       sum2_q_nxt[k] = sum1_q_r[2*k];
       if (2 * k + 1 < N1) begin
-        sum2_i_nxt[k] = sum2_i_nxt[k] + sum1_i_r[2*k+1];
-        sum2_q_nxt[k] = sum2_q_nxt[k] + sum1_q_r[2*k+1];
+        sum2_i_nxt[k] = ripple_add(sum2_i_nxt[k], sum1_i_r[2*k+1]);
+        sum2_q_nxt[k] = ripple_add(sum2_q_nxt[k], sum1_q_r[2*k+1]);
       end
     end
     for (int k = 0; k < N3; k++) begin
       sum3_i_nxt[k] = sum2_i_r[2*k];
       sum3_q_nxt[k] = sum2_q_r[2*k];
       if (2 * k + 1 < N2) begin
-        sum3_i_nxt[k] = sum3_i_nxt[k] + sum2_i_r[2*k+1];
-        sum3_q_nxt[k] = sum3_q_nxt[k] + sum2_q_r[2*k+1];
+        sum3_i_nxt[k] = ripple_add(sum3_i_nxt[k], sum2_i_r[2*k+1]);
+        sum3_q_nxt[k] = ripple_add(sum3_q_nxt[k], sum2_q_r[2*k+1]);
       end
     end
     for (int k = 0; k < N4; k++) begin
       sum4_i_nxt[k] = sum3_i_r[2*k];
       sum4_q_nxt[k] = sum3_q_r[2*k];
       if (2 * k + 1 < N3) begin
-        sum4_i_nxt[k] = sum4_i_nxt[k] + sum3_i_r[2*k+1];
-        sum4_q_nxt[k] = sum4_q_nxt[k] + sum3_q_r[2*k+1];
+        sum4_i_nxt[k] = ripple_add(sum4_i_nxt[k], sum3_i_r[2*k+1]);
+        sum4_q_nxt[k] = ripple_add(sum4_q_nxt[k], sum3_q_r[2*k+1]);
       end
     end
   end
@@ -169,8 +200,8 @@ module bgm_c0_filter
   round_t round_q_r;
 
   always_comb begin
-    round_i_nxt = round_t'((sum4_i_r[0] + HALF) >>> OUT_SHIFT);
-    round_q_nxt = round_t'((sum4_q_r[0] + HALF) >>> OUT_SHIFT);
+    round_i_nxt = round_t'(ripple_add(sum4_i_r[0], HALF) >>> OUT_SHIFT);
+    round_q_nxt = round_t'(ripple_add(sum4_q_r[0], HALF) >>> OUT_SHIFT);
   end
 
   // FLAG PIPELINE
@@ -215,8 +246,11 @@ module bgm_c0_filter
 `ifndef SYNTHESIS
   initial begin
     a_coefs_fold :
-    assert (C0_TAPS % 2 == 1 && C0_COEFS == CENTRE + 1)
+    assert (C0_TAPS % 2 == 1 && C0_COEFS == C0_TAPS / 2 + 1)
     else $fatal(1, "C0_COEFS must be C0_TAPS / 2 + 1 for an odd C0_TAPS");
+    a_taps_fit :
+    assert (TAPS % 2 == 1 && TAPS >= 3 && TAPS <= C0_TAPS && N4 == 1)
+    else $fatal(1, "TAPS must be odd, from 3 to C0_TAPS");
   end
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));

@@ -31,6 +31,7 @@ rtl/bgm_framesync_corr.sv
 rtl/bgm_framesync_queue.sv
 rtl/bgm_fir_front.sv
 rtl/bgm_halfband.sv
+rtl/bgm_mul.sv
 rtl/bgm_nco.sv
 rtl/bgm_nco_mul.sv
 rtl/bgm_nco_phase.sv

@@ -1,5 +1,6 @@
 rtl/bgm_pkg.sv
 rtl/bgm_timing_fifo.sv
+rtl/bgm_mul.sv
 rtl/bgm_c0_filter.sv
 rtl/bgm_costas.sv
 rtl/bgm_carrier_loop.sv

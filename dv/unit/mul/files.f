@@ -1,0 +1,2 @@
+rtl/bgm_mul.sv
+dv/unit/mul/tb_mul.sv
