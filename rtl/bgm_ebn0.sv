@@ -51,6 +51,24 @@ module bgm_ebn0
 
   localparam logic [RECIP_SIZE-1:0][15:0] RECIP_TABLE = recip_table();
 
+  // A ripple carry is far smaller than the parallel-prefix adder the flow maps a + to, and every
+  // add below has its stage to itself. Operands are extended by the caller and the result is cut
+  // back to the width needed, so synthesis removes the unused upper bits.
+  localparam int ADD_W = QACC_W + 1;
+
+  typedef logic [ADD_W-1:0] add_t;
+
+  function automatic add_t ripple_add(input add_t a, input add_t b, input logic carry_in);
+    add_t total;
+    logic carry;
+    carry = carry_in;
+    for (int k = 0; k < ADD_W; k++) begin
+      total[k] = a[k] ^ b[k] ^ carry;
+      carry = (a[k] & b[k]) | (carry & (a[k] ^ b[k]));
+    end
+    return total;
+  endfunction
+
   // STATISTICS
   logic [4:0] valid_r;  // magnitude, partial, accumulate, threshold, decision
   logic [4:0] valid_nxt;
@@ -71,12 +89,48 @@ module bgm_ebn0
   /* verilator lint_off UNUSEDSIGNAL */  // y^2 is kept in units of 4096
   logic signed [2*Y_W-1:0] square;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [MACC_W-1:0] macc_mean;
+  logic [QACC_W-1:0] qacc_mean;
+  logic [FACC_W-1:0] facc_mean;
+  logic [MAG_W+8-1:0] mean_level;
+  /* verilator lint_off UNUSEDSIGNAL */  // the level is kept to its register width
+  logic signed [MAG_W+18:0] level_prod;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [MAG_W+8-1:0] slow_level;
+  logic [MAG_W+8:0] level_diff;
 
   always_comb begin
     valid_nxt = {valid_r[3:0], i_valid};
     if (i_clear) valid_nxt = '0;
-    square = (2 * Y_W)'(i_y) * (2 * Y_W)'(i_y);
   end
+
+  assign macc_mean = macc_r >> i_shift;
+  assign qacc_mean = qacc_r >> i_shift;
+  assign facc_mean = facc_r >> FAST_SHIFT;
+
+  bgm_mul #(
+      .A_W(Y_W),
+      .B_W(Y_W)
+  ) u_square (
+      .i_a(i_y),
+      .i_b(i_y),
+      .o_p(square)
+  );
+
+  // The reference level keeps only its register width, as the original 26-bit product did.
+  assign mean_level = (MAG_W + 8)'(macc_mean);
+
+  bgm_mul #(
+      .A_W(MAG_W + 9),
+      .B_W(10)
+  ) u_level (
+      .i_a({1'b0, mean_level}),
+      .i_b({2'b00, i_q_thresh}),
+      .o_p(level_prod)
+  );
+
+  assign slow_level = level_prod[MAG_W+8-1:0];
+  assign level_diff = (MAG_W + 9)'(ripple_add(add_t'(fast_level_r), ~add_t'(slow_level_r), 1'b1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) valid_r <= '0;
@@ -97,14 +151,14 @@ module bgm_ebn0
       held_r <= '0;
     end else begin
       if (valid_r[1] && slow_take) begin
-        macc_r <= MACC_W'($signed({1'b0, macc_r}) + part_m_r);
-        qacc_r <= QACC_W'($signed({1'b0, qacc_r}) + part_q_r);
+        macc_r <= MACC_W'(ripple_add(add_t'(macc_r), add_t'(part_m_r), 1'b0));
+        qacc_r <= QACC_W'(ripple_add(add_t'(qacc_r), add_t'(part_q_r), 1'b0));
       end
       if (valid_r[1]) begin
-        facc_r <= FACC_W'($signed({1'b0, facc_r}) + part_f_r);
+        facc_r <= FACC_W'(ripple_add(add_t'(facc_r), add_t'(part_f_r), 1'b0));
         held_r <= !low_r ? '0 : (held_r == '1) ? held_r : held_r + 1'b1;
       end
-      if (valid_r[3]) low_r <= fast_level_r < slow_level_r;
+      if (valid_r[3]) low_r <= level_diff[MAG_W+8];
     end
   end
 
@@ -114,13 +168,13 @@ module bgm_ebn0
       sq_r  <= square[2*Y_W-1:SQ_DROP];
     end
     if (valid_r[0]) begin
-      part_m_r <= $signed({1'b0, MACC_W'(abs_r)}) - $signed({1'b0, macc_r >> i_shift});
-      part_q_r <= $signed({1'b0, QACC_W'(sq_r)}) - $signed({1'b0, qacc_r >> i_shift});
-      part_f_r <= $signed({1'b0, FACC_W'(abs_r)}) - $signed({1'b0, facc_r >> FAST_SHIFT});
+      part_m_r <= (MACC_W + 1)'(ripple_add(add_t'(abs_r), ~add_t'(macc_mean), 1'b1));
+      part_q_r <= (QACC_W + 1)'(ripple_add(add_t'(sq_r), ~add_t'(qacc_mean), 1'b1));
+      part_f_r <= (FACC_W + 1)'(ripple_add(add_t'(abs_r), ~add_t'(facc_mean), 1'b1));
     end
     if (valid_r[2]) begin
       fast_level_r <= (MAG_W + 8)'(facc_r >> FAST_SHIFT) << 8;
-      slow_level_r <= (MAG_W + 8)'(macc_r >> i_shift) * (MAG_W + 8)'(i_q_thresh);
+      slow_level_r <= slow_level;
     end
   end
 
@@ -142,19 +196,67 @@ module bgm_ebn0
   /* verilator lint_off UNUSEDSIGNAL */  // only the bits below the leading one are used
   logic [V_W+RECIP_BITS-1:0] var_norm;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [2*MAG_W-1:0] mean_square;
-  logic [MAG_W+16-1:0] scale_prod;
   logic [2*MAG_W-1:0] est_shifted;
+  logic [V_W-1:0] var_diff;
 
   always_comb begin
-    mean_square = mean_1_r * mean_1_r;
-    if (msq_2_r > m2_2_r) var_nxt = V_W'(msq_2_r - m2_2_r);
+    var_diff = V_W'(ripple_add(add_t'(msq_2_r), ~add_t'(m2_2_r), 1'b1));
+    if (!var_diff[V_W-1] && var_diff != '0) var_nxt = var_diff;
     else var_nxt = V_W'(1);
     lead_nxt = '0;
     for (int k = 0; k < V_W; k++) if (var_3_r[k]) lead_nxt = P_W'(k);
     var_norm = {var_3_r, {RECIP_BITS{1'b0}}} >> lead_nxt;
-    scale_prod = mean_5_r * recip_5_r;
     est_shifted = est_7_r >> (lead_7_r + 4);
+  end
+
+  // CHAIN PRODUCTS
+  // Bits are at least three clocks apart and the chain registers change only with a bit, so one
+  // multiplier serves the chain: m^2 in the first clock after a bit, m·r in the second, and S·m
+  // from the third clock until the next bit, which takes it straight from the multiplier.
+  localparam int CHAIN_A_W = MAG_W + 1;
+  localparam int CHAIN_B_W = 2 * ((MAG_W + 2) / 2);
+
+  logic [1:0] phase_r;  // first and second clock after a bit
+  logic [CHAIN_A_W-1:0] chain_a;
+  logic [CHAIN_B_W-1:0] chain_b;
+  /* verilator lint_off UNUSEDSIGNAL */  // the operands are positive, so the top bits stay zero
+  logic signed [CHAIN_A_W+CHAIN_B_W-1:0] chain_prod;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SQ_W-1:0] m2_r;
+  logic [SCALE_W-1:0] scale_r;
+
+  always_comb begin
+    if (phase_r[0]) begin
+      chain_a = CHAIN_A_W'(mean_1_r);
+      chain_b = CHAIN_B_W'(mean_1_r);
+    end else if (phase_r[1]) begin
+      chain_a = CHAIN_A_W'(mean_5_r);
+      chain_b = CHAIN_B_W'(recip_5_r);
+    end else begin
+      chain_a = CHAIN_A_W'(scale_6_r);
+      chain_b = CHAIN_B_W'(mean_6_r);
+    end
+  end
+
+  bgm_mul #(
+      .A_W(CHAIN_A_W),
+      .B_W(CHAIN_B_W)
+  ) u_chain (
+      .i_a(chain_a),
+      .i_b(chain_b),
+      .o_p(chain_prod)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      phase_r <= '0;
+      m2_r <= '0;
+      scale_r <= '0;
+    end else begin
+      phase_r <= {phase_r[0], i_valid};
+      if (phase_r[0]) m2_r <= SQ_W'(chain_prod[2*MAG_W-1:SQ_DROP]);
+      if (phase_r[1]) scale_r <= SCALE_W'(chain_prod[MAG_W+16-1:16]);
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -183,7 +285,7 @@ module bgm_ebn0
       msq_1_r <= SQ_W'(qacc_r >> i_shift);
       mean_2_r <= mean_1_r;
       msq_2_r <= msq_1_r;
-      m2_2_r <= SQ_W'(mean_square >> SQ_DROP);
+      m2_2_r <= m2_r;
       var_3_r <= var_nxt;
       mean_3_r <= mean_2_r;
       lead_4_r <= lead_nxt;
@@ -192,17 +294,19 @@ module bgm_ebn0
       recip_5_r <= RECIP_TABLE[frac_4_r];
       lead_5_r <= lead_4_r;
       mean_5_r <= mean_4_r;
-      scale_6_r <= SCALE_W'(scale_prod >> 16);
+      scale_6_r <= scale_r;
       lead_6_r <= lead_5_r;
       mean_6_r <= mean_5_r;
-      est_7_r <= scale_6_r * mean_6_r;
+      est_7_r <= chain_prod[2*MAG_W-1:0];
       lead_7_r <= lead_6_r;
-      if (est_shifted > (2 * MAG_W)'(16'hFFFF)) ebn0_r <= 16'hFFFF;
+      if (est_shifted[2*MAG_W-1:16] != '0) ebn0_r <= 16'hFFFF;
       else ebn0_r <= est_shifted[15:0];
     end
   end
 
   // SOFT DECISION
+  logic signed [PROD_W-1:0] soft_prod;
+  logic [PROD_W-1:0] soft_half;
   logic signed [PROD_W-1:0] soft_prod_r;
   logic [P_W:0] soft_shift_r;
   logic [P_W:0] soft_shift_1_r;
@@ -211,17 +315,28 @@ module bgm_ebn0
   logic signed [SOFT_W-1:0] soft_r;
   logic signed [SOFT_W-1:0] soft_out_r;
 
+  bgm_mul #(
+      .A_W(SCALE_W + 1),
+      .B_W(Y_W)
+  ) u_soft (
+      .i_a({1'b0, scale_6_r}),
+      .i_b(i_y),
+      .o_p(soft_prod)
+  );
+
+  assign soft_half = PROD_W'(1) << (soft_shift_r - 1'b1);
+
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       if (i_soft_fixed) begin
         soft_prod_r  <= PROD_W'(i_y);
         soft_shift_r <= (P_W + 1)'(FIXED_SHIFT);
       end else begin
-        soft_prod_r  <= PROD_W'(i_y) * $signed({1'b0, scale_6_r});
+        soft_prod_r  <= soft_prod;
         soft_shift_r <= (P_W + 1)'(lead_6_r) + (P_W + 1)'(11);
       end
     end
-    soft_round_r   <= soft_prod_r + (PROD_W'(1) <<< (soft_shift_r - 1'b1));
+    soft_round_r   <= PROD_W'(ripple_add(add_t'(soft_prod_r), add_t'(soft_half), 1'b0));
     soft_shift_1_r <= soft_shift_r;
     soft_level_r   <= soft_round_r >>> soft_shift_1_r;
     if (soft_level_r > PROD_W'(SOFT_MAX)) soft_r <= SOFT_W'(SOFT_MAX);

@@ -34,6 +34,19 @@ module bgm_wiener
     return arm ? arm_t'(i) : -arm_t'(q);
   endfunction
 
+  // A ripple carry is far smaller than the parallel-prefix adder the flow maps a + to, and each
+  // add has a stage to itself.
+  function automatic sum_t ripple_add(input sum_t a, input sum_t b);
+    sum_t total;
+    logic carry;
+    carry = 1'b0;
+    for (int k = 0; k < SUM_W; k++) begin
+      total[k] = a[k] ^ b[k] ^ carry;
+      carry = (a[k] & b[k]) | (carry & (a[k] ^ b[k]));
+    end
+    return total;
+  endfunction
+
   // DELAY LINE
   bgm_bb_smp_t [SPAN-1:0] line_r;
   logic shifted_r;
@@ -80,18 +93,31 @@ module bgm_wiener
   end
 
   // EQUALIZER
-  logic [3:0] valid_r;  // product, partial sum, sum, output
+  // Bits are at least three clocks apart, so one multiplier takes the three taps in turn: the centre
+  // in the strobe cycle, then the early and the late tap from copies taken in that cycle. The
+  // accumulator starts from the rounding constant.
+  logic [3:0] valid_r;  // centre product, early product, late product, output
   logic [3:0] valid_nxt;
-  logic signed [PROD_W-1:0] prod_early_r, prod_centre_r, prod_late_r;
-  sum_t outer_r, centre_r, total_r;
+  logic start;
+  arm_t early_r, late_r;
+  logic [15:0] w0_r, w2_r;
+  arm_t mul_a;
+  logic [15:0] mul_b;
+  logic signed [PROD_W-1:0] prod;
+  logic signed [PROD_W-1:0] prod_r;
+  sum_t acc_r;
+  sum_t acc_nxt;
+  sum_t total;
+  sum_t rounded;
+  logic overflow;
   bgm_flags_t [3:0] flags_r;
   logic signed [Y_W-1:0] y_r;
-  sum_t rounded;
+
+  assign start = shifted_r && line_r[CENTRE].flags.strobe;
 
   always_comb begin
     valid_nxt = {valid_r[2:0], shifted_r && line_r[CENTRE].flags.strobe};
     if (i_clear) valid_nxt = '0;
-    rounded = (total_r + (sum_t'(1) <<< (TAP_FRAC - 1))) >>> TAP_FRAC;
   end
 
   always_ff @(posedge i_clk) begin
@@ -99,15 +125,45 @@ module bgm_wiener
     else valid_r <= valid_nxt;
   end
 
+  always_comb begin
+    if (valid_r[0]) begin
+      mul_a = early_r;
+      mul_b = w0_r;
+    end else if (valid_r[1]) begin
+      mul_a = late_r;
+      mul_b = w2_r;
+    end else begin
+      mul_a = arm_value(line_r[CENTRE].i, line_r[CENTRE].q, centre_arm);
+      mul_b = i_w1;
+    end
+  end
+
+  bgm_mul #(
+      .A_W(ARM_W),
+      .B_W(16)
+  ) u_mul (
+      .i_a(mul_a),
+      .i_b(mul_b),
+      .o_p(prod)
+  );
+
+  always_comb begin
+    total = ripple_add(acc_r, sum_t'(prod_r));
+    acc_nxt = start ? sum_t'(1) <<< (TAP_FRAC - 1) : total;
+    rounded = total >>> TAP_FRAC;
+    overflow = rounded[SUM_W-1:Y_W-1] != {(SUM_W - Y_W + 1) {rounded[SUM_W-1]}};
+  end
+
   always_ff @(posedge i_clk) begin
-    prod_early_r <= arm_value(line_r[2*SPACING].i, line_r[2*SPACING].q, centre_arm) * $signed(i_w0);
-    prod_centre_r <= arm_value(line_r[CENTRE].i, line_r[CENTRE].q, centre_arm) * $signed(i_w1);
-    prod_late_r <= arm_value(line_r[0].i, line_r[0].q, centre_arm) * $signed(i_w2);
-    outer_r <= sum_t'(prod_early_r) + sum_t'(prod_late_r);
-    centre_r <= sum_t'(prod_centre_r);
-    total_r <= outer_r + centre_r;
-    if (rounded > sum_t'(2 ** (Y_W - 1) - 1)) y_r <= {1'b0, {(Y_W - 1) {1'b1}}};
-    else if (rounded < -sum_t'(2 ** (Y_W - 1))) y_r <= {1'b1, {(Y_W - 1) {1'b0}}};
+    if (start) begin
+      early_r <= arm_value(line_r[2*SPACING].i, line_r[2*SPACING].q, centre_arm);
+      late_r <= arm_value(line_r[0].i, line_r[0].q, centre_arm);
+      w0_r <= i_w0;
+      w2_r <= i_w2;
+    end
+    prod_r <= prod;
+    acc_r  <= acc_nxt;
+    if (overflow) y_r <= rounded[SUM_W-1] ? {1'b1, {(Y_W - 1) {1'b0}}} : {1'b0, {(Y_W - 1) {1'b1}}};
     else y_r <= rounded[Y_W-1:0];
     flags_r <= {flags_r[2:0], span_flags};
   end
@@ -122,6 +178,8 @@ module bgm_wiener
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(o_y));
   a_bit_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) o_valid |=> !o_valid ##1 !o_valid);
+  a_multiplier_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) start |=> !start ##1 !start);
 `endif
 
 endmodule
