@@ -93,9 +93,6 @@ module bgm_ebn0
   logic [QACC_W-1:0] qacc_mean;
   logic [FACC_W-1:0] facc_mean;
   logic [MAG_W+8-1:0] mean_level;
-  /* verilator lint_off UNUSEDSIGNAL */  // the level is kept to its register width
-  logic signed [MAG_W+18:0] level_prod;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [MAG_W+8-1:0] slow_level;
   logic [MAG_W+8:0] level_diff;
 
@@ -122,14 +119,13 @@ module bgm_ebn0
 
   bgm_mul #(
       .A_W(MAG_W + 9),
-      .B_W(10)
+      .B_W(10),
+      .P_W(MAG_W + 8)
   ) u_level (
       .i_a({1'b0, mean_level}),
       .i_b({2'b00, i_q_thresh}),
-      .o_p(level_prod)
+      .o_p(slow_level)
   );
-
-  assign slow_level = level_prod[MAG_W+8-1:0];
   assign level_diff = (MAG_W + 9)'(ripple_add(add_t'(fast_level_r), ~add_t'(slow_level_r), 1'b1));
 
   always_ff @(posedge i_clk) begin
@@ -219,9 +215,7 @@ module bgm_ebn0
   logic [1:0] phase_r;  // first and second clock after a bit
   logic [CHAIN_A_W-1:0] chain_a;
   logic [CHAIN_B_W-1:0] chain_b;
-  /* verilator lint_off UNUSEDSIGNAL */  // the operands are positive, so the top bits stay zero
-  logic signed [CHAIN_A_W+CHAIN_B_W-1:0] chain_prod;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [2*MAG_W-1:0] chain_prod;
   logic [SQ_W-1:0] m2_r;
   logic [SCALE_W-1:0] scale_r;
 
@@ -240,7 +234,8 @@ module bgm_ebn0
 
   bgm_mul #(
       .A_W(CHAIN_A_W),
-      .B_W(CHAIN_B_W)
+      .B_W(CHAIN_B_W),
+      .P_W(2 * MAG_W)
   ) u_chain (
       .i_a(chain_a),
       .i_b(chain_b),
@@ -297,7 +292,7 @@ module bgm_ebn0
       scale_6_r <= scale_r;
       lead_6_r <= lead_5_r;
       mean_6_r <= mean_5_r;
-      est_7_r <= chain_prod[2*MAG_W-1:0];
+      est_7_r <= chain_prod;
       lead_7_r <= lead_6_r;
       if (est_shifted[2*MAG_W-1:16] != '0) ebn0_r <= 16'hFFFF;
       else ebn0_r <= est_shifted[15:0];

@@ -1,14 +1,14 @@
 // Signed multiplier built from radix-4 Booth rows, a carry-save tree and a ripple-carry add.
 module bgm_mul #(
     parameter int A_W = 17,  // multiplicand
-    parameter int B_W = 16   // recoded operand, even
+    parameter int B_W = 16,  // recoded operand, even
+    parameter int P_W = A_W + B_W  // fewer keeps only the low bits of the product
 ) (
-    input  logic signed [    A_W-1:0] i_a,
-    input  logic signed [    B_W-1:0] i_b,
-    output logic signed [A_W+B_W-1:0] o_p
+    input  logic signed [A_W-1:0] i_a,
+    input  logic signed [B_W-1:0] i_b,
+    output logic signed [P_W-1:0] o_p
 );
 
-  localparam int P_W = A_W + B_W;
   localparam int DIGITS = B_W / 2;
   localparam int ROWS = DIGITS + 1;  // one per digit, then the last negation bit and the constant
   localparam int ROW_W = A_W + 1;  // the digit times the multiplicand, before the negation bit
@@ -107,8 +107,8 @@ module bgm_mul #(
 `ifndef SYNTHESIS
   initial begin
     a_even_width :
-    assert (B_W % 2 == 0 && B_W >= 4 && A_W >= B_W - 1)
-    else $fatal(1, "B_W must be even, at least 4 and at most A_W + 1");
+    assert (B_W % 2 == 0 && B_W >= 4 && A_W >= B_W - 1 && P_W <= A_W + B_W && P_W > B_W)
+    else $fatal(1, "B_W must be even, at least 4 and at most A_W + 1, and P_W above B_W");
   end
 `endif
 

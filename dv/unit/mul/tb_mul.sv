@@ -4,13 +4,15 @@ module tb_mul;
   localparam int RANDOM_PAIRS = 200000;
 
   // WIDTHS UNDER TEST
-  // The C0 filter and equalizer products, the squares of the estimator and the smallest legal case
+  // The C0 filter and equalizer products, the estimator's chain product in full and cut to its low
+  // bits, and the smallest legal case
   logic signed [16:0] a_17;
   logic signed [15:0] b_16;
   logic signed [32:0] p_17x16;
   logic signed [18:0] a_19;
   logic signed [19:0] b_20;
   logic signed [38:0] p_19x20;
+  logic signed [25:0] p_19x20_low;
   logic signed [ 3:0] a_4;
   logic signed [ 3:0] b_4;
   logic signed [ 7:0] p_4x4;
@@ -31,6 +33,16 @@ module tb_mul;
       .i_a(a_19),
       .i_b(b_20),
       .o_p(p_19x20)
+  );
+
+  bgm_mul #(
+      .A_W(19),
+      .B_W(20),
+      .P_W(26)
+  ) u_mul_19x20_low (
+      .i_a(a_19),
+      .i_b(b_20),
+      .o_p(p_19x20_low)
   );
 
   bgm_mul #(
@@ -55,6 +67,10 @@ module tb_mul;
     if (p_19x20 !== 39'(a_19 * b_20)) begin
       errors++;
       if (errors < 10) $display("19x20: %0d * %0d gave %0d", a_19, b_20, p_19x20);
+    end
+    if (p_19x20_low !== 26'(a_19 * b_20)) begin
+      errors++;
+      if (errors < 10) $display("19x20 low: %0d * %0d gave %0d", a_19, b_20, p_19x20_low);
     end
     if (p_4x4 !== 8'(a_4 * b_4)) begin
       errors++;
