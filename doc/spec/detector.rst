@@ -145,6 +145,11 @@ Latency
 A bit is computed when the input sample eight samples after its centre arrives. ``o_valid`` follows 11
 clocks after that sample for the bit that entered the 32-bit delay 32 bits earlier.
 
+The equalizer forms its three products on one multiplier in the three clocks after the strobe, and
+the estimate chain forms m², m·r and S·m on one multiplier between bits. Bits must therefore be at
+least three clocks apart. The timing unit never places strobes closer than four samples, so this
+holds at any bit rate.
+
 Verification
 ^^^^^^^^^^^^
 
