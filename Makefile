@@ -112,10 +112,13 @@ include $(sort $(wildcard mk/*.mk))
 # top-<case> writes dv/tests/cases/<case>.json into $(BUILD)/top/<case>/ with the reference model
 # and runs the class-based bench on it. The Verilator model is built once in $(BUILD)/top/obj, with
 # -O2 on the generated C++, which runs the top about 30 % faster than the default -Os.
+# The SLP vectorizer that gcc 12 runs at -O2 is turned off, because on some layouts of the model
+# it merges neighbouring register copies into an aligned 16-byte load at an offset that is not
+# aligned, and the model crashes as soon as it runs.
 TOP_TB_F   := dv/tb/files.f
 TOP_TB     := $(BUILD)/top/obj/Vtb_bgm_top
 TOP_RUN     = ../obj/Vtb_bgm_top +verilator+rand+reset+2 +case=.
-TOP_OPT    := -MAKEFLAGS "OPT_FAST=-O2"
+TOP_OPT    := -MAKEFLAGS "OPT_FAST=-O2" -CFLAGS -fno-tree-slp-vectorize
 JOBS       ?= $(shell nproc)
 
 .PHONY: top-all top-random top-targets top-acq top-falselock top-ber top-jitter top-recovery model-yardstick
