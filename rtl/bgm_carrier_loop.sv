@@ -327,6 +327,7 @@ module bgm_carrier_loop
   localparam int RESID_W = FREQ_EXT_W - RESID_DROP;
   localparam int AGE_W = 15;
   localparam int MIN_SHIFT = 2;  // below 2 the delayed leak does not decay
+  localparam int RESTART_LAG = 5;  // corrections from a verdict in warm-up to its restart
 
   typedef logic signed [RESID_W-1:0] resid_t;
   typedef logic signed [PHASE_W-1:0] loop_phase_t;
@@ -374,16 +375,34 @@ module bgm_carrier_loop
     return a < b ? a : b;
   endfunction
 
-  logic [  AGE_W-1:0] age_r;
-  logic [  AGE_W-1:0] age_nxt;
+  logic [AGE_W-1:0] age_r;
+  logic [AGE_W-1:0] age_nxt;
   logic [SHIFT_W-1:0] warm_r;  // age_shift(age_r)
   logic [SHIFT_W-1:0] resid_warm_r;
   logic [SHIFT_W-1:0] loop_warm_r;
 
+  // Warm-up restart
+  // A transient soon after a restart would stay in the reference slope for as long as the time
+  // constant grows, so an excessive verdict in that time restarts the references RESTART_LAG
+  // corrections later. Counting the corrections still in the stages picks that verdict at any
+  // sample spacing.
+  logic [RESTART_LAG-1:0] young_hist_r;  // newest in bit 0
+  logic [2:0] in_flight;
+  logic restart;
+  logic track_eff;
+
+  if (RESTART_LAG < 5) begin : g_restart_check
+    $error("RESTART_LAG must cover the four stages from the age to the verdict history");
+  end
+
+  assign in_flight = 3'(valid_r[3]) + 3'(valid_r[4]) + 3'(valid_r[5]) + 3'(valid_r[6]);
+  assign restart   = young_hist_r[3'(RESTART_LAG-1)-in_flight];
+  assign track_eff = corr_track_r && !restart;
+
   always_comb begin
     age_nxt = age_r;
     if (valid_r[2]) begin
-      if (!corr_track_r) age_nxt = '0;
+      if (!track_eff) age_nxt = '0;
       else if (age_r != '1) age_nxt = age_r + 1'b1;
     end
   end
@@ -409,7 +428,7 @@ module bgm_carrier_loop
       resid_r <= '0;
       resid_inc_r <= '0;
     end else if (valid_r[2]) begin
-      if (corr_track_r) begin
+      if (track_eff) begin
         resid_r <= resid_r + resid_inc_r;
         resid_inc_r <= resid_t'(exc_freq_r >>> RESID_DROP) - (resid_r >>> min_shift(
             freq_shift, warm_r
@@ -423,7 +442,7 @@ module bgm_carrier_loop
 
   always_ff @(posedge i_clk) begin
     resid_phase_r <= exc_phase_r;
-    resid_track_r <= corr_track_r;
+    resid_track_r <= track_eff;
     resid_warm_r  <= warm_r;
   end
 
@@ -459,11 +478,20 @@ module bgm_carrier_loop
   // Threshold
   cmp_t limit;
   logic exceed_r;
+  logic dev_young_r;
+  logic young_r;
 
   assign limit = cmp_t'({1'b0, thresh, 16'h0});
 
   always_ff @(posedge i_clk) begin
+    dev_young_r <= loop_track_r && loop_warm_r < dev_shift;
+    young_r <= dev_young_r;
     exceed_r <= cmp_t'(dev_r) > limit || cmp_t'(dev_r) < -limit;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) young_hist_r <= '0;
+    else if (valid_r[6]) young_hist_r <= {young_hist_r[RESTART_LAG-2:0], exceed_r && young_r};
   end
 
   // Lag FIFO and hold
@@ -528,6 +556,9 @@ module bgm_carrier_loop
   a_lag_not_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       valid_r[6] |-> lag_fill < (LAG_AW + 1)'(EXC_LAG));
+  a_restart_clears_age :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      valid_r[2] && restart |=> age_r == '0);
   a_warm_follows_age :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) warm_r == age_shift(age_r));
   // Reload entries in the delay line. The active gains must not change while one is waiting.

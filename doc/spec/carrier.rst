@@ -524,6 +524,27 @@ then start from the mean loop frequency since the restart and not from its first
   n when any correction from n − 271 to n − 16 was excessive, which holds the flag for 256 samples
   (64 bits) after the last one. Reset and ``i_clear`` prime the FIFO again and drop the hold.
 
+The growing time constant has a price. A transient in the loop frequency soon after a restart enters
+the reference slope with a weight of about 1/n, and τ grows as fast as that weight falls, so the
+deviation it leaves does not decay until the shift stops growing, and then only with τ. In
+``make top-corner_commit_rate_change_4m`` the delivery pass after the rate change starts on such a
+stretch. The loop frequency rose by 1.7 kHz and came back within 250 µs at 2 Mbit/s, and the flag
+stayed on for more than two frames after the loop had settled. The references therefore restart once
+more when a correction is excessive during this warm-up.
+
+* Correction m is young when bitlen(n[m]) < ``exc_shift``, that is while its shift still grows. If
+  correction m is young and excessive, correction m + 5 is treated as a restart (E, D, a, b and n
+  cleared, as in mode 0). The excessive verdicts still flag their samples as usual. The verdicts of
+  corrections m + 1 to m + 4, made before the restart, can each restart once more, so a warm-up
+  excess restarts the references up to five times in a row.
+* The offset of five corrections is the pipeline depth from the reference age to the verdict. The
+  unit keeps the young verdicts of the last five corrections and takes the one five corrections
+  back, whatever the number of samples still in the pipeline, so the restart does not depend on the
+  sample spacing.
+* A slip after the shift has stopped growing keeps the flag for as long as the deviation lasts. A
+  slip in warm-up is flagged from its first excessive verdict for the hold time (64 bits), and again
+  whenever the restarted references are exceeded.
+
 Software sets both fields from the track bandwidth:
 
    ``exc_shift`` = min(14, ceil(log2(20 / B_L·T))),   ``exc_thresh`` = 0x1B00 (38°)
@@ -652,6 +673,12 @@ bit-true NumPy model in ``carrier_model.py``, written from this section.
      - 20,000
      - third order, B_L·T = 0.005, ramp path on
      - the same, peak deviation 17°
+   * - 1 Mbit/s at 20 dB, 150 bits of pull-in, then a carrier 1.6 kHz high for the first 150 bits
+       of track (the channel phase moves by 86°)
+     - 16,000
+     - pull-in gains (B_L·T = 0.008, ζ = 1) in mode 0, then B_L·T = 0.005 in track
+     - the transient is flagged (129 bits before bit 800) and nothing is flagged from bit 800 on.
+       The model without the warm-up restart flags 2,585 bits after bit 800.
    * - 1 Mbit/s case at 30 dB: 37° phase error, 2 Hz residual, −3 kHz/s ramp
      - 16,000
      - pull-in gains (B_L·T = 0.008, ζ = 1) and mode 0 for 150 bits, then B_L·T = 0.005 in track

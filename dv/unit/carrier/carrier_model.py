@@ -9,6 +9,7 @@ EXC_HOLD = 256
 EXC_LAG = 16
 EXC_AGE_MAX = (1 << 15) - 1  # samples since a restart, saturating
 EXC_MIN_SHIFT = 2
+EXC_RESTART_LAG = 5  # corrections from an excessive verdict in warm-up to the restart it causes
 FREQ_FRAC_W = 24
 RESID_DROP = 16  # F_ext fraction bits the excursion residual leaves out
 RESID_W = 56 - RESID_DROP
@@ -36,7 +37,8 @@ class Excursion:
     """Loop-driven phase against its slow reference, with the lag FIFO and the hold count. The
     ramp word counts as part of the NCO's prediction."""
 
-    def __init__(self):
+    def __init__(self, restart=True):
+        self.restart = restart  # False gives the detector without the warm-up restart
         self.clear()
 
     def clear(self):
@@ -46,6 +48,7 @@ class Excursion:
         self.dev_inc = 0
         self.age = 0  # track-mode samples since the last restart
         self.lag = [False] * EXC_LAG
+        self.young = [False] * EXC_RESTART_LAG  # excessive verdicts in warm-up, oldest first
         self.hold = 0
         self.devs = []  # deviation after every sample, for the generator's own checks
 
@@ -61,12 +64,19 @@ class Excursion:
 
     def update(self, corr, track, shift, thresh):
         phase, dfreq, _ = corr
+        # An excessive verdict while the time constant still grows restarts the references
+        # EXC_RESTART_LAG corrections later.
+        if self.restart and self.young[0]:
+            track = False
+        young = False
         if not track:
             self.resid = self.resid_inc = self.dev = self.dev_inc = 0
             self.age = 0
         else:
             # the time constant grows with the age of the references up to 2^shift
-            shift = min(shift, max(EXC_MIN_SHIFT, self.age.bit_length()))
+            warm = max(EXC_MIN_SHIFT, self.age.bit_length())
+            young = warm < shift
+            shift = min(shift, warm)
             self.age = min(self.age + 1, EXC_AGE_MAX)
             self.resid, self.resid_inc = (wrap(self.resid + self.resid_inc, RESID_W),
                                           wrap((dfreq >> RESID_DROP) - (self.resid >> shift), RESID_W))
@@ -74,7 +84,9 @@ class Excursion:
             self.dev, self.dev_inc = (wrap(self.dev + self.dev_inc, 32),
                                       wrap(loop_step - (self.dev >> shift), 32))
         self.devs.append(self.dev)
-        self.lag.append(abs(self.dev) > thresh << 16)
+        excessive = abs(self.dev) > thresh << 16
+        self.lag.append(excessive)
+        self.young = self.young[1:] + [excessive and young]
 
 
 class Config:

@@ -260,6 +260,7 @@ def closed_loop(out, rng):
     ramp_loop(out, rng, cfg)
     drift_loops(out, np.random.default_rng(SEED + 2), cfg)
     doppler_loop(out, np.random.default_rng(SEED + 3), cfg)
+    restart_loop(out, np.random.default_rng(SEED + 6), cfg)
     parity_loop(out, np.random.default_rng(SEED + 4), cfg)
     pull_loops(out, np.random.default_rng(SEED + 5), cfg)
 
@@ -388,6 +389,54 @@ def doppler_loop(out, rng, cfg_loop):
     print(f"loop_doppler: peak deviation {peak_degrees(devs, 0, DOPPLER_BITS):.1f} deg after the "
           f"switch to track at bit {DOPPLER_PULL_BITS}, {flagged} flagged samples")
     assert flagged == 0, "excursion detector flags the settling loop after pull-in"
+
+
+RESTART_PULL_BITS = 150
+RESTART_PULSE_BITS = 150
+RESTART_PULSE = 1.6e3 / 4e6  # carrier pulse right after the restart, cycles per sample
+RESTART_QUIET_BITS = 800  # no flag from here on
+RESTART_BITS = 4000
+
+
+def restart_loop(out, rng, cfg_loop):
+    """A loop disturbed right after the references restart, as in a delivery pass that starts
+    on a transient. The carrier runs 1.6 kHz high at 1 Mbit/s for the first 150 bits of track,
+    which moves the channel phase by 86 degrees. That stretch must be flagged, and nothing from
+    bit 800 on, because the loop has long settled. Without the warm-up restart the transient
+    stays in the reference slope while the time constant grows, and the flag lasts past bit
+    3,000."""
+    kp_pull, ki_pull = lg.design(lg.PULL_BL_T, lg.EVERY_SLOPE * KD_CLEAN, per_bit=False,
+                                 zeta=lg.PULL_ZETA)
+    kp, ki = lg.design(0.005, KD_CLEAN)
+    cfg = cm.Config(cfg_loop.taps, lg.to_gain(kp_pull), lg.to_gain(ki_pull), lg.to_gain(kp),
+                    lg.to_gain(ki), (0, 0), 0, 6, cfg_loop.lock_on, cfg_loop.lock_off, EXC_THRESH, EXC_SHIFT)
+    write_cfg(os.path.join(out, "cfg_restart.txt"), cfg)
+    _, x = gm.gmsk(RESTART_BITS, rng, 20.0)
+    n = x.size
+    smp = np.arange(n)
+    start = RESTART_PULL_BITS * gm.SPS
+    pulse = np.clip(smp - start, 0, RESTART_PULSE_BITS * gm.SPS)
+    channel = 0.3 + 2 * np.pi * (DOPPLER_OFFSET * smp + RESTART_PULSE * pulse)
+    x = x * np.exp(1j * channel) * AMP_CLEAN
+    xi = np.round(x.real).astype(int)
+    xq = np.round(x.imag).astype(int)
+    flags = strobes(n)
+    mode = np.ones(n, int)
+    mode[:start] = 0
+    gear = mode.copy()
+    phases, out_flags, _, devs = lm.run_closed(cfg, xi, xq, flags, mode, gear)
+    write_loop(os.path.join(out, "loop_restart.txt"), xi, xq, flags, phases, out_flags, mode, gear)
+    early = flagged_bits(out_flags, RESTART_PULL_BITS, RESTART_QUIET_BITS)
+    late = flagged_bits(out_flags, RESTART_QUIET_BITS, RESTART_BITS)
+
+    # the same run through a detector that never restarts in warm-up
+    _, plain_flags, _, _ = lm.run_closed(cfg, xi, xq, flags, mode, gear, restart=False)
+    plain_late = flagged_bits(plain_flags, RESTART_QUIET_BITS, RESTART_BITS)
+    print(f"loop_restart: {early} flagged bits up to bit {RESTART_QUIET_BITS} and {late} after, "
+          f"peak deviation {peak_degrees(devs, RESTART_QUIET_BITS, RESTART_BITS):.1f} deg after; "
+          f"without the warm-up restart {plain_late} flagged bits after")
+    assert early > 0 and late == 0, "transient after the restart not flagged, or flagged too long"
+    assert plain_late > 0, "run does not show the transient held in the reference"
 
 
 PARITY_BITS = 2400

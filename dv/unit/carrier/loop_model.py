@@ -37,14 +37,16 @@ def derotate(xi, xq, phase):
     return int(math.floor(xi * c + xq * s + 0.5)), int(math.floor(-xi * s + xq * c + 0.5))
 
 
-def run_closed(cfg, xi, xq, flags, mode=None, gear=None, locks=None):
+def run_closed(cfg, xi, xq, flags, mode=None, gear=None, locks=None, restart=True):
     """Returns the NCO phase used for each sample, the model's C0 flags, the NCO and the
     excursion deviation after each sample. mode and gear default to track. A list passed as
-    locks collects the lock level after every strobe."""
+    locks collects the lock level after every strobe. restart=False leaves out the excursion
+    detector's warm-up restart."""
     n_smp = len(xi)
     mode = np.ones(n_smp, int) if mode is None else mode
     gear = np.ones(n_smp, int) if gear is None else gear
     car = cm.Carrier(cfg)
+    car.exc = cm.Excursion(restart)
     nco = Nco()
     phases = np.zeros(n_smp, np.int64)
     out_flags = np.zeros(n_smp, np.int64)

@@ -553,7 +553,16 @@ module tb_carrier;
     run_loop("loop_doppler.txt");
     if (exc_samples != 0) $fatal(1, "excursion flagged on the loop settling after pull-in");
 
+    // A carrier pulse right after the restart must be flagged, and nothing from bit 800 on
+    exc_from = 4 * 800;
+    read_cfg(3, "cfg_restart.txt");
+    run_loop("loop_restart.txt");
+    if (exc_bits[0] == 0) $fatal(1, "transient right after the restart not flagged");
+    if (exc_samples != 0) $fatal(1, "excursion still flagged 650 bits after the transient");
+    $display("transient after the restart: %0d flagged bits before bit 600", exc_bits[0]);
+
     // 5 dB pull-in settling with the arms swapped, so the parity has to move
+    exc_from = 0;
     read_cfg(3, "cfg_parity.txt");
     run_loop("loop_parity.txt");
     if (parity_bits == 0 || !loop_lock) $fatal(1, "arm parity or lock not reached at 5 dB");
