@@ -330,7 +330,7 @@ Error handling
    * - Loss of lock
      - lock detectors
      - HOLD, flag bits, count, interrupt
-   * - Dropout or fade
+   * - Dropout, or a fade that is fast or leaves less than about 5 dB Eb/N0
      - detector quality flag, lock detectors
      - Flag frames, HOLD if lock drops
    * - False lock

@@ -139,6 +139,23 @@ Bits pass a 32-bit delay. Output bit k gets ``flags.lowq`` when any bit from k�
 quality, so the flag covers the whole fade, its onset and 16 bits after it. The first 32 bits after
 reset or ``i_clear`` fill the delay and come out when later bits arrive.
 
+The detector sees the signal after the AGC, so a fade counts only as far as the AGC has not taken it
+out. The AGC follows with a time constant of about 256 samples, 32 to 64 bits. A dropout, and a fade
+that is deep and faster than that, drops F far below M and is flagged. A slower fade is followed by the AGC, which keeps the
+total power at its target, so what reaches the detector is the lower share of the signal in that
+power. The mean amplitude falls with the square root of that share. With the signal well above the
+noise before the fade, the ratio reaches 0.6 when the signal is about 35 % of the power, which is
+−2.7 dB per sample, or an Eb/N0 of about 3 dB at 4 samples per bit and 6 dB at 8 at the AGC. A fade
+slower than the 2^``ebn0_shift``-bit reference needs less still, because M follows it too.
+
+A fade is therefore flagged when it is fast or when it takes the link down to the lowest Eb/N0 the link
+is specified for (5 dB). A slow fade that leaves more is not a dropout and is not flagged. Its bits
+are as good as those of a steady signal at the same Eb/N0, and flagging them would throw away frames
+that the decoder can use. For example, at 68.9 Mbit/s (5.2 samples per bit, D = 1) a 12 dB fade
+with 10 µs ramps (689 bits each) on a 21.4 dB signal leaves 9.4 dB. The signal share falls from 96 %
+to 62 %, which leaves F/M at about 0.8, so the bits are not flagged. In ``make top-random-6``
+frame 33 spans the onset of this fade and comes out good with every bit right.
+
 Latency
 ^^^^^^^
 
