@@ -21,8 +21,7 @@ module bgm_timing_lock
 
   localparam int ACC_W = 40;
   localparam int RED_W = 18;  // accumulators are reduced to this width before the products
-  localparam int PROD_W = 2 * RED_W;
-  localparam int CMP_W = PROD_W + 10;
+  localparam int CMP_W = 48;
   localparam logic signed [9:0] INV_SQRT2 = 10'sd181;  // 1/sqrt(2) in Q1.8
 
   typedef logic signed [ACC_W-1:0] acc_t;
@@ -217,26 +216,52 @@ module bgm_timing_lock
     end
   end
 
-  // REDUCE AND MULTIPLY
+  // REDUCE
   // The sums grow with the window, so they are shifted down by the window length before the
-  // products. A window boundary sample starts the next window.
+  // products. A window boundary sample starts the next window. The lines are carried as their sum
+  // S = U + L and difference D = U - L of the reduced sums, because abs(S)^2 + abs(D)^2 is twice the
+  // line power and abs(S)^2 - abs(D)^2 is four times Re{U conj(L)}. Four squares then replace four
+  // squares and two products.
   localparam int PIPE = 5;
+  localparam int SQ_W = RED_W + 1;
+  localparam int POW_W = 2 * SQ_W;
+  localparam int STRENGTH_W = $clog2((STRENGTH_ON > STRENGTH_OFF ? STRENGTH_ON : STRENGTH_OFF) + 1);
+
+  typedef logic signed [RED_W-1:0] red_t;
+  typedef logic signed [SQ_W-1:0] line_t;
+
+  function automatic logic [POW_W-1:0] square(input line_t value);
+    logic negative;
+    logic [SQ_W-2:0] size;
+    logic [POW_W-1:0] sum;
+    // A negative value is squared as its complement c = -value - 1, so (c + 1)^2 = c^2 + 2c + 1
+    // and no carry chain is needed before the partial products.
+    negative = value[SQ_W-1];
+    size = negative ? ~value[SQ_W-2:0] : value[SQ_W-2:0];
+    sum = negative ? POW_W'({size, 1'b1}) : '0;
+    for (int k = 0; k < SQ_W - 1; k++) begin
+      sum = sum + ((POW_W'({size >> (k + 1), 2'b01}) & {POW_W{size[k]}}) << (2 * k));
+    end
+    return sum;
+  endfunction
+
   logic [PIPE-1:0] pipe_r;
-  logic signed [RED_W-1:0] up_re_red_r;
-  logic signed [RED_W-1:0] up_im_red_r;
-  logic signed [RED_W-1:0] low_re_red_r;
-  logic signed [RED_W-1:0] low_im_red_r;
-  logic signed [RED_W-1:0] mag_red_r;
-  logic signed [PROD_W-1:0] cross_re_r;
-  logic signed [PROD_W-1:0] cross_im_r;
-  logic signed [PROD_W-1:0] up_pow_re_r;
-  logic signed [PROD_W-1:0] up_pow_im_r;
-  logic signed [PROD_W-1:0] low_pow_re_r;
-  logic signed [PROD_W-1:0] low_pow_im_r;
-  logic signed [PROD_W-1:0] mag_pow_r;
   logic [4:0] reduce;
+  red_t up_re_red;
+  red_t up_im_red;
+  red_t low_re_red;
+  red_t low_im_red;
+  line_t sum_re_r;
+  line_t sum_im_r;
+  line_t dif_re_r;
+  line_t dif_im_r;
+  line_t mag_red_r;
 
   assign reduce = 5'(i_cfg.window) + 5'd2;
+  assign up_re_red = RED_W'(up_re_r >>> reduce);
+  assign up_im_red = RED_W'(up_im_r >>> reduce);
+  assign low_re_red = RED_W'(low_re_r >>> reduce);
+  assign low_im_red = RED_W'(low_im_r >>> reduce);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -248,63 +273,68 @@ module bgm_timing_lock
 
   always_ff @(posedge i_clk) begin
     if (done) begin
-      up_re_red_r  <= RED_W'(up_re_r >>> reduce);
-      up_im_red_r  <= RED_W'(up_im_r >>> reduce);
-      low_re_red_r <= RED_W'(low_re_r >>> reduce);
-      low_im_red_r <= RED_W'(low_im_r >>> reduce);
-      mag_red_r    <= RED_W'(mag_acc_r >>> reduce);
+      sum_re_r  <= SQ_W'(up_re_red) + SQ_W'(low_re_red);
+      sum_im_r  <= SQ_W'(up_im_red) + SQ_W'(low_im_red);
+      dif_re_r  <= SQ_W'(up_re_red) - SQ_W'(low_re_red);
+      dif_im_r  <= SQ_W'(up_im_red) - SQ_W'(low_im_red);
+      mag_red_r <= SQ_W'(RED_W'(mag_acc_r >>> reduce));
     end
-    cross_re_r   <= up_re_red_r * low_re_red_r;
-    cross_im_r   <= up_im_red_r * low_im_red_r;
-    up_pow_re_r  <= up_re_red_r * up_re_red_r;
-    up_pow_im_r  <= up_im_red_r * up_im_red_r;
-    low_pow_re_r <= low_re_red_r * low_re_red_r;
-    low_pow_im_r <= low_im_red_r * low_im_red_r;
-    mag_pow_r    <= mag_red_r * mag_red_r;
+  end
+
+  // SQUARES
+  logic [POW_W-1:0] sum_re_sq_r;
+  logic [POW_W-1:0] sum_im_sq_r;
+  logic [POW_W-1:0] dif_re_sq_r;
+  logic [POW_W-1:0] dif_im_sq_r;
+  logic [POW_W-1:0] mag_sq_r;
+
+  always_ff @(posedge i_clk) begin
+    sum_re_sq_r <= square(sum_re_r);
+    sum_im_sq_r <= square(sum_im_r);
+    dif_re_sq_r <= square(dif_re_r);
+    dif_im_sq_r <= square(dif_im_r);
+    mag_sq_r    <= square(mag_red_r);
   end
 
   // SUMS
-  logic signed [CMP_W-1:0] line_cross_r;
-  logic signed [CMP_W-1:0] up_power_r;
-  logic signed [CMP_W-1:0] low_power_r;
+  logic signed [CMP_W-1:0] sum_power_r;
+  logic signed [CMP_W-1:0] dif_power_r;
   logic signed [CMP_W-1:0] mag_scaled_r;
 
   always_ff @(posedge i_clk) begin
-    line_cross_r <= (CMP_W'(cross_re_r) + CMP_W'(cross_im_r)) <<< 9;
-    up_power_r   <= CMP_W'(up_pow_re_r) + CMP_W'(up_pow_im_r);
-    low_power_r  <= CMP_W'(low_pow_re_r) + CMP_W'(low_pow_im_r);
-    mag_scaled_r <= CMP_W'(mag_pow_r) >>> reduce;
-  end
-
-  logic signed [CMP_W-1:0] line_cross_d_r;
-  logic signed [CMP_W-1:0] power_r;
-  logic signed [CMP_W-1:0] strong_on_level_r;
-  logic signed [CMP_W-1:0] strong_off_level_r;
-
-  always_ff @(posedge i_clk) begin
-    line_cross_d_r     <= line_cross_r;
-    power_r            <= up_power_r + low_power_r;
-    strong_on_level_r  <= mag_scaled_r * CMP_W'(2 * STRENGTH_ON);
-    strong_off_level_r <= mag_scaled_r * CMP_W'(2 * STRENGTH_OFF);
+    sum_power_r  <= CMP_W'(sum_re_sq_r) + CMP_W'(sum_im_sq_r);
+    dif_power_r  <= CMP_W'(dif_re_sq_r) + CMP_W'(dif_im_sq_r);
+    mag_scaled_r <= CMP_W'(mag_sq_r) >>> reduce;
   end
 
   // LEVELS
   // The phase test uses 256 * Re{U conj(L)} / ((|U|^2 + |L|^2) / 2), the cosine of the strobe's
   // phase against the line. The strength test compares N * (|U|^2 + |L|^2) / 2 with the square of
   // the summed abs(r), which stays near 1.55 on noise whatever the window and grows with N on a
-  // signal.
-  logic signed [CMP_W-1:0] line_cross_dd_r;
-  logic signed [CMP_W-1:0] on_level_r;
-  logic signed [CMP_W-1:0] off_level_r;
-  logic strong_on_r;
-  logic strong_off_r;
+  // signal. Both tests are made on twice the line power. Only the threshold of the current lock level is
+  // formed, which is safe because a window ends at least four clocks after the one before.
+  logic signed [CMP_W-1:0] cross_r;  // 4 Re{U conj(L)}
+  logic signed [CMP_W-1:0] power_r;  // |U|^2 + |L|^2
+  logic signed [CMP_W-1:0] strong_level_r;
+  logic signed [CMP_W-1:0] cross_d_r;
+  logic signed [CMP_W-1:0] level_r;
+  logic strong_r;
+  logic [7:0] threshold;
+  logic [STRENGTH_W-1:0] strength;
+
+  assign threshold = o_lock ? i_cfg.off : i_cfg.on;
+  assign strength  = o_lock ? STRENGTH_W'(STRENGTH_OFF) : STRENGTH_W'(STRENGTH_ON);
 
   always_ff @(posedge i_clk) begin
-    line_cross_dd_r <= line_cross_d_r;
-    on_level_r      <= power_r * $signed({1'b0, i_cfg.on});
-    off_level_r     <= power_r * $signed({1'b0, i_cfg.off});
-    strong_on_r     <= power_r >= strong_on_level_r;
-    strong_off_r    <= power_r >= strong_off_level_r;
+    cross_r        <= sum_power_r - dif_power_r;
+    power_r        <= sum_power_r + dif_power_r;
+    strong_level_r <= mag_scaled_r * CMP_W'(4 * strength);
+  end
+
+  always_ff @(posedge i_clk) begin
+    cross_d_r <= cross_r;
+    level_r   <= power_r * $signed({1'b0, threshold});
+    strong_r  <= power_r >= strong_level_r;
   end
 
   // DECISION
@@ -312,15 +342,15 @@ module bgm_timing_lock
     if (!i_rst_n || i_clear) begin
       o_lock <= 1'b0;
     end else if (pipe_r[PIPE-1]) begin
-      if (o_lock) begin
-        o_lock <= line_cross_dd_r >= off_level_r && strong_off_r;
-      end else begin
-        o_lock <= line_cross_dd_r >= on_level_r && strong_on_r;
-      end
+      o_lock <= (cross_d_r <<< 8) >= level_r && strong_r;
     end
   end
 
 `ifndef SYNTHESIS
+  // The threshold of the level that the decision will test is chosen one clock before it.
+  a_window_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) done |-> pipe_r[2:0] == '0);
+
   a_bits_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) bits_r <= last || $changed(
       i_cfg
