@@ -23,7 +23,8 @@ module bgm_ted
   localparam int SQ_SHIFT = 15;  // squared sample scaled back to 16 bits
   localparam int ERR_SHIFT = 8;
   localparam int R_W = 16;
-  localparam int HIST = 5;
+  localparam int HIST = 4;  // squared samples kept before the newest
+  localparam int TERM_LEN = HIST + 1;
   localparam int LAT = 6;
   localparam int SPB = 4;  // samples per bit
   // A squared sample with |re| + |im| this large comes from a C0 output at about twice its normal
@@ -37,7 +38,7 @@ module bgm_ted
 
   // VALID AND FLAG PIPE
   logic [LAT-1:0] valid_r;
-  logic [2:0] strobe_r;
+  logic [1:0] strobe_r;
   logic [LAT-1:0] settle_r;
   logic [LAT-1:0] rewind_r;
   logic [1:0] ovr_r;
@@ -52,7 +53,7 @@ module bgm_ted
   end
 
   always_ff @(posedge i_clk) begin
-    strobe_r <= {strobe_r[1:0], i_smp.flags.strobe};
+    strobe_r <= {strobe_r[0], i_smp.flags.strobe};
     settle_r <= {settle_r[LAT-2:0], i_smp.flags.settle};
     rewind_r <= {rewind_r[LAT-2:0], i_smp.flags.rewind};
     ovr_r    <= {ovr_r[0], i_smp.flags.ovr};
@@ -67,9 +68,24 @@ module bgm_ted
   logic signed [2*BB_W+1:0] sq_im;
   sq_t sq_r;
 
+  // A negative value is squared as its complement c = -value - 1, so (c + 1)^2 = c^2 + 2c + 1
+  // and no carry chain is needed before the partial products.
+  function automatic logic [2*BB_W-1:0] square(input logic signed [BB_W-1:0] value);
+    logic negative;
+    logic [BB_W-2:0] size;
+    logic [2*BB_W-1:0] sum;
+    negative = value[BB_W-1];
+    size = negative ? ~value[BB_W-2:0] : value[BB_W-2:0];
+    sum = negative ? (2 * BB_W)'({size, 1'b1}) : '0;
+    for (int k = 0; k < BB_W - 1; k++) begin
+      sum = sum + (((2 * BB_W)'({size >> (k + 1), 2'b01}) & {(2 * BB_W) {size[k]}}) << (2 * k));
+    end
+    return sum;
+  endfunction
+
   always_ff @(posedge i_clk) begin
-    ii_r <= i_smp.i * i_smp.i;
-    qq_r <= i_smp.q * i_smp.q;
+    ii_r <= square(i_smp.i);
+    qq_r <= square(i_smp.q);
     iq_r <= i_smp.i * i_smp.q;
   end
 
@@ -125,14 +141,13 @@ module bgm_ted
   logic hot;
   logic [2:0] fill_r;
   logic [2:0] fill_nxt;
-  logic ready;
 
   always_comb begin
     fill_nxt = fill_r;
     if (valid_r[1]) begin
       if (rewind_r[1]) begin
         fill_nxt = 3'd1;
-      end else if (fill_r != 3'(HIST)) begin
+      end else if (fill_r != 3'(TERM_LEN)) begin
         fill_nxt = fill_r + 3'd1;
       end
     end
@@ -156,7 +171,6 @@ module bgm_ted
     end
   end
 
-  assign ready = (fill_r == 3'(HIST));
   assign mag_re = sq_r.re[R_W-1] ? -(R_W + 1)'(sq_r.re) : (R_W + 1)'(sq_r.re);
   assign mag_im = sq_r.im[R_W-1] ? -(R_W + 1)'(sq_r.im) : (R_W + 1)'(sq_r.im);
   assign hot = (R_W + 2)'(mag_re) + (R_W + 2)'(mag_im) >= (R_W + 2)'(HOT_LEVEL);
@@ -164,89 +178,30 @@ module bgm_ted
   // GARDNER TERMS
   // A term that touches a clipped or overdriven sample is set to zero. The AGC overshoots at a
   // signal onset, and the error grows with the fourth power of the level, so a few such terms
-  // would drive the average to full scale in one direction.
+  // would drive the average to full scale in one direction. The operands are taken from the
+  // history as the strobe sample enters it and are kept for the two products of the term.
   logic clipped;
+  logic term_load;
   logic signed [R_W:0] diff_re_r;
   logic signed [R_W:0] diff_im_r;
   sq_t mid_r;
   logic use_r;
+  logic use_c_r;
 
-  assign clipped = hist_ovr_r[0] || hist_ovr_r[2] || hist_ovr_r[4];
-
-  always_ff @(posedge i_clk) begin
-    diff_re_r <= (R_W + 1)'(hist_r[0].re) - (R_W + 1)'(hist_r[4].re);
-    diff_im_r <= (R_W + 1)'(hist_r[0].im) - (R_W + 1)'(hist_r[4].im);
-    mid_r <= clipped ? '0 : hist_r[2];
-    use_r <= ready && strobe_r[2];
-  end
-
-  logic signed [2*R_W:0] err_re_r;
-  logic signed [2*R_W:0] err_im_r;
-  logic use_d_r;
+  assign clipped   = ovr_r[1] || hot || hist_ovr_r[1] || hist_ovr_r[3];
+  assign term_load = valid_r[1] && strobe_r[1];
 
   always_ff @(posedge i_clk) begin
-    err_re_r <= mid_r.re * diff_re_r;
-    err_im_r <= mid_r.im * diff_im_r;
-    use_d_r  <= use_r;
-  end
-
-  // ERROR AND METRIC OUTPUT
-  // g is not clipped before the average. At the AGC target a 16-bit clip hits most bits, and the
-  // clipped pattern noise turns the S-curve over, so only e is saturated.
-  localparam int G_W = 2 * R_W + 2 - ERR_SHIFT;
-  logic signed [2*R_W+1:0] err_sum;
-
-  assign err_sum = (2 * R_W + 2)'(err_re_r) + (2 * R_W + 2)'(err_im_r);
-
-  // SELF-NOISE SMOOTHING
-  // The square-law error carries strong pattern noise with a zero at DC, so it is averaged
-  // over the last eight bits before the loop filter, which removes most of it.
-  localparam int AVG_LEN = 8;
-  localparam int AVG_W = G_W + $clog2(AVG_LEN);
-  logic signed [G_W-1:0] err_now;
-  logic signed [G_W-1:0] err_now_r;
-  logic use_e_r;
-  logic signed [G_W-1:0] err_hist_r[AVG_LEN];
-  logic signed [AVG_W-1:0] err_acc_r;
-  logic signed [AVG_W-1:0] err_acc_nxt;
-  logic signed [AVG_W-1:0] err_avg;
-  logic restart_r;
-
-  assign err_now = G_W'(err_sum >>> ERR_SHIFT);
-
-  always_ff @(posedge i_clk) begin
-    err_now_r <= err_now;
-    use_e_r   <= use_d_r;
-  end
-
-  assign err_acc_nxt = err_acc_r + AVG_W'(err_now_r) - AVG_W'(err_hist_r[AVG_LEN-1]);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      restart_r <= 1'b1;
-    end else if (valid_r[LAT-1] && rewind_r[LAT-1]) begin
-      restart_r <= 1'b1;
-    end else if (use_e_r && valid_r[LAT-1]) begin
-      restart_r <= 1'b0;
+    if (term_load) begin
+      diff_re_r <= (R_W + 1)'(sq_r.re) - (R_W + 1)'(hist_r[3].re);
+      diff_im_r <= (R_W + 1)'(sq_r.im) - (R_W + 1)'(hist_r[3].im);
+      mid_r <= clipped ? '0 : hist_r[1];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (use_e_r && valid_r[LAT-1]) begin
-      if (restart_r) begin
-        err_hist_r[0] <= err_now_r;
-        for (int k = 1; k < AVG_LEN; k++) begin
-          err_hist_r[k] <= '0;
-        end
-        err_acc_r <= AVG_W'(err_now_r);
-      end else begin
-        err_hist_r[0] <= err_now_r;
-        for (int k = 1; k < AVG_LEN; k++) begin
-          err_hist_r[k] <= err_hist_r[k-1];
-        end
-        err_acc_r <= err_acc_nxt;
-      end
-    end
+    use_r   <= (fill_nxt == 3'(TERM_LEN)) && strobe_r[1];
+    use_c_r <= use_r;
   end
 
   // ACTIVE-ARM HISTORY
@@ -322,16 +277,115 @@ module bgm_ted
     arm_mid_r  <= arm_bad ? '0 : arm_mid;
   end
 
-  logic signed [2*BB_W:0] arm_prod_r;
+  // SHARED PRODUCT
+  // The three products of a bit (active-arm term, then the real and imaginary parts of the
+  // square-law term) fall one, three and four clocks after the strobe sample enters. Strobes are
+  // at least four clocks apart, so one multiplier serves all three.
+  logic term_re_r;
+  logic term_im_r;
+  logic signed [BB_W:0] prod_diff;
+  logic signed [BB_W-1:0] prod_mid;
+  logic signed [2*BB_W:0] prod_r;
+  logic signed [2*R_W:0] err_re_r;
+  logic use_d_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      term_re_r <= 1'b0;
+      term_im_r <= 1'b0;
+    end else begin
+      term_re_r <= term_load;
+      term_im_r <= term_re_r;
+    end
+  end
+
+  always_comb begin
+    if (arm_use_r) begin
+      prod_diff = arm_diff_r;
+      prod_mid  = arm_mid_r;
+    end else if (term_im_r) begin
+      prod_diff = diff_im_r;
+      prod_mid  = mid_r.im;
+    end else begin
+      prod_diff = diff_re_r;
+      prod_mid  = mid_r.re;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    prod_r   <= prod_mid * prod_diff;
+    err_re_r <= prod_r;
+    use_d_r  <= use_c_r;
+  end
+
+  // ERROR AND METRIC OUTPUT
+  // g is not clipped before the average. At the AGC target a 16-bit clip hits most bits, and the
+  // clipped pattern noise turns the S-curve over, so only e is saturated.
+  localparam int G_W = 2 * R_W + 2 - ERR_SHIFT;
+  logic signed [2*R_W+1:0] err_sum;
+
+  assign err_sum = (2 * R_W + 2)'(err_re_r) + (2 * R_W + 2)'(prod_r);
+
+  // SELF-NOISE SMOOTHING
+  // The square-law error carries strong pattern noise with a zero at DC, so it is averaged
+  // over the last eight bits before the loop filter, which removes most of it.
+  localparam int AVG_LEN = 8;
+  localparam int AVG_W = G_W + $clog2(AVG_LEN);
+  logic signed [G_W-1:0] err_now;
+  logic signed [G_W-1:0] err_now_r;
+  logic use_e_r;
+  logic signed [G_W-1:0] err_hist_r[AVG_LEN];
+  logic signed [AVG_W-1:0] err_acc_r;
+  logic signed [AVG_W-1:0] err_acc_nxt;
+  logic signed [AVG_W-1:0] err_avg;
+  logic restart_r;
+
+  assign err_now = G_W'(err_sum >>> ERR_SHIFT);
+
+  always_ff @(posedge i_clk) begin
+    err_now_r <= err_now;
+    use_e_r   <= use_d_r;
+  end
+
+  assign err_acc_nxt = err_acc_r + AVG_W'(err_now_r) - AVG_W'(err_hist_r[AVG_LEN-1]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      restart_r <= 1'b1;
+    end else if (valid_r[LAT-1] && rewind_r[LAT-1]) begin
+      restart_r <= 1'b1;
+    end else if (use_e_r && valid_r[LAT-1]) begin
+      restart_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (use_e_r && valid_r[LAT-1]) begin
+      if (restart_r) begin
+        err_hist_r[0] <= err_now_r;
+        for (int k = 1; k < AVG_LEN; k++) begin
+          err_hist_r[k] <= '0;
+        end
+        err_acc_r <= AVG_W'(err_now_r);
+      end else begin
+        err_hist_r[0] <= err_now_r;
+        for (int k = 1; k < AVG_LEN; k++) begin
+          err_hist_r[k] <= err_hist_r[k-1];
+        end
+        err_acc_r <= err_acc_nxt;
+      end
+    end
+  end
+
+  // ACTIVE-ARM ERROR
   logic signed [2*BB_W:0] arm_scaled;
   logic arm_use_d_r;
   logic signed [15:0] arm_err_r;
   logic arm_use_e_r;
 
-  assign arm_scaled = arm_prod_r >>> ARM_SHIFT;
+  assign arm_scaled = prod_r >>> ARM_SHIFT;
 
   always_ff @(posedge i_clk) begin
-    arm_prod_r <= arm_mid_r * arm_diff_r;
     if (arm_scaled > (2 * BB_W + 1)'(32767)) begin
       arm_err_r <= 16'sd32767;
     end else if (arm_scaled < -(2 * BB_W + 1)'(32768)) begin
@@ -414,6 +468,10 @@ module bgm_ted
 `ifndef SYNTHESIS
   a_strobe_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_strobe |-> o_valid);
+
+  a_one_product :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      !(arm_use_r && (term_re_r || term_im_r)) && !(term_re_r && term_im_r));
 
   a_arm_use_on_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
