@@ -20,20 +20,21 @@ module bgm_timing_loop
 );
 
   localparam int RATIO_W = 16;  // UQ2.14 copy of the ratio for gain scaling
-  localparam int EFF_W = GAIN_MANT_W + RATIO_W;
-  localparam int PROD_W = 16 + EFF_W + 1;
+  localparam int SCALED_W = 16 + RATIO_W + 1;
+  localparam int PROD_W = 16 + GAIN_MANT_W + RATIO_W + 1;
   localparam int WIDE_W = PROD_W + 2;
   localparam logic signed [31:0] STEP_LIMIT = 32'sd1 <<< 29;  // half an input sample
 
   // GAIN SELECTION
   // Every stage below moves only on an output instant, so the delay from push to use counts
   // output samples and not clocks. The error is scaled by the Farrow ratio so that the gains are
-  // set in output samples and do not change with the decimation.
+  // set in output samples and do not change with the decimation. The ratio product is formed once
+  // for both gains, and each mantissa is applied after it.
   logic strobe_r;
   logic hold_r;
-  logic signed [15:0] err_r;
-  logic [EFF_W-1:0] kp_eff_r;
-  logic [EFF_W-1:0] ki_eff_r;
+  logic signed [SCALED_W-1:0] err_scaled_r;
+  logic [GAIN_MANT_W-1:0] kp_mant_r;
+  logic [GAIN_MANT_W-1:0] ki_mant_r;
   logic [GAIN_SHIFT_W-1:0] kp_shift_r;
   logic [GAIN_SHIFT_W-1:0] ki_shift_r;
   bgm_gain_t kp_sel;
@@ -52,12 +53,12 @@ module bgm_timing_loop
 
   always_ff @(posedge i_clk) begin
     if (i_issue) begin
-      hold_r     <= i_hold;
-      err_r      <= i_err;
-      kp_eff_r   <= kp_sel.mant * i_ratio;
-      ki_eff_r   <= ki_sel.mant * i_ratio;
-      kp_shift_r <= kp_sel.shift;
-      ki_shift_r <= ki_sel.shift;
+      hold_r       <= i_hold;
+      err_scaled_r <= i_err * $signed({1'b0, i_ratio});
+      kp_mant_r    <= kp_sel.mant;
+      ki_mant_r    <= ki_sel.mant;
+      kp_shift_r   <= kp_sel.shift;
+      ki_shift_r   <= ki_sel.shift;
     end
   end
 
@@ -81,8 +82,8 @@ module bgm_timing_loop
 
   always_ff @(posedge i_clk) begin
     if (i_issue) begin
-      prod_p_r     <= err_r * $signed({1'b0, kp_eff_r});
-      prod_i_r     <= err_r * $signed({1'b0, ki_eff_r});
+      prod_p_r     <= err_scaled_r * $signed({1'b0, kp_mant_r});
+      prod_i_r     <= err_scaled_r * $signed({1'b0, ki_mant_r});
       kp_shift_d_r <= kp_shift_r;
       ki_shift_d_r <= ki_shift_r;
     end
