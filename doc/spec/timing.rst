@@ -134,9 +134,10 @@ makes the gains count in output samples:
    Ki = Ki_mant·2^−(22 + Ki_shift) output samples per output sample per LSB of e
 
 An entry takes the pull-in or the track gains by its own detector flag, so each error is scaled by
-the gains designed for its detector. The first stage selects the gains and multiplies each mantissa
-by the ratio, the second multiplies by e, the third shifts, and the fourth negates and limits. The gains and the ratio are those held when the entry leaves the
-FIFO, four outputs before it is used.
+the gains designed for its detector. The first stage selects the gains and multiplies e by the
+ratio, the second multiplies that product by each mantissa, the third shifts, and the fourth negates
+and limits. The gains and the ratio are those held when the entry leaves the FIFO, four outputs
+before it is used.
 
 ``i_rate_reset`` zeroes ν at the next clock edge, and corrections used after that still add to it.
 The controller pulses it on entry to PULLIN, after the integrator has been held, so every entry then
@@ -157,6 +158,10 @@ known. The active-arm detector serves VERIFY, TRACK and HOLD. Both keep their hi
 square-law average running whichever is selected, and both have their zero at the C0 peak (in the
 NumPy replica of the unit test the two zeros agree within 0.0001 bit), so a change of detector steps
 neither ν nor the fraction.
+
+The three products of a bit (the active-arm term and the two parts of the square-law term) are made
+by one multiplier one, three and four clocks after the strobe sample enters. Strobes are at least
+four clocks apart, so the products never meet. The errors of other samples are not defined.
 
 Square-law detector
 """""""""""""""""""
@@ -369,7 +374,9 @@ signal's squared power is fixed, so on a signal λ grows in proportion to N. Loc
 and λ ≥ 6, and it is held while m ≥ off and λ ≥ 3. The strength levels are the parameters
 ``STRENGTH_ON`` and ``STRENGTH_OFF``. The sums are shifted down by window + 2 bits before the
 products, and the strength test is made as (abs(U)² + abs(L)²) ≥ 2·STRENGTH·A²/N on the reduced
-sums.
+sums. The RTL squares S = U + L and D = U − L of the reduced sums, since
+abs(S)² + abs(D)² = 2·(abs(U)² + abs(L)²) and abs(S)² − abs(D)² = 4·Re{U·conj(L)} hold exactly,
+and it forms only the levels of the test that the current lock state makes.
 
 A clean signal at the correct timing gives m = 250 and, at window 8, λ = 14.7. A strobe a quarter bit
 off gives m = 0 and half a bit off gives m = −250. We suggest window 8, on 192 and off 128.
