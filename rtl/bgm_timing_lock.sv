@@ -218,10 +218,10 @@ module bgm_timing_lock
 
   // REDUCE
   // The sums grow with the window, so they are shifted down by the window length before the
-  // products. A window boundary sample starts the next window. The lines are carried as their sum
-  // S = U + L and difference D = U - L of the reduced sums, because abs(S)^2 + abs(D)^2 is twice the
-  // line power and abs(S)^2 - abs(D)^2 is four times Re{U conj(L)}. Four squares then replace four
-  // squares and two products.
+  // products. A window boundary sample starts the next window. The lines are carried as their
+  // sum S = U + L and difference D = U - L of the reduced sums, because abs(S)^2 + abs(D)^2 is
+  // twice the line power and abs(S)^2 - abs(D)^2 is four times Re{U conj(L)}. Four squares then
+  // replace four squares and two products.
   localparam int PIPE = 5;
   localparam int SQ_W = RED_W + 1;
   localparam int POW_W = 2 * SQ_W;
@@ -311,8 +311,8 @@ module bgm_timing_lock
   // The phase test uses 256 * Re{U conj(L)} / ((|U|^2 + |L|^2) / 2), the cosine of the strobe's
   // phase against the line. The strength test compares N * (|U|^2 + |L|^2) / 2 with the square of
   // the summed abs(r), which stays near 1.55 on noise whatever the window and grows with N on a
-  // signal. Both tests are made on twice the line power. Only the threshold of the current lock level is
-  // formed, which is safe because a window ends at least four clocks after the one before.
+  // signal. Both tests are made on twice the line power. Only the threshold of the current level
+  // is formed, which is safe because a window ends at least four clocks after the one before.
   logic signed [CMP_W-1:0] cross_r;  // 4 Re{U conj(L)}
   logic signed [CMP_W-1:0] power_r;  // |U|^2 + |L|^2
   logic signed [CMP_W-1:0] strong_level_r;
