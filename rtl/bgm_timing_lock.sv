@@ -2,9 +2,8 @@
 module bgm_timing_lock
   import bgm_pkg::*;
 #(
-    // Line power against the energy of r, in units of its mean on noise alone (about 1.55)
-    parameter int STRENGTH_ON  = 6,
-    parameter int STRENGTH_OFF = 3
+    // Line power against the energy of r that sets lock, in units of its mean on noise (about 1.55)
+    parameter int STRENGTH_ON = 6
 ) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
@@ -225,7 +224,6 @@ module bgm_timing_lock
   localparam int PIPE = 5;
   localparam int SQ_W = RED_W + 1;
   localparam int POW_W = 2 * SQ_W;
-  localparam int STRENGTH_W = $clog2((STRENGTH_ON > STRENGTH_OFF ? STRENGTH_ON : STRENGTH_OFF) + 1);
 
   typedef logic signed [RED_W-1:0] red_t;
   typedef logic signed [SQ_W-1:0] line_t;
@@ -313,6 +311,8 @@ module bgm_timing_lock
   // the summed abs(r), which stays near 1.55 on noise whatever the window and grows with N on a
   // signal. Both tests are made on twice the line power. Only the threshold of the current level
   // is formed, which is safe because a window ends at least four clocks after the one before.
+  // The strength test only sets lock. A window that holds a dropout fails it while its lines keep
+  // their phase, and a lock dropped there would take two more windows to return.
   logic signed [CMP_W-1:0] cross_r;  // 4 Re{U conj(L)}
   logic signed [CMP_W-1:0] power_r;  // |U|^2 + |L|^2
   logic signed [CMP_W-1:0] strong_level_r;
@@ -320,15 +320,13 @@ module bgm_timing_lock
   logic signed [CMP_W-1:0] level_r;
   logic strong_r;
   logic [7:0] threshold;
-  logic [STRENGTH_W-1:0] strength;
 
   assign threshold = o_lock ? i_cfg.off : i_cfg.on;
-  assign strength  = o_lock ? STRENGTH_W'(STRENGTH_OFF) : STRENGTH_W'(STRENGTH_ON);
 
   always_ff @(posedge i_clk) begin
     cross_r        <= sum_power_r - dif_power_r;
     power_r        <= sum_power_r + dif_power_r;
-    strong_level_r <= mag_scaled_r * CMP_W'(4 * strength);
+    strong_level_r <= mag_scaled_r * CMP_W'(4 * STRENGTH_ON);
   end
 
   always_ff @(posedge i_clk) begin
@@ -342,7 +340,7 @@ module bgm_timing_lock
     if (!i_rst_n || i_clear) begin
       o_lock <= 1'b0;
     end else if (pipe_r[PIPE-1]) begin
-      o_lock <= (cross_d_r <<< 8) >= level_r && strong_r;
+      o_lock <= (cross_d_r <<< 8) >= level_r && (o_lock || strong_r);
     end
   end
 

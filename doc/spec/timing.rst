@@ -371,12 +371,19 @@ The detector therefore also sums A = Σ abs(r[n]) over the window (abs(r) = abs(
 
 with N = 4·2^window samples. On noise λ does not depend on the window. The share of the lines in a
 signal's squared power is fixed, so on a signal λ grows in proportion to N. Lock is set when m ≥ on
-and λ ≥ 6, and it is held while m ≥ off and λ ≥ 3. The strength levels are the parameters
-``STRENGTH_ON`` and ``STRENGTH_OFF``. The sums are shifted down by window + 2 bits before the
-products, and the strength test is made as (abs(U)² + abs(L)²) ≥ 2·STRENGTH·A²/N on the reduced
-sums. The RTL squares S = U + L and D = U − L of the reduced sums, since
+and λ ≥ 6, and it is held while m ≥ off. The set level is the parameter ``STRENGTH_ON``. The sums
+are shifted down by window + 2 bits before the products, and the strength test is made as
+(abs(U)² + abs(L)²) ≥ 2·STRENGTH_ON·A²/N on the reduced sums. The RTL squares S = U + L and D = U − L of the reduced sums, since
 abs(S)² + abs(D)² = 2·(abs(U)² + abs(L)²) and abs(S)² − abs(D)² = 4·Re{U·conj(L)} hold exactly,
 and it forms only the levels of the test that the current lock state makes.
+
+The strength test is left out of the hold because a dropout fails it while the lines keep their
+phase. The noise of the dropout adds to A, while U and L keep the lines of the rest of the window.
+With a hold level of 3 on λ, a 100 µs dropout at 1 Mbps dropped timing lock, the next window that
+could set it ended after ``TO_HOLD``, and HOLD went to REACQUIRE. The cost is a slower drop on
+noise. After the signal ends, a window on noise holds lock with probability 0.25 (0.026 with the
+hold level on λ), so lock stays on for a third of a window on average. The lock of the controller
+also needs carrier lock.
 
 A clean signal at the correct timing gives m = 250 and, at window 8, λ = 14.7. A strobe a quarter bit
 off gives m = 0 and half a bit off gives m = −250. We suggest window 8, on 192 and off 128.
@@ -389,25 +396,30 @@ off gives m = 0 and half a bit off gives m = −250. We suggest window 8, on 192
      - λ below 6
      - λ below 3
      - m below 192
+     - m below 128
    * - 4
      - 10.5
      - 1.5 %
      - 0
      - 1.5 %
+     - 0
    * - 5.6 (4 Mbps)
      - 9.5
      - 4.6 %
      - 0
      - 2.6 %
+     - 0
    * - 8
      - 8.1
      - 19 %
      - 1.0 %
      - 4.1 %
+     - 0
 
 The noise at the Farrow output carries the power of the whole decimated band, so its share grows
 with the samples per bit at the Farrow input, and at 8 samples per bit one window in five fails to
-set lock at 5 dB.
+set lock at 5 dB. The hold on m alone fails in none of these windows, while a hold level of 3 on λ
+would drop lock in one window of a hundred at 8 samples per bit.
 
 On noise alone (16,000 windows of 256 bits) λ has mean 1.56 and follows close to a gamma law of shape
 2, and m has mean −0.4 and standard deviation 147. The probability that one window sets lock is:
@@ -581,13 +593,16 @@ the active-arm detector has no pattern noise at its zero on a clean signal. Rese
 applied while the ring presents samples, between the interpolation cases.
 
 ``make unit-timing_lock`` runs ``dv/unit/timing_lock``. Its segments hold pure lines of set amplitude
-and phase, with gaps, a reset and a clear, and four segments of squared noise through the C0 taps.
+and phase, with gaps, a reset and a clear, a burst of energy off the lines, and four segments of
+squared noise through the C0 taps.
 ``gen.py`` finds the lock state at every segment end with the model of this section for every window
 placement, and redraws the noise (in a fixed order of seeds) until no window lies within 12 of an m
 threshold or 10 % of a strength level. In every placement at least one noise window passes the phase
 test alone, so the bench, which fails on any rise of the lock inside a noise segment, fails on a
-detector without the strength test. It passes with the end states of all 18 segments as expected and
-no set on noise.
+detector without the strength test. In every placement the burst takes λ of a window below 2.7
+while m stays above off, and the bench fails on any fall of the lock in that segment, so it fails on
+a detector that holds on the strength. It passes with the end states of all 20 segments as expected,
+no set on noise and no fall in the burst.
 
 Receiver results
 """"""""""""""""

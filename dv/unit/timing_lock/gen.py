@@ -12,8 +12,8 @@ WINDOW_LEN = 4 << WINDOW
 SEGMENT_LEN = 6 * WINDOW_LEN
 MARGIN = 12.0  # distance of m from the thresholds, for a full window inside one segment
 EDGE_MARGIN = 2.0  # the same for a window across a segment boundary, well above rounding in the RTL
-STRENGTH_ON = 6.0  # line power over the energy of r, set and hold levels of the RTL
-STRENGTH_OFF = 3.0
+STRENGTH_ON = 6.0  # line power over the energy of r that sets lock in the RTL
+STRENGTH_LOW = 3.0  # a hold level on the strength would drop the lock below this
 STRENGTH_MARGIN = 0.1  # relative distance of the strength from its levels
 C0_TAPS = np.array([0, 5, 49, 265, 978, 2639, 5476, 9155, 12807, 15438, 16384, 15438, 12807, 9155, 5476, 2639,
                     978, 265, 49, 5, 0]) / 2.0**15
@@ -41,6 +41,11 @@ SEGMENTS = [
     dict(up=6000, low=6000, up_phase=0.7, low_phase=0.7, gaps=0, event="reset", at=200, **NOMINAL),
     dict(up=6000, low=6000, up_phase=-2.5, low_phase=-2.5, gaps=20, event="clear", at=104, **NOMINAL),
     dict(up=6000, low=6000, up_phase=-2.5, low_phase=-2.5 - HYST, gaps=0, **NOMINAL),
+    # A burst of energy off the lines, as in a dropout, takes the strength below the low level for a
+    # window while the lines keep their phase. The lock must not fall anywhere in the segment.
+    dict(up=3000, low=3000, up_phase=0.3, low_phase=0.3, gaps=0, **NOMINAL),
+    dict(up=3000, low=3000, up_phase=0.3, low_phase=0.3, burst=(128, 96, 24000), gaps=20, keep=1,
+         **NOMINAL),
     # Noise alone through the C0 taps and squared, as the detector sees it before a signal. Several
     # of its windows pass the phase test, so only the strength test keeps the lock clear. The lock
     # held from the segment before must drop.
@@ -73,6 +78,9 @@ def samples(seg, start, rng):
         r += seg["low"] * np.exp(1j * (-np.pi * n / 4 + seg["low_phase"]))
     if "noise" in seg:
         r += squared_noise(rng, seg["noise"], SEGMENT_LEN)
+    if "burst" in seg:
+        at, length, level = seg["burst"]
+        r[at:at + length] += level * (-1.0) ** n[at:at + length]
     re = np.clip(np.round(r.real), -32768, 32767).astype(int)
     im = np.clip(np.round(r.imag), -32768, 32767).astype(int)
     return re, im, np.minimum(np.round(np.abs(r)), 65535).astype(int)
@@ -101,6 +109,7 @@ def expected_states(re, im, mag, restarts, ends, cfg_of, pure):
     for offset in range(4, WINDOW_LEN + 1, 4):
         lock = 0
         states = []
+        falls = set()
         boundaries = []
         for start in restarts:
             boundaries.append((start, None))
@@ -124,15 +133,15 @@ def expected_states(re, im, mag, restarts, ends, cfg_of, pure):
                     seg = (at - 1) // SEGMENT_LEN
                     inside = first // SEGMENT_LEN == seg and at - first == WINDOW_LEN
                     used = off if lock else on
-                    level = STRENGTH_OFF if lock else STRENGTH_ON
-                    # The phase test only decides where the strength test passes.
-                    strong = strength >= level
+                    # The phase test only decides where the strength test passes. The strength
+                    # test only sets lock.
+                    strong = lock or strength >= STRENGTH_ON
                     # Like m, the strength must be clear of its level inside a segment, and across a
                     # boundary where the segment holds the state. A short first window after a
                     # restart may vary with the placement, which the agreement check covers.
-                    held = off <= pure[seg][0] < on or STRENGTH_OFF <= pure[seg][1] < STRENGTH_ON
-                    near = abs(strength / level - 1) < STRENGTH_MARGIN
-                    if m >= used and near and (inside or (held and at - first == WINDOW_LEN)):
+                    held = off <= pure[seg][0] and (pure[seg][0] < on or pure[seg][1] < STRENGTH_ON)
+                    near = abs(strength / STRENGTH_ON - 1) < STRENGTH_MARGIN
+                    if not lock and m >= used and near and (inside or (held and at - first == WINDOW_LEN)):
                         raise Ambiguous(f"window ending at {at}: strength {strength:.2f} too close to a level")
                     if strong and inside and min(abs(m - on), abs(m - off)) < MARGIN:
                         raise Ambiguous(f"window ending at {at}: m = {m:.1f} too close to a threshold")
@@ -140,18 +149,21 @@ def expected_states(re, im, mag, restarts, ends, cfg_of, pure):
                     if strong and off <= pure[seg][0] < on and abs(m - used) < EDGE_MARGIN:
                         raise Ambiguous(f"window ending at {at}: m = {m:.1f} too close to a threshold")
                     if lock:
-                        lock = int(m >= off and strong)
+                        lock = int(m >= off)
+                        if not lock:
+                            falls.add(seg)
                     else:
                         lock = int(m >= on and strong)
                         if lock:
                             set_in.add(seg)
                 k += 1
             states.append(lock)
-        results.append((states, sorted(set_in)))
+        results.append((states, sorted(set_in), sorted(falls)))
     if any(r[0] != results[0][0] for r in results):
         variants = sorted(set(tuple(r[0]) for r in results))
         raise Ambiguous(f"segment end states depend on the window placement: {variants}")
-    return results[0][0], sorted(set().union(*(r[1] for r in results)))
+    return (results[0][0], sorted(set().union(*(r[1] for r in results))),
+            sorted(set().union(*(r[2] for r in results))))
 
 
 def window_stats(r, n_win=4 << 8):
@@ -208,10 +220,22 @@ def build(seed):
 
     # m of each segment on its own, over its last full window
     pure = [metric(re, im, mag, end - WINDOW_LEN, end) for end in ends]
-    states, set_in = expected_states(re, im, mag, restarts, ends, cfg_of, pure)
+    states, set_in, falls = expected_states(re, im, mag, restarts, ends, cfg_of, pure)
     for k, seg in enumerate(SEGMENTS):
         if seg.get("never") and k in set_in:
             raise Ambiguous(f"segment {k}: the model sets lock on noise")
+        if seg.get("keep") and k in falls:
+            raise Ambiguous(f"segment {k}: the model drops the lock")
+    # For every window placement, a segment that keeps the lock must hold a window whose strength is
+    # clear below the low level, so that a detector with a hold level on the strength fails.
+    for k, seg in enumerate(SEGMENTS):
+        if seg.get("keep"):
+            for offset in range(4, WINDOW_LEN + 1, 4):
+                lowest = min(metric(re, im, mag, end - WINDOW_LEN, end)[1]
+                             for end in range(restarts[-1] + offset, (k + 1) * SEGMENT_LEN + 1, WINDOW_LEN)
+                             if end - WINDOW_LEN >= k * SEGMENT_LEN)
+                if lowest > STRENGTH_LOW * (1 - STRENGTH_MARGIN):
+                    raise Ambiguous(f"segment {k}: strength {lowest:.2f} never below the low level")
     # For every window placement, the noise segments must contain windows that pass the phase
     # test on their own, so that only the strength test keeps the lock clear.
     phase_only = []
@@ -250,7 +274,8 @@ def main():
     with open(out / "segments.txt", "w") as f:
         for seg, lock in zip(SEGMENTS, states):
             f.write(f"{SEGMENT_LEN} {seg['on']} {seg['off']} {WINDOW} {seg['gaps']} "
-                    f"{codes[seg.get('event')]} {seg.get('at', 0)} {lock} {seg.get('never', 0)}\n")
+                    f"{codes[seg.get('event')]} {seg.get('at', 0)} {lock} {seg.get('never', 0)} "
+                    f"{seg.get('keep', 0)}\n")
     print("segment end states:", " ".join(str(s) for s in states))
 
     # False set on noise alone over 256-bit windows, at the suggested thresholds
@@ -263,6 +288,8 @@ def main():
     print(f"noise, 16,000 windows of 256 bits: m mean {m.mean():.1f} sd {m.std():.1f}, strength mean {mean:.2f}")
     print(f"  P(m >= 192) {set_old:.2e}, P(strength >= {STRENGTH_ON:g}) {set_strength:.2e} "
           f"(gamma law {gamma:.2e}), P(both) {set_new:.2e}")
+    print(f"  hold on noise: P(m >= 128) {np.mean(m >= 128):.3f}, "
+          f"with strength >= {STRENGTH_LOW:g} {np.mean((m >= 128) & (strength >= STRENGTH_LOW)):.3f}")
     rng = np.random.default_rng(6)
     m, strength = window_stats(np.convolve(gmsk.modulate(gmsk.precode(gmsk.bits_to_symbols(
         rng.integers(0, 2, 20000))), np.arange(80000) / 4.0, 1.0, 0.0), gmsk.c0_pulse(4), mode="full")[200:80000] ** 2)
@@ -271,7 +298,8 @@ def main():
         m, strength = signal_windows(rng, 5.0, sps_in)
         print(f"signal at 5 dB, {sps_in:g} samples per bit in: strength mean {strength.mean():.1f}, "
               f"below {STRENGTH_ON:g} {np.mean(strength < STRENGTH_ON):.3f}, below 4 {np.mean(strength < 4):.3f}, "
-              f"below {STRENGTH_OFF:g} {np.mean(strength < STRENGTH_OFF):.3f}, m below 192 {np.mean(m < 192):.3f}")
+              f"below {STRENGTH_LOW:g} {np.mean(strength < STRENGTH_LOW):.3f}, m below 192 {np.mean(m < 192):.3f}, "
+              f"m below 128 {np.mean(m < 128):.3f}")
 
 
 if __name__ == "__main__":

@@ -60,6 +60,7 @@ module tb_timing_lock;
     int event_at;
     int lock;
     int never;  // lock must not be set anywhere in the segment
+    int keep;  // lock must not fall anywhere in the segment
   } segment_t;
 
   segment_t segments[MAX_SEGMENTS];
@@ -94,7 +95,7 @@ module tb_timing_lock;
     num_segments = 0;
     while ($fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d",
         s.length,
         s.on,
         s.off,
@@ -103,8 +104,9 @@ module tb_timing_lock;
         s.event_code,
         s.event_at,
         s.lock,
-        s.never
-    ) == 9) begin
+        s.never,
+        s.keep
+    ) == 10) begin
       if (num_segments == MAX_SEGMENTS) $fatal(1, "too many segments");
       segments[num_segments] = s;
       num_segments++;
@@ -146,20 +148,24 @@ module tb_timing_lock;
       $fatal(1, "sample %0d: lock held through %s", index, code == 1 ? "reset" : "clear");
   endtask
 
-  // NO SET ON NOISE
+  // NO SET ON NOISE, NO FALL IN A KEPT SEGMENT
   logic watch_never = 1'b0;
+  logic watch_keep = 1'b0;
   logic lock_before;
   int lock_sets;
+  int lock_falls;
 
   always @(posedge clk) begin
     lock_before <= lock;
     if (watch_never && lock && !lock_before) lock_sets++;
+    if (watch_keep && !lock && lock_before) lock_falls++;
   end
 
   // SEQUENCE
   initial begin
-    int   index;
-    logic lock_held;
+    int    index;
+    logic  lock_held;
+    string note;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
     load();
     void'($urandom(20261220));
@@ -181,7 +187,9 @@ module tb_timing_lock;
     for (int k = 0; k < num_segments; k++) begin
       cfg <= '{on: 8'(segments[k].on), off: 8'(segments[k].off), window: 4'(segments[k].window)};
       watch_never = segments[k].never != 0;
+      watch_keep  = segments[k].keep != 0;
       lock_sets   = 0;
+      lock_falls  = 0;
       for (int n = 0; n < segments[k].length; n++) begin
         if (segments[k].event_code != 0 && n == segments[k].event_at) begin
           interrupt(segments[k].event_code, index);
@@ -191,13 +199,18 @@ module tb_timing_lock;
       end
       idle(SETTLE);
       watch_never = 1'b0;
+      watch_keep  = 1'b0;
       if (lock_sets != 0) $fatal(1, "segment %0d: lock set %0d times on noise", k, lock_sets);
+      if (lock_falls != 0) $fatal(1, "segment %0d: lock fell %0d times", k, lock_falls);
       if (lock !== segments[k].lock[0]) begin
         $fatal(1, "segment %0d (on %0d, off %0d): lock %b, expected %0d", k, segments[k].on,
                segments[k].off, lock, segments[k].lock);
       end
+      note = "";
+      if (segments[k].never != 0) note = ", never set";
+      if (segments[k].keep != 0) note = ", never fell";
       $display("segment %2d: on %3d off %3d gaps %2d%%: lock %b%s", k, segments[k].on,
-               segments[k].off, segments[k].gaps, lock, segments[k].never != 0 ? ", never set" : "");
+               segments[k].off, segments[k].gaps, lock, note);
     end
     if (index != num_samples) $fatal(1, "%0d samples driven, %0d in the file", index, num_samples);
 
