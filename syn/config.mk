@@ -13,10 +13,8 @@ BGM_PARAMS_bgm_decim_hb1 = TAPS 7 COEF $(call bgm_param,bgm_decim,HB1_COEF)
 BGM_MODULE_bgm_decim_hb2 = bgm_halfband
 BGM_PARAMS_bgm_decim_hb2 = TAPS 11 COEF $(call bgm_param,bgm_decim,HB2_COEF)
 
-# The C0 filter is laid out at a reduced length with its own centre taps. The full length
-# synthesizes close to the layout limit.
-BGM_MODULE_bgm_c0_filter_17 = bgm_c0_filter
-BGM_PARAMS_bgm_c0_filter_17 = TAPS 17
+BGM_MODULE_bgm_timing_fifo_19 = bgm_timing_fifo
+BGM_PARAMS_bgm_timing_fifo_19 = WIDTH 19 DEPTH 64 PRIME 60
 
 ifdef BGM_UNIT
 export DESIGN_NAME = $(or $(BGM_MODULE_$(BGM_UNIT)),$(BGM_UNIT))
