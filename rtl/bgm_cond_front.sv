@@ -18,10 +18,14 @@ module bgm_cond_front
     output logic                   o_burst_event
 );
 
-  localparam int DC_FRAC = 16;
-  localparam int DC_W = IN_W + DC_FRAC + 2;  // headroom for the loop overshoot
+  localparam int DC_FRAC = 18;
+  localparam int DC_W = IN_W + DC_FRAC + 1;  // one bit of headroom for the loop overshoot
+  localparam int SHIFT_W = 5;
+  localparam int GEAR_W = 18;
+  localparam int SLOW_DLOG2 = 3;  // D above 8 lengthens the time constant
+  localparam int MAX_DLOG2 = 6;
   localparam int OUT_SHIFT = FE_W - IN_W;
-  localparam int DIFF_W = FE_W + 1;
+  localparam int DIFF_W = FE_W + 2;
   localparam int COUNT_W = 16;
 
   typedef logic signed [DC_W-1:0] dc_t;
@@ -52,9 +56,69 @@ module bgm_cond_front
   end
 
   // DC TRACKER
+  // The fast shift runs for 2^(fast + 2) samples after a clear or a bypass, so that a static offset
+  // settles quickly. The slow shift adds dlog2 - 3 above D = 8, which keeps the corner a fixed
+  // fraction of the bit rate.
+  logic [SHIFT_W-1:0] fast_shift_r;
+  logic [SHIFT_W-1:0] slow_shift_r;
+  logic [SHIFT_W-1:0] shift_r;
+  logic [SHIFT_W-1:0] shift_nxt;
+  logic [SHIFT_W-1:0] gear_bit;
+  logic [2:0] dlog2;
+  logic [GEAR_W-1:0] gear_count_r;
+  logic [GEAR_W-1:0] gear_count_nxt;
+  logic gear_slow_r;
+  logic gear_slow_nxt;
+  dc_t round_r;  // half an increment LSB
+  dc_t round_nxt;
+
+  assign dlog2 = (i_cfg.dlog2 > 3'(MAX_DLOG2)) ? 3'(MAX_DLOG2) : i_cfg.dlog2;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fast_shift_r <= SHIFT_W'(1);
+      slow_shift_r <= SHIFT_W'(1);
+    end else begin
+      fast_shift_r <= (i_cfg.dc_shift == 4'd0) ? SHIFT_W'(1) : SHIFT_W'(i_cfg.dc_shift);
+      slow_shift_r <= ((i_cfg.dc_shift == 4'd0) ? SHIFT_W'(1) : SHIFT_W'(i_cfg.dc_shift)) +
+          ((dlog2 > 3'(SLOW_DLOG2)) ? SHIFT_W'(dlog2 - 3'(SLOW_DLOG2)) : SHIFT_W'(0));
+    end
+  end
+
+  assign gear_bit = fast_shift_r + SHIFT_W'(2);
+
+  always_comb begin
+    gear_count_nxt = gear_count_r;
+    gear_slow_nxt  = gear_slow_r;
+    if (in_valid_r && !gear_slow_r) begin
+      gear_count_nxt = gear_count_r + 1'b1;
+      gear_slow_nxt  = gear_count_nxt[gear_bit];
+    end
+    if (i_clear || i_cfg.dc_bypass) begin
+      gear_count_nxt = '0;
+      gear_slow_nxt  = 1'b0;
+    end
+    shift_nxt = gear_slow_nxt ? slow_shift_r : fast_shift_r;
+    round_nxt = DC_W'(1) << (shift_nxt - SHIFT_W'(1));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gear_count_r <= '0;
+      gear_slow_r  <= 1'b0;
+      shift_r      <= SHIFT_W'(1);
+      round_r      <= DC_W'(1);
+    end else begin
+      gear_count_r <= gear_count_nxt;
+      gear_slow_r  <= gear_slow_nxt;
+      shift_r      <= shift_nxt;
+      round_r      <= round_nxt;
+    end
+  end
+
   // The increment computed from sample n is added after sample n+1, so the loop holds one add
   // per clock. The extra sample of delay is stable for shifts of 1 and up, and 0 acts as 1.
-  logic [3:0] dc_shift;
+  // The increment rounds, since a floor would leave half an input LSB of bias at the slowest shift.
   dc_t dc_i_r;
   dc_t dc_q_r;
   dc_t dc_i_nxt;
@@ -64,12 +128,12 @@ module bgm_cond_front
   dc_t inc_i_nxt;
   dc_t inc_q_nxt;
 
-  assign dc_shift = (i_cfg.dc_shift == 4'd0) ? 4'd1 : i_cfg.dc_shift;
-
-  function automatic dc_t increment(input logic signed [IN_W-1:0] x, input dc_t dc,
-                                    input logic [3:0] shift);
+  // The round bit is ORed in below DC_FRAC, where the shifted sample has only zeros, since the
+  // slowest shift is DC_FRAC.
+  function automatic dc_t increment(input logic signed [IN_W-1:0] x, input dc_t dc, input dc_t half,
+                                    input logic [SHIFT_W-1:0] shift);
     logic signed [DC_W:0] error;
-    error = ((DC_W + 1)'(x) <<< DC_FRAC) - (DC_W + 1)'(dc);
+    error = (((DC_W + 1)'(x) <<< DC_FRAC) | (DC_W + 1)'(half)) - (DC_W + 1)'(dc);
     return DC_W'(error >>> shift);
   endfunction
 
@@ -81,8 +145,8 @@ module bgm_cond_front
     if (in_valid_r) begin
       dc_i_nxt  = dc_i_r + inc_i_r;
       dc_q_nxt  = dc_q_r + inc_q_r;
-      inc_i_nxt = increment(in_i_r, dc_i_r, dc_shift);
-      inc_q_nxt = increment(in_q_r, dc_q_r, dc_shift);
+      inc_i_nxt = increment(in_i_r, dc_i_r, round_r, shift_r);
+      inc_q_nxt = increment(in_q_r, dc_q_r, round_r, shift_r);
     end
     if (i_clear || i_cfg.dc_bypass) begin
       dc_i_nxt  = '0;
@@ -111,7 +175,7 @@ module bgm_cond_front
                                                        input dc_t dc);
     diff_t diff;
     diff = (DIFF_W'(x) <<< OUT_SHIFT) - DIFF_W'(dc >>> (DC_FRAC - OUT_SHIFT));
-    if (diff[DIFF_W-1] != diff[DIFF_W-2]) begin
+    if (diff[DIFF_W-1:FE_W-1] != {(DIFF_W - FE_W + 1) {diff[DIFF_W-1]}}) begin
       return {diff[DIFF_W-1], {(FE_W - 1) {~diff[DIFF_W-1]}}};
     end
     return diff[FE_W-1:0];
@@ -230,6 +294,9 @@ module bgm_cond_front
   assert property (@(posedge i_clk) disable iff (!i_rst_n) window_open_r
                    |-> window_count_r <= window_pos_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(o_smp));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   shift_r != '0 && shift_r <= SHIFT_W'(DC_FRAC));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(round_r));
 `endif
 
 endmodule

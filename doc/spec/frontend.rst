@@ -22,11 +22,12 @@ post-reset state without touching configuration. Reset does the same.
      - Unit
      - Meaning
    * - ``dlog2``
-     - decim
-     - D = 2^dlog2. Values 0 to 6, and 7 acts as 6. A change flushes the decimator.
+     - decim, cond_front
+     - D = 2^dlog2. Values 0 to 6, and 7 acts as 6. A change flushes the decimator. Above 3 it
+       lengthens the slow gear of the DC tracker.
    * - ``dc_shift``
      - cond_front
-     - DC tracker gain 2^-dc_shift. Values 1 to 15, and 0 acts as 1.
+     - DC tracker shift in the fast gear, gain 2^-dc_shift. Values 1 to 15, and 0 acts as 1.
    * - ``dc_bypass``
      - cond_front
      - DC removal off, tracker held at zero
@@ -56,19 +57,69 @@ post-reset state without touching configuration. Reset does the same.
 Input conditioning
 ^^^^^^^^^^^^^^^^^^
 
-Each rail has its own first-order DC tracker. The estimate ``dc`` is held in Q12.16 (30 bits with two
-bits of headroom). With ``k = 2^-dc_shift`` and n counting valid samples, the tracker is
+Each rail has its own first-order DC tracker with shift s and gain k = 2^-s. The estimate ``dc`` is
+held in Q13.18 (31 bits). The loop overshoots by at most 5/3 of the input's full scale (at k = 1/2), so
+one integer bit of headroom is enough. With n counting valid samples, the tracker is
 
 ::
 
-   inc[n]  = floor((x[n]·2^16 − dc[n]) · k)
+   inc[n]  = floor((x[n]·2^18 + 2^(s−1) − dc[n]) / 2^s)
    dc[n+1] = dc[n] + inc[n−1]
-   y[n]    = sat16(x[n]·16 − floor(dc[n] / 2^12))
+   y[n]    = sat16(x[n]·16 − floor(dc[n] / 2^14))
 
 The increment is applied one sample late so that the loop has a single add per clock. The extra delay
 makes the loop second order, which is stable for k below 1 and is why ``dc_shift`` 0 is treated as 1.
-The time constant is about 2^dc_shift samples, 91 µs at the slowest setting (15). With ``dc_bypass``
+The increment is rounded, because a floor would bias the estimate by half an input LSB at the slowest
+shift. The round bit lies below bit 18, where x·2^18 is zero, so it needs no adder. With ``dc_bypass``
 set, ``y[n] = x[n]·16`` exactly.
+
+The shift changes gear once. With f = ``dc_shift`` (0 acts as 1):
+
+- For the first 2^(f+2) samples after reset, a clear or the end of a bypass, s = f. This is four time
+  constants of the fast loop (182 µs at f = 14).
+- From then on, s = f + max(min(``dlog2``, 6) − 3, 0).
+
+A tracker clocked at 360 MS/s has its corner fixed in hertz, and above D = 8 that corner would cut the
+centre of the signal, which sits at the Doppler offset. The slow gear therefore halves the corner with
+every doubling of D above 8, so that it stays a fixed fraction of the bit rate. At the reset value of
+``dc_shift`` (14):
+
+.. list-table:: Slow gear at ``dc_shift`` 14
+   :header-rows: 1
+   :widths: 14 14 18 20 34
+
+   * - D
+     - s
+     - Corner
+     - Time constant
+     - Corner at the lowest bit rate of the D
+   * - 1 to 8
+     - 14
+     - 3.50 kHz
+     - 45.5 µs
+     - 3.5·10^-4 of 10 Mbps
+   * - 16
+     - 15
+     - 1.75 kHz
+     - 91 µs
+     - 4.4·10^-4 of 4 Mbps
+   * - 32
+     - 16
+     - 874 Hz
+     - 182 µs
+     - 4.4·10^-4 of 2 Mbps
+   * - 64
+     - 17
+     - 437 Hz
+     - 364 µs
+     - 4.4·10^-4 of 1 Mbps
+
+A static offset present at enable is left at 1.6 % of its size at the end of the fast gear. It is
+down to 1 % 237 µs after enable at D = 16 and 402 µs after at D = 64, where the slow loop alone would
+take 419 µs and 1,677 µs (float loop at ``dc_shift`` 14). A change of D at a commit keeps the estimate
+and the gear, because the offset belongs to the ADC rather than to the rate. The shifts are registered
+from the configuration, so a new ``dc_shift`` or ``dlog2`` reaches the loop two clocks after the apply
+instant.
 
 The output is FE_W = 16 bits, the input scaled by 2^4, so the 12-bit input uses the full 16-bit range
 and the four low bits carry the fractional part of the DC estimate. The difference is saturated to
@@ -388,10 +439,11 @@ in ``cond_front/gen.py``), and the benches run on fixed seeds with random gaps i
    * - Bench
      - What it checks
    * - cond_front
-     - Bit-true outputs, ``ovr``, ``o_burst`` and ``o_burst_event`` on every sample for five settings
+     - Bit-true outputs, ``ovr``, ``o_burst`` and ``o_burst_event`` on every sample for nine settings
        (DC offset and tone, isolated and dense clips, overrange bursts, bypass at full scale, the fastest
-       tracker on a full-scale square wave with saturation, a burst needing three windows). Reset and
-       ``i_clear`` in the middle of a burst.
+       tracker on a full-scale square wave with saturation, a burst needing three windows, a tone at
+       the slow corner at D = 16 and at D = 64, a static offset followed by a DC step at D = 64, the
+       slowest shift past its fast gear). Reset and ``i_clear`` in the middle of a burst.
    * - decim
      - Bit-true outputs and ``ovr`` at every D, at full rate and with gaps, on an impulse followed by
        tones, noise and a full-scale stretch that saturates the halfbands. Epoch marking, ratio
@@ -408,6 +460,31 @@ in ``cond_front/gen.py``), and the benches run on fixed seeds with random gaps i
        noise-only runs, ``o_latency`` value, reset and ``i_clear`` while present. One run holds the AGC
        and ramps the noise power by 4 % a window, so the decision instant depends on the floor's
        tracking.
+
+The generator of the cond_front bench checks its fixed-point model against a float loop written from
+the tracker equations, which must agree within 1.5 output LSB on every sample, and measures the model's
+output on the new stimuli with ``dc_shift`` 6 and 5 (corner and settling scale with 2^s, so the small
+shifts keep the bench short). It fails outside the limits below.
+
+.. list-table:: DC tracker checks of ``make unit-cond_front``
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Check
+     - Limit
+     - Model
+   * - Tone at 2^-7 rad per sample, D = 16 (s = 7)
+     - within 0.1 dB of the transfer function (−2.96 dB)
+     - −2.99 dB
+   * - Tone at 2^-9 rad per sample, D = 64 (s = 9)
+     - within 0.1 dB of the transfer function (−3.00 dB)
+     - −2.96 dB
+   * - Static offset left after the fast gear (s = 5, 128 samples)
+     - below 3 %
+     - 1.6 %
+   * - DC step left after 2^8 samples in the slow gear (s = 8)
+     - 0.33 to 0.41 (e^-1 for a first-order loop)
+     - 0.360
 
 All four pass, Verilator lint, slang and the Yosys check are clean. Not run yet: synthesis timing at
 360 MHz, the top-level tests and coverage. The pipeline is cut for one wide add or one 16x16 multiply

@@ -2,7 +2,7 @@
 module tb_cond_front;
   import bgm_pkg::*;
 
-  localparam int WATCHDOG = 200000;
+  localparam int WATCHDOG = 2000000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -37,21 +37,21 @@ module tb_cond_front;
   // FILES
   string dir;
   int num_seg;
-  int seg_cfg[$][4];
+  int seg_cfg[$][5];
   int stim[$][$][3];
   int expect_data[$][$][5];
 
   task automatic load_segment(input int k);
     int fd;
     int n;
-    int c[4];
+    int c[5];
     int row[3];
     int e[5];
     int rows[$][3];
     int erows[$][5];
     fd = $fopen($sformatf("%s/stim_%0d.txt", dir, k), "r");
     if (fd == 0) $fatal(1, "cannot open stim_%0d.txt", k);
-    void'($fscanf(fd, "%d %d %d %d %d", c[0], c[1], c[2], c[3], n));
+    void'($fscanf(fd, "%d %d %d %d %d %d", c[0], c[1], c[2], c[3], c[4], n));
     for (int j = 0; j < n; j++) begin
       void'($fscanf(fd, "%d %d %d", row[0], row[1], row[2]));
       rows.push_back(row);
@@ -120,6 +120,7 @@ module tb_cond_front;
     cfg.dc_bypass <= seg_cfg[k][1][0];
     cfg.burst_count <= 16'(seg_cfg[k][2]);
     cfg.burst_window <= 16'(seg_cfg[k][3]);
+    cfg.dlog2 <= 3'(seg_cfg[k][4]);
     clear <= 1'b1;
     @(posedge clk);
     clear <= 1'b0;
