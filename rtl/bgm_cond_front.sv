@@ -69,8 +69,8 @@ module bgm_cond_front
   logic [GEAR_W-1:0] gear_count_nxt;
   logic gear_slow_r;
   logic gear_slow_nxt;
-  dc_t round_r;  // half an increment LSB
-  dc_t round_nxt;
+  logic [DC_FRAC-1:0] round_r;  // half an increment LSB
+  logic [DC_FRAC-1:0] round_nxt;
 
   assign dlog2 = (i_cfg.dlog2 > 3'(MAX_DLOG2)) ? 3'(MAX_DLOG2) : i_cfg.dlog2;
 
@@ -99,7 +99,7 @@ module bgm_cond_front
       gear_slow_nxt  = 1'b0;
     end
     shift_nxt = gear_slow_nxt ? slow_shift_r : fast_shift_r;
-    round_nxt = DC_W'(1) << (shift_nxt - SHIFT_W'(1));
+    round_nxt = DC_FRAC'(1) << (shift_nxt - SHIFT_W'(1));
   end
 
   always_ff @(posedge i_clk) begin
@@ -107,7 +107,7 @@ module bgm_cond_front
       gear_count_r <= '0;
       gear_slow_r  <= 1'b0;
       shift_r      <= SHIFT_W'(1);
-      round_r      <= DC_W'(1);
+      round_r      <= DC_FRAC'(1);
     end else begin
       gear_count_r <= gear_count_nxt;
       gear_slow_r  <= gear_slow_nxt;
@@ -128,9 +128,9 @@ module bgm_cond_front
   dc_t inc_i_nxt;
   dc_t inc_q_nxt;
 
-  // The round bit is ORed in below DC_FRAC, where the shifted sample has only zeros, since the
-  // slowest shift is DC_FRAC.
-  function automatic dc_t increment(input logic signed [IN_W-1:0] x, input dc_t dc, input dc_t half,
+  // The round bit is ORed into the low DC_FRAC bits, which are zero in the shifted sample.
+  function automatic dc_t increment(input logic signed [IN_W-1:0] x, input dc_t dc,
+                                    input logic [DC_FRAC-1:0] half,
                                     input logic [SHIFT_W-1:0] shift);
     logic signed [DC_W:0] error;
     error = (((DC_W + 1)'(x) <<< DC_FRAC) | (DC_W + 1)'(half)) - (DC_W + 1)'(dc);
