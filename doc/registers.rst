@@ -415,7 +415,7 @@ Different readbacks, for example ``FREQ`` and ``RAMP``, are sampled in their own
      - DC_SHIFT
      - RWS
      - 14
-     - DC tracker gain 2^-DC_SHIFT after a clear, made slower by D/8 above D = 8
+     - DC tracker gain 2^-DC_SHIFT after a clear, made slower by D/4 above D = 8
    * -
      -
      - 8
@@ -1008,7 +1008,7 @@ The reset values follow from R = 10 Mbps and D = 8, with the formulas of the uni
   w1 = 1.0116342 (0x40BF) in Q2.14.
 - The front end uses the settings recommended in its section: ``AGC_TARGET`` 512, attack 2, decay 4,
   presence window 2^10, floor 2^4, on ratio 22/16 and hysteresis 3/16. ``DC_SHIFT`` of 14 gives a time
-  constant of 46 µs at 360 MS/s for D up to 8, doubled with every doubling of D above 8, and a saturation burst is 64 flagged samples in 256.
+  constant of 46 µs at 360 MS/s for D up to 8 and of 182 µs to 728 µs at D = 16 to 64, and a saturation burst is 64 flagged samples in 256.
 - ``DET_CFG`` uses the detector defaults (quality threshold 154, Eb/N0 average over 2^8 bits).
 - The marker is the 32-bit CCSDS attached sync marker 0x1ACFFC1D and the frame is 8,952 bits from
   marker to marker (an 8,920-bit, 1,115-byte payload). Three bit errors are accepted in a marker, two

@@ -23,6 +23,7 @@ module bgm_cond_front
   localparam int SHIFT_W = 5;
   localparam int GEAR_W = 18;
   localparam int SLOW_DLOG2 = 3;  // D above 8 lengthens the time constant
+  localparam int SLOW_STEP = 2;
   localparam int MAX_DLOG2 = 6;
   localparam int OUT_SHIFT = FE_W - IN_W;
   localparam int DIFF_W = FE_W + 2;
@@ -57,9 +58,10 @@ module bgm_cond_front
 
   // DC TRACKER
   // The fast shift runs for 2^(fast + 2) samples after a clear or a bypass, so that a static offset
-  // settles quickly. The slow shift adds dlog2 - 3 above D = 8, which keeps the corner a fixed
-  // fraction of the bit rate.
+  // settles quickly. Above D = 8 the slow shift adds dlog2 - 2, up to DC_FRAC, which keeps the
+  // corner a fixed fraction of the lowest bit rate of each D.
   logic [SHIFT_W-1:0] fast_shift_r;
+  logic [SHIFT_W-1:0] slow_shift;
   logic [SHIFT_W-1:0] slow_shift_r;
   logic [SHIFT_W-1:0] shift_r;
   logic [SHIFT_W-1:0] shift_nxt;
@@ -73,6 +75,8 @@ module bgm_cond_front
   logic [DC_FRAC-1:0] round_nxt;
 
   assign dlog2 = (i_cfg.dlog2 > 3'(MAX_DLOG2)) ? 3'(MAX_DLOG2) : i_cfg.dlog2;
+  assign slow_shift = ((i_cfg.dc_shift == 4'd0) ? SHIFT_W'(1) : SHIFT_W'(i_cfg.dc_shift)) +
+      ((dlog2 > 3'(SLOW_DLOG2)) ? SHIFT_W'(dlog2 - 3'(SLOW_STEP)) : SHIFT_W'(0));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -80,8 +84,7 @@ module bgm_cond_front
       slow_shift_r <= SHIFT_W'(1);
     end else begin
       fast_shift_r <= (i_cfg.dc_shift == 4'd0) ? SHIFT_W'(1) : SHIFT_W'(i_cfg.dc_shift);
-      slow_shift_r <= ((i_cfg.dc_shift == 4'd0) ? SHIFT_W'(1) : SHIFT_W'(i_cfg.dc_shift)) +
-          ((dlog2 > 3'(SLOW_DLOG2)) ? SHIFT_W'(dlog2 - 3'(SLOW_DLOG2)) : SHIFT_W'(0));
+      slow_shift_r <= (slow_shift > SHIFT_W'(DC_FRAC)) ? SHIFT_W'(DC_FRAC) : slow_shift;
     end
   end
 

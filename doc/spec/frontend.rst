@@ -77,12 +77,13 @@ The shift changes gear once. With f = ``dc_shift`` (0 acts as 1):
 
 - For the first 2^(f+2) samples after reset, a clear or the end of a bypass, s = f. This is four time
   constants of the fast loop (182 µs at f = 14).
-- From then on, s = f + max(min(``dlog2``, 6) − 3, 0).
+- From then on, s = f below D = 16 and s = min(f + min(``dlog2``, 6) − 2, 18) from D = 16 up.
 
-A tracker clocked at 360 MS/s has its corner fixed in hertz, and above D = 8 that corner would cut the
-centre of the signal, which sits at the Doppler offset. The slow gear therefore halves the corner with
-every doubling of D above 8, so that it stays a fixed fraction of the bit rate. At the reset value of
-``dc_shift`` (14):
+A tracker clocked at 360 MS/s has its corner fixed in hertz. At low bit rates a fixed corner cuts the
+centre of the signal, which sits at the Doppler offset, and raises the phase jitter of the carrier loop.
+The slow gear therefore halves the corner with every doubling of D above 8, so that it stays a fixed
+fraction of the lowest bit rate of each D. The extra step at D = 16 was chosen from the 1 Mbps runs
+of ``make top-jitter`` (see below). At the reset value of ``dc_shift`` (14):
 
 .. list-table:: Slow gear at ``dc_shift`` 14
    :header-rows: 1
@@ -99,24 +100,24 @@ every doubling of D above 8, so that it stays a fixed fraction of the bit rate. 
      - 45.5 µs
      - 3.5·10^-4 of 10 Mbps
    * - 16
-     - 15
-     - 1.75 kHz
-     - 91 µs
-     - 4.4·10^-4 of 4 Mbps
-   * - 32
      - 16
      - 874 Hz
      - 182 µs
-     - 4.4·10^-4 of 2 Mbps
-   * - 64
+     - 2.2·10^-4 of 4 Mbps
+   * - 32
      - 17
      - 437 Hz
      - 364 µs
-     - 4.4·10^-4 of 1 Mbps
+     - 2.2·10^-4 of 2 Mbps
+   * - 64
+     - 18
+     - 219 Hz
+     - 728 µs
+     - 2.2·10^-4 of 1 Mbps
 
-A static offset present at enable is left at 1.6 % of its size at the end of the fast gear. It is
-down to 1 % 237 µs after enable at D = 16 and 402 µs after at D = 64, where the slow loop alone would
-take 419 µs and 1,677 µs (float loop at ``dc_shift`` 14). A change of D at a commit keeps the estimate
+A static offset present at enable is left at 1.8 % of its size at the end of the fast gear. It is
+down to 1 % 292 µs after enable at D = 16 and 622 µs after at D = 64, where the slow loop alone would
+take 838 µs and 3,353 µs (float loop at ``dc_shift`` 14). A change of D at a commit keeps the estimate
 and the gear, because the offset belongs to the ADC rather than to the rate. The shifts are registered
 from the configuration, so a new ``dc_shift`` or ``dlog2`` reaches the loop two clocks after the apply
 instant.
@@ -443,7 +444,7 @@ in ``cond_front/gen.py``), and the benches run on fixed seeds with random gaps i
        (DC offset and tone, isolated and dense clips, overrange bursts, bypass at full scale, the fastest
        tracker on a full-scale square wave with saturation, a burst needing three windows, a tone at
        the slow corner at D = 16 and at D = 64, a static offset followed by a DC step at D = 64, the
-       slowest shift past its fast gear). Reset and ``i_clear`` in the middle of a burst.
+       slowest shift, limited to 18, past its fast gear). Reset and ``i_clear`` in the middle of a burst.
    * - decim
      - Bit-true outputs and ``ovr`` at every D, at full rate and with gaps, on an impulse followed by
        tones, noise and a full-scale stretch that saturates the halfbands. Epoch marking, ratio
@@ -473,18 +474,18 @@ shifts keep the bench short). It fails outside the limits below.
    * - Check
      - Limit
      - Model
-   * - Tone at 2^-7 rad per sample, D = 16 (s = 7)
-     - within 0.1 dB of the transfer function (−2.96 dB)
-     - −2.99 dB
-   * - Tone at 2^-9 rad per sample, D = 64 (s = 9)
-     - within 0.1 dB of the transfer function (−3.00 dB)
-     - −2.96 dB
+   * - Tone at 2^-8 rad per sample, D = 16 (s = 8)
+     - within 0.1 dB of the transfer function (−2.985 dB), which must be within 0.3 dB of −3 dB
+     - −2.985 dB
+   * - Tone at 2^-10 rad per sample, D = 64 (s = 10)
+     - the same (−3.004 dB)
+     - −3.004 dB
    * - Static offset left after the fast gear (s = 5, 128 samples)
      - below 3 %
      - 1.6 %
-   * - DC step left after 2^8 samples in the slow gear (s = 8)
+   * - DC step left after 2^9 samples in the slow gear (s = 9)
      - 0.33 to 0.41 (e^-1 for a first-order loop)
-     - 0.360
+     - 0.372
 
 All four pass, Verilator lint, slang and the Yosys check are clean. Not run yet: synthesis timing at
 360 MHz, the top-level tests and coverage. The pipeline is cut for one wide add or one 16x16 multiply

@@ -10,6 +10,7 @@ IN_MIN = -2048
 DC_FRAC = 18
 FE_W = 16
 SLOW_DLOG2 = 3
+SLOW_STEP = 2
 MAX_DLOG2 = 6
 STEP_AT = 2000
 STEP = 400
@@ -23,7 +24,8 @@ def saturate(value, width):
 def gears(dc_shift, dlog2):
     """Fast shift, slow shift and the number of samples the fast one runs after a clear."""
     fast = max(dc_shift, 1)
-    slow = fast + max(min(dlog2, MAX_DLOG2) - SLOW_DLOG2, 0)
+    slow = fast + (min(dlog2, MAX_DLOG2) - SLOW_STEP if dlog2 > SLOW_DLOG2 else 0)
+    slow = min(slow, DC_FRAC)
     return fast, slow, 1 << (fast + 2)
 
 
@@ -150,7 +152,7 @@ def segments(rng):
     seg.append(((15, 0, 100, 256, 0), i, q, ovr))
 
     # a tone at the slow corner, D = 16 and D = 64
-    for dlog2, n in ((4, 12000), (6, 40000)):
+    for dlog2, n in ((4, 12000), (6, 50000)):
         omega = 2.0 ** -gears(6, dlog2)[1]
         t = np.arange(n)
         i = 250 + 1200 * np.cos(omega * t) + rng.normal(0, 3, n)
@@ -176,7 +178,9 @@ def check_corner(k, cfg, stim, exp):
     """The tone sits at the slow corner, 2^-slow rad per sample."""
     slow = gears(cfg[0], cfg[4])[1]
     omega = 2.0 ** -slow
-    measured = tone_gain(exp, stim, omega, len(stim) // 4)
+    period = 2.0 * np.pi / omega
+    whole = int(round(int(0.75 * len(stim) / period) * period))
+    measured = tone_gain(exp, stim, omega, len(stim) - whole)
     expected = response(omega, omega)
     print(f"segment {k}: D = {1 << cfg[4]}, corner 2^-{slow} rad, gain {measured:.3f} dB, "
           f"transfer function {expected:.3f} dB")
