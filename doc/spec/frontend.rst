@@ -82,8 +82,8 @@ The shift changes gear once. With f = ``dc_shift`` (0 acts as 1):
 A tracker clocked at 360 MS/s has its corner fixed in hertz. At low bit rates a fixed corner cuts the
 centre of the signal, which sits at the Doppler offset, and raises the phase jitter of the carrier loop.
 The slow gear therefore halves the corner with every doubling of D above 8, so that it stays a fixed
-fraction of the lowest bit rate of each D. The extra step at D = 16 was chosen from the 1 Mbps runs
-of ``make top-jitter`` (see below). At the reset value of ``dc_shift`` (14):
+fraction of the lowest bit rate of each D. The extra step at D = 16 comes from the 1 Mbps runs
+of ``make top-jitter`` below. At the reset value of ``dc_shift`` (14):
 
 .. list-table:: Slow gear at ``dc_shift`` 14
    :header-rows: 1
@@ -121,6 +121,37 @@ take 838 µs and 3,353 µs (float loop at ``dc_shift`` 14). A change of D at a c
 and the gear, because the offset belongs to the ADC rather than to the rate. The shifts are registered
 from the configuration, so a new ``dc_shift`` or ``dlog2`` reaches the loop two clocks after the apply
 instant.
+
+We chose the slow gear from the 1 Mbps cases of ``make top-jitter`` (60,000 bits at 5, 7 and 10 dB,
+limit 2). The same stimulus was used in every run. The column for the fixed corner is the run before
+the gear shift was built, and the bypass column comes from a run with ``dc_bypass`` set on earlier RTL.
+
+.. list-table:: 1 Mbps phase-error variance over the bound, ``make top-jitter``
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Eb/N0
+     - s = 14 (fixed)
+     - s = 17
+     - s = 18 (built)
+     - ``dc_bypass``
+   * - 5 dB
+     - 2.31
+     - 1.90
+     - 1.88
+     - 1.90
+   * - 7 dB
+     - 2.16
+     - 1.70
+     - 1.70
+     - 1.64
+   * - 10 dB
+     - 2.44
+     - 1.91
+     - 1.87
+     - 1.83
+
+With s = 18 the bit error rates of the three cases are 8.9·10^-3, 1.8·10^-3 and 0 in 58,080 bits.
 
 The output is FE_W = 16 bits, the input scaled by 2^4, so the 12-bit input uses the full 16-bit range
 and the four low bits carry the fractional part of the DC estimate. The difference is saturated to

@@ -68,22 +68,23 @@ which `.ci/run` installs with the other tools.
 
 ## Measured results
 
-Each figure names the make target that measured it. The target runs were made on the integrated RTL
-of this release. `make top-acq` and `make top-recovery` ran on it without the held epoch flag of the
-Wiener equalizer, which acts only at a commit. `make top-ber`, `make top-jitter` and
-`make top-falselock` ran before three later changes as well: the replay hold before the presence
-decision point, the controller's live-point drop and that epoch flag. None of these acts in the live
-stretch that the BER and jitter runs measure, and none of them was rerun.
+Each figure names the make target that measured it. `make top-acq`, `make top-falselock` and
+`make top-jitter` ran on the RTL of this release, which includes the slow gear of the DC tracker.
+`make top-recovery` ran on the RTL before the slow gear and without the held epoch flag of the Wiener
+equalizer, which acts only at a commit. `make top-ber` ran before four later changes: the replay hold
+before the presence decision point, the controller's live-point drop, that epoch flag and the slow
+gear. The first three act outside the live stretch that the BER runs measure, and the slow gear leaves
+D = 1 to 8 at its old corner. None of them was rerun for BER.
 
 | Measure | Requirement | Result | Target |
 | --- | --- | --- | --- |
-| Acquisition, 4 Mbps, 5 dB, 2,048 points, 16 seeds | 15 of 16 within 2.5 ms, no bit lost | 15 of 16, TRACK 1.90 to 2.45 ms after the onset (met) | `make top-acq` |
+| Acquisition, 4 Mbps, 5 dB, 2,048 points, 16 seeds | 15 of 16 within 2.5 ms, no bit lost | 16 of 16, TRACK 1.90 to 2.29 ms after the onset (met) | `make top-acq` |
 | False lock, 2 ms of noise, 16 seeds | no lock | 16 of 16 (met) | `make top-falselock` |
 | Eb/N0 at BER 1e-3, 10 Mbps, 200,000 bits or more per point | within 0.5 dB of the float model | 7.46 dB against 7.29 dB (met) | `make top-ber` |
 | Eb/N0 at BER 1e-3, 90 Mbps, 200,000 bits or more per point | within 0.5 dB of the float model | 7.41 dB against 7.14 dB (met) | `make top-ber` |
 | Phase-error variance over the bound at 5 / 7 / 10 dB, 10 Mbps | at most 2 | 1.57 / 1.58 / 1.50 (met) | `make top-jitter` |
-| The same at 90 Mbps | at most 2 | 1.55 / 1.26 / 1.30 (met) | `make top-jitter` |
-| The same at 1 Mbps | at most 2 | 2.31 / 2.16 / 2.44 (not met) | `make top-jitter` |
+| The same at 90 Mbps | at most 2 | 1.55 / 1.26 / 1.31 (met) | `make top-jitter` |
+| The same at 1 Mbps | at most 2 | 1.88 / 1.70 / 1.87 (met) | `make top-jitter` |
 | Lock and frame sync after a 100 µs dropout, 16 seeds per rate | within 0.5 ms, spanning frames flagged | 63 of 64. Worst return 38, 84, 158 and 364 µs at 1, 4, 10 and 90 Mbps, every spanning frame flagged. One 1 Mbps seed was still acquiring when the dropout began (not met) | `make top-recovery` |
 | Float model BER 1e-3, 10 / 90 Mbps | yardstick | 7.29 / 7.14 dB | `make model-yardstick` |
 | Float model phase-error variance over the bound, 10 Mbps, 5 / 7 / 10 dB | yardstick | 1.61 / 1.40 / 1.35 | `make model-yardstick` |
@@ -112,10 +113,6 @@ cases C1 to C7 are in `doc/design_review.rst`.
 
 Missed targets
 
-- Phase jitter at 1 Mbps: 2.31, 2.16 and 2.44 times the bound at 5, 7 and 10 dB (`make top-jitter`).
-  The DC tracker of the input conditioning runs at 360 MHz, so its corner is fixed at about 3.5 kHz and
-  cuts the centre of the spectrum at low bit rates. With the tracker bypassed the same cases gave 1.90,
-  1.64 and 1.83. The tracker's time constant must scale with D, which is not built.
 - Recovery after a 100 µs dropout: 63 of 64 seeds (`make top-recovery`). At 1 Mbps seed 15 was still
   acquiring when the dropout began, so the rate counts 15 of 16. Every seed that was locked returned
   within 364 µs.
@@ -146,8 +143,14 @@ Weaknesses found by review, probes and reading
   TRACK leaves the mark before the epoch sample, so the rewind replays old-rate samples and the NCO is
   rescaled twice; and at 1 Mbps a 100 µs dropout can drop timing lock through the strength test for
   longer than `TO_HOLD`.
-- Acquisition seed 8 of `make top-acq` locks early in PULLIN, loses timing lock in VERIFY and does not
-  reach TRACK in the run. The lock is declared before the timing loop has settled.
+- Acquisition seed 8 of `make top-acq` locked early in PULLIN, lost timing lock in VERIFY and did not
+  reach TRACK before the DC tracker got its slow gear. The lock is declared before the timing loop has
+  settled. It reaches TRACK with the slow gear, but with a DC corner of 437 Hz at D = 16 seed 4 failed
+  instead, so the set has one seed of margin at best.
+- `loop_late_onset_1m` and `corner_quarter_rate_1m` pass or fail with small changes of the DC corner at
+  D = 64: the first frame after the onset is flagged NOTRACK, or too few good frames follow the
+  frequency step, with the slow shift at 17 and at 14 with a short fast gear, and on the RTL before the
+  gear shift with `DC_SHIFT` 13. Both pass with the built slow shift of 18.
 - The active-arm timing detector's slope falls as cos 2φ of the carrier phase error, so a large carrier
   error pushes the timing away. The parity rule zeroes only the terms after a parity change.
 - The timing lock strength levels are fixed while the strength grows with the window (review case C3).
