@@ -68,10 +68,9 @@ which `.ci/run` installs with the other tools.
 
 ## Measured results
 
-Each figure names the make target that measured it. `make top-acq`, `make top-falselock` and
-`make top-jitter` ran on the RTL of this release, which includes the slow gear of the DC tracker.
-`make top-recovery` ran on the RTL before the slow gear and without the held epoch flag of the Wiener
-equalizer, which acts only at a commit. `make top-ber` ran before four later changes: the replay hold
+Each figure names the make target that measured it. `make top-acq`, `make top-falselock`,
+`make top-jitter` and `make top-recovery` ran on the RTL of this release, which includes the slow gear
+of the DC tracker. `make top-ber` ran before four later changes: the replay hold
 before the presence decision point, the controller's live-point drop, that epoch flag and the slow
 gear. The first three act outside the live stretch that the BER runs measure, and the slow gear leaves
 D = 1 to 8 at its old corner. None of them was rerun for BER.
@@ -85,7 +84,7 @@ D = 1 to 8 at its old corner. None of them was rerun for BER.
 | Phase-error variance over the bound at 5 / 7 / 10 dB, 10 Mbps | at most 2 | 1.57 / 1.58 / 1.50 (met) | `make top-jitter` |
 | The same at 90 Mbps | at most 2 | 1.55 / 1.26 / 1.31 (met) | `make top-jitter` |
 | The same at 1 Mbps | at most 2 | 1.88 / 1.70 / 1.87 (met) | `make top-jitter` |
-| Lock and frame sync after a 100 µs dropout, 16 seeds per rate | within 0.5 ms, spanning frames flagged | 63 of 64. Worst return 38, 84, 158 and 364 µs at 1, 4, 10 and 90 Mbps, every spanning frame flagged. One 1 Mbps seed was still acquiring when the dropout began (not met) | `make top-recovery` |
+| Lock and frame sync after a 100 µs dropout, 16 seeds per rate | within 0.5 ms, spanning frames flagged | 63 of 64. Worst return 38, 84, 148 and 364 µs at 1, 4, 10 and 90 Mbps. One 1 Mbps seed delivered a frame that spans the dropout as good (not met) | `make top-recovery` |
 | Float model BER 1e-3, 10 / 90 Mbps | yardstick | 7.29 / 7.14 dB | `make model-yardstick` |
 | Float model phase-error variance over the bound, 10 Mbps, 5 / 7 / 10 dB | yardstick | 1.61 / 1.40 / 1.35 | `make model-yardstick` |
 | Default test suite | all pass | 51 of 56 pass (16 unit tests, 28 directed and 12 random top-level cases); the 5 failing cases are listed in `dv/known_issues.txt` | `make test` |
@@ -113,9 +112,10 @@ cases C1 to C7 are in `doc/design_review.rst`.
 
 Missed targets
 
-- Recovery after a 100 µs dropout: 63 of 64 seeds (`make top-recovery`). At 1 Mbps seed 15 was still
-  acquiring when the dropout began, so the rate counts 15 of 16. Every seed that was locked returned
-  within 364 µs.
+- Recovery after a 100 µs dropout: 63 of 64 seeds (`make top-recovery`). At 1 Mbps seed 15, which was
+  still acquiring at the dropout before the DC tracker's slow gear, now reaches TRACK 140 µs before it
+  and returns 18 µs after it. Frame 6 is flagged LOWQ and NOTRACK, but frame 7, which the bench also
+  counts as spanning the fault, is delivered good. Why frame 7 carries no flag has not been looked into.
 - Area: the release RTL synthesizes to 487,347 cells (`make synth`), against an aim of 470,000 and
   down from 587,519. The C0 filter fell from 148,519 to 88,955 cells, the NCO from 55,753 to 29,249 and
   the controller from 29,337 to 7,188. The carrier loop grew by its delay line and gain stages (12,685
