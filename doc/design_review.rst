@@ -10,8 +10,8 @@ Four later changes to the plan were reviewed the same way, by a reviewer who had
 read only the requirements and the specification: the fallback from VERIFY to REACQUIRE, the replay
 hold before the presence decision point, the active-arm timing detector with the lock strength test
 and the narrow loop delays, and the rescaled verify reference with one shared multiplier. Its cases
-are C1 to C7. None of them is fixed yet, so each row gives the fix proposed and says that no test
-covers it, and the README lists every one as a known issue.
+are C1 to C7. A row whose fix is built names it and the test that covers it. The other rows give the
+fix proposed, and the README lists them as known issues.
 
 .. list-table::
    :header-rows: 1
@@ -138,8 +138,11 @@ covers it, and the README lists every one as a known issue.
    * - C4
      - A presence rise in REACQUIRE, which the VERIFY fallback now puts on the first acquisition path, moves a valid mark past a fade, so the bits before the fade are never delivered although the ring still holds them.
      - medium
-     - Proposed: set the mark on a presence rise only when the controller holds no valid mark.
-     - ``top-loop_fade_replay_4m`` shows the same loss through ESTIMATE (listed in ``dv/known_issues.txt``).
+     - A presence rise sets the mark in ESTIMATE, PULLIN and REACQUIRE only while the controller holds
+       no valid mark. The mark becomes free again at enable, soft reset and clear, when a rewind has
+       used it and when TRACK or HOLD is left. A rise in PRESENCE, which follows a failed estimate,
+       starts a new acquisition and always sets the mark.
+     - ``make unit-acq_ctrl`` (rises after a fade in ESTIMATE and, after a verify fallback, in REACQUIRE keep the mark and the decision point), ``make top-loop_fade_replay_4m`` (the same loss through ESTIMATE)
    * - C5
      - A rate epoch within 15 cycles of an estimate load rescales the word from before the load, so the estimate is lost and VERIFY checks against the stray word.
      - low

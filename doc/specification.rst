@@ -251,8 +251,9 @@ Acquisition and recovery
      - ``TO_REACQ``, then ESTIMATE
 
 The ring is written continuously and every sample has a 40-bit absolute index. When presence is declared
-in a state without lock, the ring's mark is set to the write index less the presence detector's fixed
-decision latency, so it falls near the signal onset. When an estimate starts without a presence event (a
+in a state without lock and no mark is held, the ring's mark is set to the write index less the presence
+detector's fixed decision latency, so it falls near the signal onset. A later presence rise in the same
+acquisition, after a fade for example, leaves the mark where it is. When an estimate starts without a presence event (a
 blind retry, or a pull-in timeout with no mark), the mark is set to the oldest undelivered sample. The
 mark is cleared at enable, soft reset, commit and whenever TRACK or HOLD is left.
 

@@ -114,10 +114,15 @@ module bgm_acq_ctrl
   // counts as an onset.
   logic presence_d_r;
   logic presence_rise;
+  logic mark_rise;
   logic lock;
   logic rate_epoch;
+  logic mark_valid_r;
 
+  // A presence rise after the mark of this acquisition, for example at the end of a fade, must
+  // not move the mark, because the bits before the fade would be lost with it.
   assign presence_rise = i_presence && !presence_d_r;
+  assign mark_rise     = presence_rise && !mark_valid_r;
   assign lock          = i_car_lock && i_tim_lock;
   assign rate_epoch    = i_tim_epoch && i_rate_change;
 
@@ -290,7 +295,6 @@ module bgm_acq_ctrl
   assign freq_checked = !ref_use_r || cmp_fill_r == 2'd3;
 
   // STATE MACHINE
-  logic mark_valid_r;
   logic mark_valid_nxt;
   logic mark_set_nxt;
   logic mark_clear_nxt;
@@ -342,7 +346,7 @@ module bgm_acq_ctrl
         end
 
         ST_ESTIMATE: begin
-          mark_set_nxt = presence_rise;
+          mark_set_nxt = mark_rise;
           if (est_result && i_est_valid) begin
             nco_est_load_nxt = 1'b1;
             state_nxt        = ST_PULLIN;
@@ -356,7 +360,7 @@ module bgm_acq_ctrl
         end
 
         ST_PULLIN: begin
-          mark_set_nxt = presence_rise;
+          mark_set_nxt = mark_rise;
           if (rate_epoch) begin
             nco_rescale_nxt = 1'b1;
             state_nxt       = ST_REACQUIRE;
@@ -417,7 +421,7 @@ module bgm_acq_ctrl
         end
 
         ST_REACQUIRE: begin
-          mark_set_nxt    = presence_rise;
+          mark_set_nxt    = mark_rise;
           nco_rescale_nxt = rate_epoch;
           if (lock) begin
             state_nxt = ST_VERIFY;

@@ -262,8 +262,12 @@ assumed. When ``i_clear`` is high or ``i_enable`` is low the next state is IDLE,
 
 Further rules:
 
-- A presence rise in ESTIMATE, PULLIN or REACQUIRE pulses ``o_mark_set`` without a change of state, so
-  replay is armed again after a failed reacquisition.
+- A presence rise in ESTIMATE, PULLIN or REACQUIRE pulses ``o_mark_set`` without a change of state,
+  but only while the controller holds no valid mark. Replay is thus armed again after a failed
+  reacquisition, while a fade between the onset and the lock, which makes presence fall and rise
+  again, leaves the mark at the onset. Moving it would lose every bit before the fade although the
+  ring still holds them. A presence rise in PRESENCE always pulses ``o_mark_set``, since PRESENCE is
+  only reached after an estimate has failed or timed out and the next rise starts a new acquisition.
 - Every entry to ESTIMATE without a valid mark pulses ``o_mark_oldest``. The controller counts a mark as
   valid from ``o_mark_set`` or ``o_mark_oldest`` until ``o_mark_clear``, ``i_rewind_done``, ``i_clear``
   or a disable. The blind retry from PRESENCE always pulses ``o_mark_oldest``.
@@ -471,6 +475,11 @@ error at 10 Mbps, a rate epoch in TRACK and a periodic run with ramp preload, ch
   decision, where VERIFY waits for the rescaled reference and passes.
 - A rate epoch followed by a loss of lock in REACQUIRE, with the NCO pulled one word beyond the
   threshold from the rescaled word (fails, counted once) and exactly the threshold (passes).
+
+A fade has its own directed case. Presence falls and rises again in ESTIMATE and, after a verify
+fallback, in REACQUIRE. Neither rise may move the mark, and the replay hold must end at the decision
+point of the first rise. After TRACK is left, a rise in REACQUIRE must set the mark again. The
+controller that moved the mark on every rise fails this case.
 
 The verify fallback has three directed cases. A loss of lock in VERIFY after an estimate goes to
 REACQUIRE without a pulse, and a second loss goes to ESTIMATE with ``o_est_start``. A fallback whose

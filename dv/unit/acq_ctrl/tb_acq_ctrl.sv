@@ -302,7 +302,7 @@ module tb_acq_ctrl;
           end
         end
         ST_ESTIMATE: begin
-          p.mark_set = rise;
+          p.mark_set = rise && !m_mark_valid;
           if (result) begin
             p.nco_est_load = est_valid;
             p.ev_est_fail = !est_valid;
@@ -313,7 +313,7 @@ module tb_acq_ctrl;
           end
         end
         ST_PULLIN: begin
-          p.mark_set = rise;
+          p.mark_set = rise && !m_mark_valid;
           if (tim_epoch && rate_change) begin
             p.nco_rescale = 1'b1;
             next = ST_REACQUIRE;
@@ -371,7 +371,7 @@ module tb_acq_ctrl;
           end
         end
         ST_REACQUIRE: begin
-          p.mark_set = rise;
+          p.mark_set = rise && !m_mark_valid;
           p.nco_rescale = tim_epoch && rate_change;
           if (lock_now) begin
             next = ST_VERIFY;
@@ -805,12 +805,12 @@ module tb_acq_ctrl;
     expect_pulse("ev_timeout", ev_timeout);
     expect_pulse("mark_oldest", mark_oldest);
 
-    // presence rising again while estimating re-arms the mark
+    // presence rising again while estimating keeps the mark taken at the oldest sample
     presence = 1'b0;
     step(2);
     presence = 1'b1;
     step();
-    expect_pulse("mark_set", mark_set);
+    if (mark_set) $fatal(1, "presence rise moved a valid mark in ESTIMATE");
 
     // invalid estimate: PRESENCE with est_fail
     run_estimate(1'b0, '0);
@@ -1159,6 +1159,85 @@ module tb_acq_ctrl;
     nco_freq = '0;
   endtask
 
+  // MARK KEPT THROUGH A FADE
+  // Presence falls and rises again after the mark was set, in ESTIMATE and in REACQUIRE after a
+  // verify fallback. The mark and its decision point stay. Once TRACK is left the mark is clear,
+  // and a presence rise in REACQUIRE sets it again.
+  task automatic mark_through_fade();
+    presence = 1'b0;
+    set_lock(1'b0);
+    wr_index = 40'd20000;
+    rd_index = 40'd20000;
+    enable   = 1'b1;
+    wait_state(ST_PRESENCE, 5);
+    step(3);
+    presence = 1'b1;
+    wait_state(ST_ESTIMATE, 3);
+    expect_pulse("mark_set", mark_set);
+
+    // fade in ESTIMATE
+    step(2);
+    presence = 1'b0;
+    wr_index = 40'd20500;
+    rd_index = 40'd20500;
+    step(4);
+    presence = 1'b1;
+    step(2);
+    if (mark_set || mark_oldest) $fatal(1, "presence rise after a fade moved the mark in ESTIMATE");
+    run_estimate(1'b1, 32'sd715_827_883);
+    wait_state(ST_PULLIN, 3);
+    nco_freq = to_word(32'sd715_827_883, nco_scale);
+    step(REF_AT);
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    step(2);
+    set_lock(1'b0);
+    wait_state(ST_REACQUIRE, 2);
+
+    // fade in REACQUIRE after the fallback
+    presence = 1'b0;
+    wr_index = 40'd21000;
+    rd_index = 40'd21000;
+    step(4);
+    presence = 1'b1;
+    step(2);
+    if (mark_set || mark_oldest) $fatal(1, "presence rise moved a valid mark in REACQUIRE");
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    wr_index = 40'd22000;
+    rd_index = 40'd22000;
+    wait_state(ST_TRACK, 40);
+    expect_pulse("rewind_req", rewind_req);
+
+    // the replay is held up to the first decision point, not the later rises
+    step();
+    rewind_busy = 1'b1;
+    rd_index = 40'd19800;
+    step(2);
+    if (!replay_hold) $fatal(1, "no replay hold before the first decision point");
+    rd_index = 40'd20000;
+    step(2);
+    if (replay_hold) $fatal(1, "replay hold past the first decision point");
+    rewind_busy = 1'b0;
+    rd_index = 40'd22000;
+    step(2);
+
+    // leaving TRACK frees the mark
+    set_lock(1'b0);
+    wait_state(ST_HOLD, 2);
+    wait_state(ST_REACQUIRE, 40);
+    expect_pulse("mark_clear", mark_clear);
+    presence = 1'b0;
+    step(2);
+    presence = 1'b1;
+    step();
+    expect_pulse("mark_set", mark_set);
+    enable = 1'b0;
+    step(2);
+    presence = 1'b0;
+    nco_freq = '0;
+  endtask
+
   // RANDOM INPUTS
   // A steady run keeps lock for long stretches so that periodic estimates chain up.
   task automatic random_inputs(input int cycles, input logic steady);
@@ -1215,6 +1294,7 @@ module tb_acq_ctrl;
 
     directed();
     verify_check();
+    mark_through_fade();
 
     rst_n = 1'b0;
     step(2);

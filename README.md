@@ -132,8 +132,6 @@ Failing cases (`dv/known_issues.txt`)
   the first 1.7 ms of TRACK is flagged EXCURSION.
 - `loop_rate_change_verify_4m`: after a rate change the controller enters VERIFY on the lock left from
   before the epoch and runs a full estimate instead of relocking from the rescaled NCO.
-- `loop_fade_replay_4m`: a fade between the onset and the lock moves the mark past the fade, so the first
-  two frames after the onset are never delivered (no frame is wrong or unflagged).
 - `corner_commit_rate_change_4m`: after a rate-change commit in TRACK every frame carries EXCURSION. The
   case passed before the replay hold was merged, and the interaction has not been found.
 - `random-6`: a 12 dB fade of 42 µs with slow ramps is not flagged, because the AGC follows it. Its bits
@@ -142,7 +140,7 @@ Failing cases (`dv/known_issues.txt`)
 
 Weaknesses found by review, probes and reading
 
-- Review cases C1 to C7 (`doc/design_review.rst`), none fixed yet. The two high ones: a rate change before
+- Review cases C1 to C7 (`doc/design_review.rst`). C4 is fixed. The two high ones: a rate change before
   TRACK leaves the mark before the epoch sample, so the rewind replays old-rate samples and the NCO is
   rescaled twice; and at 1 Mbps a 100 µs dropout can drop timing lock through the strength test for
   longer than `TO_HOLD`.
