@@ -156,5 +156,7 @@ fix proposed, and the README lists them as known issues.
    * - C7
      - The controller's presence decision point is never raised to the oldest ring sample, so after 2^39 samples at D = 1 with presence held it can wrap and hold the loops for a whole replay.
      - low
-     - Proposed: drop the decision point when it falls behind the oldest sample, as the ring does for its mark.
-     - None yet.
+     - The controller drops the decision point once the writer is two 65,536-sample blocks past it
+       (bits 39 to 16 of the write index less those of the point). The ring's clamp keeps every
+       rewind target above that, so the drop never removes a hold a replay could use.
+     - ``make unit-acq_ctrl`` (a point 2^39 samples old holds no replay, one a ring length old still does)

@@ -161,9 +161,18 @@ module bgm_acq_ctrl
   // detectors are held there. A mark taken at the oldest sample has no decision point.
   // The point is dropped once the reader is live again in TRACK, so that the modulo compare is
   // never made against a point more than one replay old.
+  // It is also dropped two ring lengths behind the writer. No rewind starts that far back, and a
+  // point held for 2^39 samples with presence up would turn the compare over and hold the loops
+  // for a whole replay.
+  localparam int BLOCK_W = $clog2(RING_DEPTH);
+
   logic [INDEX_W-1:0] decision_index_r;
   logic               decision_valid_r;
+  logic               decision_old;
   logic               replay_hold_r;
+
+  assign decision_old = (i_wr_index[INDEX_W-1:BLOCK_W] - decision_index_r[INDEX_W-1:BLOCK_W]) >
+      (INDEX_W - BLOCK_W)'(1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || !i_enable) begin
@@ -175,6 +184,8 @@ module bgm_acq_ctrl
     end else if (o_mark_clear || o_mark_oldest) begin
       decision_valid_r <= 1'b0;
     end else if (state_r == ST_TRACK && !o_rewind_req && !hold_off) begin
+      decision_valid_r <= 1'b0;
+    end else if (decision_old) begin
       decision_valid_r <= 1'b0;
     end
   end

@@ -138,8 +138,12 @@ The controller records the presence decision point, which is ``i_wr_index`` in t
 mark and this point are the presence window, which starts with noise before the onset. The point is
 valid from ``o_mark_set`` until ``o_mark_clear``, ``o_mark_oldest``, ``i_clear`` or a disable, and
 until a cycle in TRACK without ``o_rewind_req`` in which the replay hold-off does not apply. It
-therefore serves one replay only, and the modulo compare is never made against an old point. A
-mark at the oldest sample has no decision point and no hold.
+therefore serves one replay only. It is also dropped in any state once ``i_wr_index[39:16]`` less
+the same bits of the point (24-bit wrap) is 2 or more, that is once the writer is more than one
+ring length past it. The ring clamps every rewind target above its oldest sample, so no replay
+can start before such a point and the drop never removes a hold. Without it, presence held for
+2^39 samples (25 minutes at D = 1) before a lock would turn the modulo compare over and hold the
+loops for a whole replay. A mark at the oldest sample has no decision point and no hold.
 
 ``o_replay_hold`` is registered. It is high in the cycle after one in which the controller stays in
 TRACK, the replay hold-off applies (see the transitions below), the decision point is valid and
@@ -475,6 +479,10 @@ error at 10 Mbps, a rate epoch in TRACK and a periodic run with ramp preload, ch
   decision, where VERIFY waits for the rescaled reference and passes.
 - A rate epoch followed by a loss of lock in REACQUIRE, with the NCO pulled one word beyond the
   threshold from the rescaled word (fails, counted once) and exactly the threshold (passes).
+
+A decision point two ring lengths and then 2^39 samples behind the writer must not hold a
+replay, while one a ring length behind still must. The controller without the drop fails this
+case.
 
 A fade has its own directed case. Presence falls and rises again in ESTIMATE and, after a verify
 fallback, in REACQUIRE. Neither rise may move the mark, and the replay hold must end at the decision

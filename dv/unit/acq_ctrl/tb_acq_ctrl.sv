@@ -398,6 +398,8 @@ module tb_acq_ctrl;
       m_decision_valid = 1'b0;
     end else if (m_state == ST_TRACK && !m_pulse.rewind_req && !hold_off) begin
       m_decision_valid = 1'b0;
+    end else if (24'((wr_index >> 16) - (m_decision >> 16)) > 24'd1) begin
+      m_decision_valid = 1'b0;
     end
 
     // reference capture and compare fill
@@ -1238,6 +1240,75 @@ module tb_acq_ctrl;
     nco_freq = '0;
   endtask
 
+  // DECISION POINT FAR BEHIND THE WRITER
+  // Presence is held while the writer runs two ring lengths past the decision point, and later
+  // 2^39 samples past it, where the modulo compare turns over. A rewind in TRACK must then not be
+  // held, and the same replay with the writer one ring length on must be.
+  task automatic decision_wrap();
+    logic [INDEX_W-1:0] point;
+    presence = 1'b0;
+    set_lock(1'b0);
+    point    = 40'd30000;
+    wr_index = point;
+    rd_index = point;
+    enable   = 1'b1;
+    wait_state(ST_PRESENCE, 5);
+    step(3);
+    presence = 1'b1;
+    wait_state(ST_ESTIMATE, 3);
+    expect_pulse("mark_set", mark_set);
+    step(2);
+    wr_index = point + 40'd131072 + 40'd5;
+    step(2);
+    wr_index = point + (40'd1 << 39) + 40'd4000;
+    rd_index = wr_index;
+    run_estimate(1'b1, 32'sd715_827_883);
+    wait_state(ST_PULLIN, 3);
+    nco_freq = to_word(32'sd715_827_883, nco_scale);
+    step(REF_AT);
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    wait_state(ST_TRACK, 40);
+    step();
+    rewind_busy = 1'b1;
+    rd_index = point + (40'd1 << 39) + 40'd100;
+    step(3);
+    if (replay_hold) $fatal(1, "replay hold from a decision point 2^39 samples old");
+    rewind_busy = 1'b0;
+    rd_index = wr_index;
+    enable = 1'b0;
+    step(2);
+
+    // one ring length on, the point is kept
+    wr_index = point;
+    rd_index = point;
+    enable   = 1'b1;
+    wait_state(ST_PRESENCE, 5);
+    presence = 1'b0;
+    step(3);
+    presence = 1'b1;
+    wait_state(ST_ESTIMATE, 3);
+    step(2);
+    wr_index = point + 40'd65536;
+    rd_index = wr_index;
+    run_estimate(1'b1, 32'sd715_827_883);
+    wait_state(ST_PULLIN, 3);
+    step(REF_AT);
+    wait_state(ST_VERIFY, 3);
+    wait_state(ST_TRACK, 40);
+    step();
+    rewind_busy = 1'b1;
+    rd_index = point - 40'd100;
+    step(3);
+    if (!replay_hold) $fatal(1, "no replay hold from a decision point one ring length back");
+    rewind_busy = 1'b0;
+    rd_index = wr_index;
+    enable = 1'b0;
+    step(2);
+    presence = 1'b0;
+    nco_freq = '0;
+  endtask
+
   // RANDOM INPUTS
   // A steady run keeps lock for long stretches so that periodic estimates chain up.
   task automatic random_inputs(input int cycles, input logic steady);
@@ -1295,6 +1366,7 @@ module tb_acq_ctrl;
     directed();
     verify_check();
     mark_through_fade();
+    decision_wrap();
 
     rst_n = 1'b0;
     step(2);
