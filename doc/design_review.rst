@@ -146,8 +146,10 @@ fix proposed, and the README lists them as known issues.
    * - C5
      - A rate epoch within 15 cycles of an estimate load rescales the word from before the load, so the estimate is lost and VERIFY checks against the stray word.
      - low
-     - Proposed: defer the rescale until the loaded word is visible, and prove it in ``formal/acq_ctrl``.
-     - None yet.
+     - A rate epoch within 15 cycles of an estimate load decision is held until the NCO shows the
+       loaded word, 16 cycles after the decision, and is then taken as usual. ``formal/acq_ctrl``
+       proves that no rescale decision comes sooner.
+     - ``make unit-acq_ctrl`` (rate epoch four cycles after the load, VERIFY against the rescaled estimate), ``make formal`` (``ap_rescale_after_load``)
    * - C6
      - A rate epoch during an in-track check takes the shared multiplier from the check, whose ramp load can then write a wrong ramp word.
      - low

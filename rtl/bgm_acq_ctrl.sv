@@ -63,6 +63,7 @@ module bgm_acq_ctrl
 
   localparam logic [TO_W-1:0] TIMER_MAX = '1;
   localparam int RESCALE_WAIT = 48;  // decision to rescaled reference, NCO rescale takes 44
+  localparam int LOAD_WAIT = 15;  // NCO writes an estimate load 15 clocks after the pulse
 
   // MICROSECOND TICK
   // The tick divider restarts at every state entry, so a timeout of T lands exactly
@@ -116,6 +117,7 @@ module bgm_acq_ctrl
   logic presence_rise;
   logic mark_rise;
   logic lock;
+  logic epoch_in;
   logic rate_epoch;
   logic mark_valid_r;
 
@@ -124,7 +126,18 @@ module bgm_acq_ctrl
   assign presence_rise = i_presence && !presence_d_r;
   assign mark_rise     = presence_rise && !mark_valid_r;
   assign lock          = i_car_lock && i_tim_lock;
-  assign rate_epoch    = i_tim_epoch && i_rate_change;
+  assign epoch_in      = i_tim_epoch && i_rate_change;
+
+  // RATE EPOCH AFTER AN ESTIMATE LOAD
+  // The NCO cannot take a rescale until it has written the estimate, and the reference must
+  // rescale the estimate, not the word before it. A rate epoch that comes sooner is held until the
+  // loaded word is visible.
+  logic [3:0] load_wait_r;
+  logic [3:0] load_wait_nxt;
+  logic       epoch_held_r;
+  logic       epoch_held_nxt;
+
+  assign rate_epoch = (epoch_in || epoch_held_r) && load_wait_r == '0;
 
   // REPLAY HOLD-OFF
   // After a rewind the lock detectors judge replayed samples, which may begin with noise before
@@ -447,6 +460,19 @@ module bgm_acq_ctrl
     end
   end
 
+  always_comb begin
+    if (i_clear || !i_enable) begin
+      load_wait_nxt  = '0;
+      epoch_held_nxt = 1'b0;
+    end else begin
+      load_wait_nxt  = (load_wait_r == '0) ? '0 : load_wait_r - 1'b1;
+      epoch_held_nxt = (epoch_in || epoch_held_r) && load_wait_r != '0;
+      if (nco_est_load_nxt) begin
+        load_wait_nxt = 4'(LOAD_WAIT);
+      end
+    end
+  end
+
   // VERIFY FALLBACK
   // One loss of lock in VERIFY per estimate load goes back to REACQUIRE, where the loops pull in
   // again from the NCO words they reached. A second loss runs a new estimate.
@@ -652,6 +678,8 @@ module bgm_acq_ctrl
       ref_wait_r      <= '0;
       cmp_fill_r      <= '0;
       fallback_ok_r   <= 1'b0;
+      load_wait_r     <= '0;
+      epoch_held_r    <= 1'b0;
     end else begin
       state_r         <= state_nxt;
       tick_count_r    <= tick_count_nxt;
@@ -681,6 +709,8 @@ module bgm_acq_ctrl
       ref_wait_r      <= ref_wait_nxt;
       cmp_fill_r      <= cmp_fill_nxt;
       fallback_ok_r   <= fallback_ok_nxt;
+      load_wait_r     <= load_wait_nxt;
+      epoch_held_r    <= epoch_held_nxt;
     end
   end
 
@@ -737,6 +767,7 @@ module bgm_acq_ctrl
   logic               stay_chain;
   logic               track_lost_r;
   logic               idle_go_r;
+  logic [        4:0] since_load_r;  // cycles since o_nco_est_load, saturating
 
   assign in_chain = state_r inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE};
   assign stay_chain = in_chain && state_nxt inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE} &&
@@ -748,11 +779,17 @@ module bgm_acq_ctrl
       chain_r      <= '0;
       track_lost_r <= 1'b0;
       idle_go_r    <= 1'b0;
+      since_load_r <= '1;
     end else begin
       stay_r       <= state_change ? '0 : (stay_r == '1) ? stay_r : stay_r + 1'b1;
       chain_r      <= !stay_chain ? '0 : (chain_r == '1) ? chain_r : chain_r + 1'b1;
       track_lost_r <= state_r == ST_TRACK && !lock && !hold_off;
       idle_go_r    <= state_r == ST_IDLE && i_enable && !i_clear;
+      if (o_nco_est_load) begin
+        since_load_r <= 5'd1;
+      end else if (since_load_r != '1) begin
+        since_load_r <= since_load_r + 1'b1;
+      end
     end
   end
 
@@ -781,6 +818,9 @@ module bgm_acq_ctrl
   assert property (@(posedge i_clk) !i_rst_n || !(o_deliver && state_r != ST_TRACK && state_r != ST_HOLD));
   ap_replay_hold_track :
   assert property (@(posedge i_clk) !i_rst_n || !(o_replay_hold && state_r != ST_TRACK));
+  ap_rescale_after_load :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   !(nco_rescale_nxt && (o_nco_est_load || since_load_r < 5'(LOAD_WAIT))));
   ap_mark_exclusive :
   assert property (@(posedge i_clk) !i_rst_n || !(o_mark_clear && (o_mark_set || o_mark_oldest)));
 

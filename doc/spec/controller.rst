@@ -157,7 +157,12 @@ Transitions
 ^^^^^^^^^^^
 
 Lock below means ``i_car_lock`` and ``i_tim_lock`` both high. A rate epoch is ``i_tim_epoch`` with
-``i_rate_change`` high. A presence rise is ``i_presence`` high after a cycle in which it was low. The
+``i_rate_change`` high. The NCO writes an estimate load 15 clocks after ``o_nco_est_load`` and cannot
+take a rescale before then, so a rate epoch that arrives in the 15 cycles after the decision of an
+``o_nco_est_load`` is held, and the state machine sees it 16 cycles after that decision. The NCO then
+shows the estimate, and both the NCO and the verify reference rescale it. Without the hold the NCO
+dropped the rescale and kept an old-rate word, and the reference was the rescaled word from before
+the load. A presence rise is ``i_presence`` high after a cycle in which it was low. The
 presence history is held low in IDLE, so a signal that is already present at enable counts as a rise in
 the first PRESENCE cycle. An estimate result is ``i_est_done`` after the controller's own start (see
 below). Within a state the rows are in priority order, and ``i_clear`` low with ``i_enable`` high is
@@ -449,11 +454,12 @@ Bounds
 
 Each bound is an assertion in the RTL, written as a clocked ``assert property`` of one expression over a
 cycles-in-state or cycles-in-group counter, so that both Verilator and the formal flow read it.
-``formal/acq_ctrl`` proves all of them, and that ``o_replay_hold`` is high only in TRACK, with ``abc pdr`` (an unbounded proof) on the controller with
+``formal/acq_ctrl`` proves all of them, that ``o_replay_hold`` is high only in TRACK and that no
+rescale decision comes within 15 cycles of an ``o_nco_est_load``, with ``abc pdr`` (an unbounded proof) on the controller with
 3-bit timeouts and a 2-bit tick divider. There a timed state is left within 7 · 3 + 1 = 22 cycles and
 the group within 4 · 22 = 88 cycles. Lowering the VERIFY bound or the group bound by one cycle makes the
 proof fail, and so does a fallback that leaves its flag set. The proof is run by
-``make formal FORMAL_SBY=formal/acq_ctrl/acq_ctrl.sby`` (14 assertions, 61 s on a loaded machine).
+``make formal FORMAL_SBY=formal/acq_ctrl/acq_ctrl.sby`` (15 assertions, 80 s on a loaded machine).
 
 Verification
 ^^^^^^^^^^^^
@@ -479,6 +485,9 @@ error at 10 Mbps, a rate epoch in TRACK and a periodic run with ramp preload, ch
   decision, where VERIFY waits for the rescaled reference and passes.
 - A rate epoch followed by a loss of lock in REACQUIRE, with the NCO pulled one word beyond the
   threshold from the rescaled word (fails, counted once) and exactly the threshold (passes).
+- A rate epoch four cycles after ``o_nco_est_load`` in PULLIN, while the NCO still shows an unrelated
+  word. The rescale must come 16 cycles after the load decision, and VERIFY must pass with the NCO
+  at the rescaled estimate plus the threshold. The controller without the hold fails this case.
 
 A decision point two ring lengths and then 2^39 samples behind the writer must not hold a
 replay, while one a ring length behind still must. The controller without the drop fails this
@@ -512,7 +521,7 @@ The multiplier checks every product against the simulator's own 64-bit product i
    * - Cycle model, directed walk and random inputs
      - passed, with 258 false locks, 17 ramp preloads and 472 verify fallbacks
      - ``make unit-acq_ctrl``
-   * - Bounds, group bound, multiplier ownership and replay hold, 14 assertions
+   * - Bounds, group bound, multiplier ownership, replay hold and the rescale after a load, 15 assertions
      - proved, unbounded
      - ``make formal``
    * - Acquisition at 4 Mbps and 5 dB, 16 seeds

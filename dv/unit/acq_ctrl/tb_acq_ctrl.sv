@@ -10,6 +10,7 @@ module tb_acq_ctrl;
   localparam int REF_AT = MUL_AT + 1;  // cycles from the NCO load decision to the verify reference
   localparam int CMP_DEPTH = 3;  // cycles in VERIFY before the first frequency compare
   localparam int RESCALE_AT = 48;  // cycles from a rate epoch to the rescaled reference
+  localparam int LOAD_AT = 15;  // cycles from o_nco_est_load to the loaded NCO word
 
   // DUT
   logic                      clk = 1'b0;
@@ -167,6 +168,8 @@ module tb_acq_ctrl;
   logic        [INDEX_W-1:0] m_decision;  // write index at the last o_mark_set
   logic                      m_decision_valid;
   logic                      m_replay_hold;
+  int                        m_load_wait;  // cycles until a rate epoch may follow an estimate load
+  logic                      m_epoch_held;
   int                        fallbacks = 0;
 
   function automatic logic signed [31:0] sat(longint value);
@@ -213,6 +216,8 @@ module tb_acq_ctrl;
     m_decision     = '0;
     m_decision_valid = 1'b0;
     m_replay_hold  = 1'b0;
+    m_load_wait    = 0;
+    m_epoch_held   = 1'b0;
   endtask
 
   task automatic m_step();
@@ -239,6 +244,8 @@ module tb_acq_ctrl;
     logic       checked;
     logic       far;
     logic       fallback;
+    logic       epoch_in;
+    logic       epoch_now;
 
     // compare history runs through reset
     far = $unsigned(m_nco_d3 - m_ref) > m_thresh_prev &&
@@ -268,6 +275,8 @@ module tb_acq_ctrl;
     next     = m_state;
     hold_off = rewind_busy || $signed(rd_index - m_live_index) < 0;
     lock_now = car_lock && tim_lock;
+    epoch_in = tim_epoch && rate_change;
+    epoch_now = (epoch_in || m_epoch_held) && m_load_wait == 0;
     rise     = presence && !m_pres_d;
     result   = m_run && est_done;
     div      = (cfg.tick_div == 0) ? 1 : int'(cfg.tick_div);
@@ -314,7 +323,7 @@ module tb_acq_ctrl;
         end
         ST_PULLIN: begin
           p.mark_set = rise && !m_mark_valid;
-          if (tim_epoch && rate_change) begin
+          if (epoch_now) begin
             p.nco_rescale = 1'b1;
             next = ST_REACQUIRE;
           end else if (lock_now) begin
@@ -325,7 +334,7 @@ module tb_acq_ctrl;
           end
         end
         ST_VERIFY: begin
-          if (tim_epoch && rate_change) begin
+          if (epoch_now) begin
             p.nco_rescale = 1'b1;
             next = ST_REACQUIRE;
           end else if (!lock_now && m_fallback_ok) begin
@@ -347,7 +356,7 @@ module tb_acq_ctrl;
           end
         end
         ST_TRACK: begin
-          if (tim_epoch && rate_change) begin
+          if (epoch_now) begin
             p.nco_rescale = 1'b1;
             next = ST_REACQUIRE;
           end else if (false_lock) begin
@@ -360,7 +369,7 @@ module tb_acq_ctrl;
           end
         end
         ST_HOLD: begin
-          if (tim_epoch && rate_change) begin
+          if (epoch_now) begin
             p.nco_rescale = 1'b1;
             next = ST_REACQUIRE;
           end else if (lock_now) begin
@@ -372,7 +381,7 @@ module tb_acq_ctrl;
         end
         ST_REACQUIRE: begin
           p.mark_set = rise && !m_mark_valid;
-          p.nco_rescale = tim_epoch && rate_change;
+          p.nco_rescale = epoch_now;
           if (lock_now) begin
             next = ST_VERIFY;
           end else if (timed_out) begin
@@ -423,6 +432,14 @@ module tb_acq_ctrl;
       m_ref_wait  = 0;
       m_ref_use   = 1'b0;
       m_ref_ready = 1'b0;
+    end
+    if (clear || !enable) begin
+      m_load_wait  = 0;
+      m_epoch_held = 1'b0;
+    end else begin
+      m_epoch_held = (epoch_in || m_epoch_held) && m_load_wait != 0;
+      if (m_load_wait > 0) m_load_wait--;
+      if (p.nco_est_load) m_load_wait = LOAD_AT;
     end
     if (p.nco_est_load) m_fallback_ok = 1'b1;
     if (fallback || p.nco_rescale || !(next inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE}))
@@ -1309,6 +1326,54 @@ module tb_acq_ctrl;
     nco_freq = '0;
   endtask
 
+  // RATE EPOCH RIGHT AFTER AN ESTIMATE LOAD
+  // The epoch comes four cycles after o_nco_est_load, while the NCO still shows the word before
+  // the load. The rescale must wait until the NCO shows the estimate, LOAD_AT cycles after the
+  // pulse, and VERIFY must then check against the rescaled estimate.
+  task automatic epoch_after_load();
+    logic [31:0] loaded;
+    logic [31:0] thresh = cfg.false_lock_thresh;
+    presence   = 1'b0;
+    set_lock(1'b0);
+    nco_freq   = 32'd1_234_567_890;
+    rate_ratio = 32'h8000_0000;
+    loaded     = to_word(32'sd715_827_883, nco_scale);
+    enable     = 1'b1;
+    wait_state(ST_PRESENCE, 5);
+    step(3);
+    presence = 1'b1;
+    wait_state(ST_ESTIMATE, 3);
+    run_estimate(1'b1, 32'sd715_827_883);
+    wait_state(ST_PULLIN, 3);
+    expect_pulse("nco_est_load", nco_est_load);
+    step(4);
+    rate_change = 1'b1;
+    tim_epoch   = 1'b1;
+    step();
+    tim_epoch   = 1'b0;
+    rate_change = 1'b0;
+    for (int n = 5; n < LOAD_AT; n++) begin
+      if (nco_rescale || state != ST_PULLIN)
+        $fatal(1, "rate epoch taken %0d cycles after the estimate load", n);
+      step();
+    end
+    nco_freq = loaded;
+    step();
+    if (state != ST_REACQUIRE || !nco_rescale)
+      $fatal(1, "rate epoch not taken once the estimate is in the NCO");
+    nco_freq = rescaled(loaded, rate_ratio) + thresh;
+    step(20);
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    wait_state(ST_TRACK, 40);
+    expect_pulse("ev_lock", ev_lock);
+    enable = 1'b0;
+    step(2);
+    presence   = 1'b0;
+    nco_freq   = '0;
+    rate_ratio = 32'h4000_0000;
+  endtask
+
   // RANDOM INPUTS
   // A steady run keeps lock for long stretches so that periodic estimates chain up.
   task automatic random_inputs(input int cycles, input logic steady);
@@ -1367,6 +1432,7 @@ module tb_acq_ctrl;
     verify_check();
     mark_through_fade();
     decision_wrap();
+    epoch_after_load();
 
     rst_n = 1'b0;
     step(2);

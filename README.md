@@ -140,7 +140,7 @@ Failing cases (`dv/known_issues.txt`)
 
 Weaknesses found by review, probes and reading
 
-- Review cases C1 to C7 (`doc/design_review.rst`). C4 and C7 are fixed. The two high ones: a rate change before
+- Review cases C1 to C7 (`doc/design_review.rst`). C4, C5 and C7 are fixed. The two high ones: a rate change before
   TRACK leaves the mark before the epoch sample, so the rewind replays old-rate samples and the NCO is
   rescaled twice; and at 1 Mbps a 100 µs dropout can drop timing lock through the strength test for
   longer than `TO_HOLD`.
