@@ -123,8 +123,12 @@ fix proposed, and the README lists them as known issues.
    * - C1
      - A commit that changes the rate while the controller is in PULLIN, VERIFY or REACQUIRE leaves the mark before the epoch sample. The rewind at TRACK replays old-rate samples through the new configuration with the rescaled NCO word, the epoch sample is taken a second time and rescales the NCO again, and REACQUIRE then times out into a full estimate.
      - high
-     - Proposed: clear or move the mark to the epoch sample on every rate epoch, let the ring refuse a rewind target before its newest epoch sample, and raise the epoch pulse only on the first take of an epoch sample.
-     - None yet. A top-level case with a commit in PULLIN or VERIFY is needed.
+     - The ring raises its first undelivered sample past every epoch sample taken outside the settle
+       pass. The rewind target is never before that sample, so no rewind replays a sample written
+       before the newest epoch sample the reader has taken, and that epoch sample is taken once. The
+       settle pass ends short of an epoch sample it has not yet taken, so pass 2 takes it for the
+       first time, after the older samples. The samples before such a commit are not delivered.
+     - ``make unit-replay`` (epoch read live before a rewind, epoch written while the settle pass waits for the writer, both required in every run), formal ``replay_order`` and ``replay_prove``. A top-level case with a commit in PULLIN or VERIFY is still needed.
    * - C2
      - At 1 Mbps a 100 µs dropout can drop timing lock through the strength test, because a 256-bit window then holds the whole dropout. The next window that can set lock ends about 400 µs later, after ``TO_HOLD``, so HOLD goes to REACQUIRE, the open frame is aborted and frame sync needs two more markers.
      - high

@@ -271,7 +271,8 @@ before the presence decision point, the write index at which the mark was set. T
 noise before the onset, and the loops coast through it on the frequency and rate of the live lock.
 
 The target is the latest of the mark, the oldest sample that stays in the ring through the settle pass,
-the first sample written since the clear, and the first sample not yet delivered. Delivered sample indices
+the first sample written since the clear, and the first sample not yet delivered, which is also raised
+past every epoch sample read (see configuration epochs below). Delivered sample indices
 therefore strictly increase. If the ring overwrote the mark, the head is lost, counted and flagged. The
 reader then drains at up to one sample per clock after the Farrow and reaches the writer, from where it is
 live. The handover has no gap and no duplicate by construction.
@@ -298,6 +299,11 @@ Farrow, the new configuration travels with the data:
 - A change of D or Farrow ratio sends the controller to REACQUIRE when the flagged sample reaches the
   Farrow. The held frequency word is multiplied by ``RATE_RATIO`` (R_old/R_new) and the ramp word by its
   square.
+
+A rewind never starts before an epoch sample that the reader has taken, and the settle pass stops
+short of one it has not, so samples written before a commit are never replayed through the new
+configuration and no epoch sample reaches the Farrow twice. The acquisition samples before a commit
+applied between the presence decision and TRACK are therefore not delivered.
 
 The commit stays pending until the frame-level fields have switched. A second commit before then is
 refused. When the datapath is disabled, a commit applies everything at once.

@@ -167,6 +167,8 @@ module bgm_replay
   bgm_ring_slot_t slot0;
   bgm_ring_slot_t slot1;
   logic epoch_hit;
+  logic epoch_taken;
+  logic settle_cut;
 
   // RING RAM
   bgm_spram #(
@@ -248,6 +250,16 @@ module bgm_replay
     if (settle && (settle_left_r < 16'd2) && (settle_left_r[1:0] < avail)) begin
       count = settle_left_r[1:0];
     end
+
+    // The settle pass stops short of an epoch sample, which pass 2 then takes for the first time.
+    // Taken in pass 1 it would switch the reader side to the new configuration for the replay of
+    // the older samples in pass 2, and it would be taken twice.
+    settle_cut = settle && (avail != 2'd0) && slot0.epoch;
+    if (settle_cut) begin
+      count = 2'd0;
+    end else if (settle && (count == 2'd2) && slot1.epoch) begin
+      count = 2'd1;
+    end
     if (!i_credit || (state_r == RW_MERGE) || (state_r == RW_CLAMP)) begin
       count = 2'd0;
     end
@@ -283,6 +295,9 @@ module bgm_replay
     o_rd_smp1.flags.settle = settle;
     o_rd_smp1.flags.dlv = dlv;
     o_rd_smp1.flags.notrack = notrack;
+
+    epoch_taken = ((take != 2'd0) && o_rd_smp0.flags.epoch) ||
+        ((take == 2'd2) && o_rd_smp1.flags.epoch);
   end
 
   // MARK AND REWIND CONTROL
@@ -360,7 +375,7 @@ module bgm_replay
         if (overrun) begin
           done_nxt  = 1'b1;
           state_nxt = RW_IDLE;
-        end else if (settle_left_r == '0) begin
+        end else if ((settle_left_r == '0) || settle_cut) begin
           jump = 1'b1;
           rewind_pend_nxt = 1'b1;
           gap_pend_nxt = gap_pend_nxt || lost_r;
@@ -423,10 +438,12 @@ module bgm_replay
     // The first undelivered sample and the mark are raised to the oldest sample in the ring.
     // Left behind during a long run without delivery they would drift more than 2^39 from the
     // writer, and the modulo compares would then place them ahead of it.
+    // An epoch sample taken outside the settle pass raises the first undelivered sample past it,
+    // so no rewind replays samples of the old configuration or takes the epoch sample again.
     if (index_before(undel_r, oldest_index)) begin
       undel_nxt = oldest_index;
     end
-    if ((take != 2'd0) && dlv) begin
+    if ((take != 2'd0) && (dlv || (epoch_taken && !settle))) begin
       undel_nxt = rd_adv;
     end
 

@@ -131,7 +131,13 @@ sample has been taken.
      - Zero.
 
 The first undelivered sample is one past the last sample taken with dlv set, or 0 if none has
-been delivered since the clear.
+been delivered since the clear. A clock that takes an epoch sample outside the settle pass also
+raises it to one past the samples taken in that clock, with or without dlv. Every rewind therefore
+starts after the newest epoch sample the reader has taken. Samples written before a commit are
+never replayed through the configuration that the epoch sample loaded, and the epoch sample is
+never taken twice, which would make the controller rescale the NCO a second time. Note that when
+the two samples of a clock are taken with the epoch on the first, the sample after it is skipped
+by a later rewind as well.
 
 The controller ignores a loss of lock while the reader replays after a rewind, and stays in TRACK
 until the reader is back at the live point. The ring therefore takes the two lock levels
@@ -202,6 +208,10 @@ With the request in clock *t*, the sequence is as follows:
    set and dlv clear, the first with rewind set. ``o_rd_count`` never runs past the end of the
    pass.
 #. In the clock after the last settle sample is taken, the reader jumps to the target again.
+   Pass 1 also ends, with the same jump, in a clock in which an epoch sample is the oldest
+   sample in the queue. An epoch sample is never presented in pass 1. When it would be the
+   second sample of a clock, only the first is presented. Pass 2 takes it for the first time, so the replay of
+   the samples before it runs on the old configuration, as they were written.
 #. Pass 2: ``o_rewind_done`` pulses and ``o_rewind_busy`` drops in the next clock. The first
    sample of pass 2 has rewind set, and gap set if the head was lost. From there the reader
    reads forward to the writer and continues live, so the handover has no gap and no duplicate.
@@ -349,6 +359,8 @@ written sample carries its own index in I and Q, so the data check is also a che
 The model does not know how far the reader has prefetched. It reads the overrun decision from
 ``o_overrun`` and checks it against the window that the four-word prefetch allows: no overrun
 unless the read word has been destroyed, and an overrun whenever a word within four of it has.
+It reads the early end of a settle pass from ``o_rewind_done`` in the same way, and checks that
+the reader took nothing in that clock and that an epoch sample is at its head.
 
 Each clock the test checks ``o_rd_index``, ``o_wr_index``, ``o_level``, ``o_rewind_busy``,
 ``o_rewind_done`` and ``o_head_lost``, the data and flags of every presented sample, that nothing
@@ -362,13 +374,20 @@ clears and resets in mid-traffic.
 One phase rewinds to an overwritten mark with a reader that is never held back, at D of 2 to 16
 (2 or 4 at 256 samples) and a settle length of 1,600 samples (128 at 256 samples). It fails
 unless the head is lost and pass 2 is reached with no overrun. A floor only two words above the
-oldest word fails this phase, because the writer reaches it long before pass 1 ends.
+oldest word fails this phase, because the writer reaches it long before pass 1 ends. No random
+epoch sample is written in this phase, since one read after the mark would move the rewind past it.
+
+Another phase reads an epoch sample live before a rewind, and writes a second one while the settle
+pass waits for the writer. It fails unless the first undelivered sample is raised at the first
+epoch, pass 1 ends before the second and pass 2 is reached. Any settle sample presented with a
+stored epoch fails the test at once. The ring without the raise and the cut fails at clock 14,520
+on the read index in a settle pass.
 
 The port properties of the formal harness (``formal/replay/fv_replay_check.sv``) are instantiated
 in the testbench, so each of them also runs in Verilator at both depths, next to the assertions
 in the RTL.
 
-.. list-table:: Unit test result (``make unit-replay``, seeds 11 and 5, 6.201 s of CPU time)
+.. list-table:: Unit test result (``make unit-replay``, seeds 11 and 5, 2.8 s of CPU time)
    :header-rows: 1
 
    * - Instance
@@ -377,25 +396,32 @@ in the RTL.
      - Head lost
      - Settle aborted
      - Epoch carries
+     - Raised at an epoch
+     - Settle cut at an epoch
      - Clears, resets
    * - 65,536 samples
      - 2
-     - 33
+     - 54
      - 2
      - 2
      - 0
-     - 5, 0
+     - 3
+     - 2
+     - 4, 0
    * - 256 samples
-     - 802
-     - 258
-     - 102
-     - 45
-     - 49
-     - 34, 9
+     - 1,263
+     - 278
+     - 114
+     - 83
+     - 77
+     - 118
+     - 22
+     - 47, 14
 
 The test fails unless every instance sees at least one overrun, lost head, pass-2 start, D = 1
-drain, two-sample take, lost-head rewind with a free reader, and sample presented in TRACK with a
-lock level low (46,346 and 11,881 in this run). Run against the ring without the lock terms in
+drain, two-sample take, lost-head rewind with a free reader, first undelivered sample raised at an
+epoch, settle pass cut at an epoch, and sample presented in TRACK with a lock level low (29,622 and
+11,696 in this run). Run against the ring without the lock terms in
 notrack, it fails at clock 5,232 on the flags of a sample read with a lock level low.
 
 Top level

@@ -185,6 +185,8 @@ module tb_replay_env
   int n_reset;
   int n_drain;
   int n_lost_clean;  // lost-head rewinds with a free-running reader
+  int n_epoch_raise;  // first undelivered sample raised past an epoch sample read without dlv
+  int n_settle_cut;  // settle passes ended before an epoch sample
   longint n_unlocked;  // samples presented in TRACK with a lock detector low
 
   task automatic fail(input string msg);
@@ -223,7 +225,7 @@ module tb_replay_env
   // Advance the model over one clock edge. Whether the DUT took an overrun is only known
   // inside a window set by its prefetch depth, so the choice is read from o_overrun and
   // checked against that window.
-  task automatic ref_step(input cycle_in_t c, input bit overrun_seen);
+  task automatic ref_step(input cycle_in_t c, input bit overrun_seen, input bit done_seen);
     longint rd0;
     longint commit0;
     longint undel0;
@@ -236,6 +238,8 @@ module tb_replay_env
     longint settle_left0;
     bit must;
     bit may;
+    bit epoch_taken;
+    bit cut;
 
     exp_done = 0;
     exp_head_lost = 0;
@@ -252,7 +256,14 @@ module tb_replay_env
     settle_left0 = r_settle_left;
 
     // Reads
+    // Outside the settle pass an epoch sample moves the first undelivered sample past it.
     if (c.take > 0) begin
+      epoch_taken = store[20'(r_rd%STORE)][1] || r_epoch ||
+          ((c.take == 2) && store[20'((r_rd+1)%STORE)][1]);
+      if (!c.dlv && epoch_taken && (r_state != M_SETTLE)) begin
+        r_undel = r_rd + c.take;
+        n_epoch_raise++;
+      end
       if (c.dlv) begin
         if (r_dlv_seen && (r_rd <= r_last_dlv)) fail("delivered index did not increase");
         r_dlv_seen = 1;
@@ -328,12 +339,21 @@ module tb_replay_env
           end
         end
       end
+      // The DUT ends pass 1 early once an epoch sample is at the head of its queue. The model
+      // takes that moment from o_rewind_done and checks the sample.
       default: begin
+        cut = done_seen && !overrun_seen && (settle_left0 != 0);
+        if (cut) begin
+          if ((c.take != 0) || (rd0 >= commit0 * 4) || !store[20'(rd0%STORE)][1]) begin
+            fail("settle pass ended early without an epoch sample at its head");
+          end
+          n_settle_cut++;
+        end
         if (overrun_seen) begin
           exp_done = 1;
           r_state  = M_IDLE;
           n_abort++;
-        end else if (settle_left0 == 0) begin
+        end else if ((settle_left0 == 0) || cut) begin
           r_rd = r_target;
           r_rew = 1;
           r_gap = r_gap || r_lost;
@@ -418,6 +438,10 @@ module tb_replay_env
       fail("samples presented while reading is held");
     end
     if ((r_state == M_SETTLE) && (count > r_settle_left)) fail("settle pass overran");
+    if ((r_state == M_SETTLE) && (((count >= 1) && store[20'(r_rd%STORE)][1]) ||
+                                  ((count >= 2) && store[20'((r_rd+1)%STORE)][1]))) begin
+      fail("epoch sample presented in the settle pass");
+    end
     if (r_rd + count > r_commit * 4) fail("uncommitted sample presented");
     if (count >= 1) check_sample(rd_smp0, r_rd, 1'b1);
     if ((count >= 1) && track && !(car_lock && tim_lock)) n_unlocked++;
@@ -446,6 +470,8 @@ module tb_replay_env
   int settle_pick;
   bit force_mark;
   bit force_rewind;
+  bit force_epoch;  // the next written sample carries epoch
+  bit no_epochs;  // no random epoch samples
   int deliver_request;  // level applied in the next cycle, -1 for none
   int settle_force;  // settle length of the next cycle, -1 for random
 
@@ -454,7 +480,7 @@ module tb_replay_env
     cycle_in_t c;
 
     @(negedge i_clk);
-    if (have_prev) ref_step(prev, overrun);
+    if (have_prev) ref_step(prev, overrun, rewind_done);
     if (trace_on && ($time > trace_from)) begin
       $display("%0t [%0d] rd %0d/%0d wr %0d commit %0d state %0d overrun %b done %b count %0d",
                $time, DEPTH, rd_index, r_rd, r_wr, r_commit, r_state, overrun, rewind_done,
@@ -473,7 +499,11 @@ module tb_replay_env
     wr_smp.flags.ovr = chance(100);
     // Epochs are kept over half a ring apart, as register commits are in use
     wr_smp.flags.epoch = wr_valid && (r_wr - last_epoch > LONG_DEPTH / 2 + 16) &&
-        (rand_below(DEPTH) == 0);
+        (rand_below(DEPTH) == 0) && !no_epochs;
+    if (force_epoch && wr_valid) begin
+      wr_smp.flags.epoch = 1'b1;
+      force_epoch = 0;
+    end
     if (wr_smp.flags.epoch) last_epoch = r_wr;
     wr_smp.flags.lowq = chance(500);  // not stored, so must read back as zero
     if (hold_credit_low) credit = 1'b0;
@@ -528,7 +558,7 @@ module tb_replay_env
   task automatic drive_reset(input bit is_clear);
     cycle_in_t c;
     @(negedge i_clk);
-    if (have_prev) ref_step(prev, overrun);
+    if (have_prev) ref_step(prev, overrun, rewind_done);
     check_state();
     rst_n = is_clear;
     clear = is_clear;
@@ -556,6 +586,8 @@ module tb_replay_env
     int aborts;
     int lost;
     int passes;
+    int raises;
+    int cuts;
     starve = 0;
     hold_credit_low = 0;
     take_greedy = 0;
@@ -605,7 +637,9 @@ module tb_replay_env
 
       // Lost head with a reader that is never held back must reach pass 2 without an overrun.
       // The settle pass is long enough to outlast a floor only two words above the oldest word.
+      // An epoch sample read after the mark would move the rewind past it, so there is none.
       4: begin
+        no_epochs = 1;
         spacing = 1;
         credit_on_pct = 100;
         credit = 1;
@@ -641,6 +675,42 @@ module tb_replay_env
                ));
         end
         n_lost_clean++;
+        no_epochs = 0;
+      end
+
+      // Epoch samples around a rewind. The first is read live before the rewind, so the rewind
+      // must start after it. The second is written while the settle pass waits for the writer,
+      // so pass 1 must end before it and pass 2 must take it.
+      5: begin
+        drive_reset(1'b1);
+        spacing = 2;
+        credit_on_pct = 100;
+        credit = 1;
+        take_greedy = 1;
+        deliver_request = 0;
+        repeat (200) drive_cycle(1'b0);
+        force_mark = 1;
+        drive_cycle(1'b0);
+        force_mark = 0;
+        repeat (100) drive_cycle(1'b0);
+        raises = n_epoch_raise;
+        cuts = n_settle_cut;
+        passes = n_pass2;
+        force_epoch = 1;
+        repeat (60) drive_cycle(1'b0);
+        settle_force = 64;
+        force_rewind = 1;
+        drive_cycle(1'b0);
+        force_rewind = 0;
+        settle_force = -1;
+        repeat (16) drive_cycle(1'b0);
+        force_epoch = 1;
+        deliver_request = 1;
+        repeat (cycles) drive_cycle(1'b0);
+        if ((n_epoch_raise == raises) || (n_settle_cut != cuts + 1) || (n_pass2 != passes + 1)) begin
+          fail($sformatf("epochs around a rewind: raises %0d, settle cuts %0d, pass 2 %0d",
+                         n_epoch_raise - raises, n_settle_cut - cuts, n_pass2 - passes));
+        end
       end
 
       // Two samples per clock draining a backlog at one written sample per clock
@@ -673,6 +743,8 @@ module tb_replay_env
     have_prev = 0;
     force_mark = 0;
     force_rewind = 0;
+    force_epoch = 0;
+    no_epochs = 0;
     deliver_request = -1;
     settle_force = -1;
     rst_n = 1'b0;
@@ -698,7 +770,7 @@ module tb_replay_env
     @(negedge i_clk);
 
     for (int p = 0; p < PHASES; p++) begin
-      run_phase((p < 5) ? p : int'(rand_below(5)));
+      run_phase((p < 6) ? p : int'(rand_below(6)));
     end
 
     $display("[replay %0d] overruns %0d, rewinds %0d, head lost %0d, no rewind %0d, aborted %0d",
@@ -708,8 +780,11 @@ module tb_replay_env
     $display("[replay %0d] clears %0d, resets %0d, drains %0d, clean lost heads %0d", DEPTH,
              n_clear, n_reset, n_drain, n_lost_clean);
     $display("[replay %0d] presented in TRACK without lock %0d", DEPTH, n_unlocked);
+    $display("[replay %0d] undelivered raised at an epoch %0d, settle passes cut at an epoch %0d",
+             DEPTH, n_epoch_raise, n_settle_cut);
     if ((n_overrun == 0) || (n_pass2 == 0) || (n_head_lost == 0) || (n_drain == 0) ||
-        (n_take2 == 0) || (n_lost_clean == 0) || (n_unlocked == 0)) begin
+        (n_take2 == 0) || (n_lost_clean == 0) || (n_unlocked == 0) || (n_epoch_raise == 0) ||
+        (n_settle_cut == 0)) begin
       fail("a required event was never reached");
     end
 

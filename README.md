@@ -140,10 +140,10 @@ Failing cases (`dv/known_issues.txt`)
 
 Weaknesses found by review, probes and reading
 
-- Review cases C1 to C7 (`doc/design_review.rst`). C4, C5 and C7 are fixed. The two high ones: a rate change before
-  TRACK leaves the mark before the epoch sample, so the rewind replays old-rate samples and the NCO is
-  rescaled twice; and at 1 Mbps a 100 µs dropout can drop timing lock through the strength test for
-  longer than `TO_HOLD`.
+- Review cases C1 to C7 (`doc/design_review.rst`). C1, C4, C5 and C7 are fixed. The high one still open:
+  at 1 Mbps a 100 µs dropout can drop timing lock through the strength test for longer than `TO_HOLD`.
+  The acquisition samples before a commit applied between the presence decision and TRACK are not
+  delivered, because the rewind never replays samples of the old configuration.
 - Acquisition seed 8 of `make top-acq` locks early in PULLIN, loses timing lock in VERIFY and does not
   reach TRACK in the run. The lock is declared before the timing loop has settled.
 - The active-arm timing detector's slope falls as cos 2φ of the carrier phase error, so a large carrier
