@@ -506,34 +506,34 @@ are free, because none of the proved assertions reads sample data. It reads the 
 the assertion block. Each task is run with
 ``sby -f -d build/fv/<task> formal/replay/replay.sby <task>``.
 
-.. list-table:: Formal result (smtbmc with bitwuzla, ``sby`` per task)
+.. list-table:: Formal result (smtbmc with bitwuzla, ``sby`` per task, wall time with the four tasks and other jobs sharing the machine)
    :header-rows: 1
 
    * - Task
      - Mode
      - Depth (clocks from reset)
      - Result
-     - CPU time
+     - Wall time
    * - order
      - bmc
      - 32
      - pass
-     - 3.7 min
+     - 12.9 min
    * - data
      - bmc
      - 24
      - pass
-     - 3.1 min
+     - 8.4 min
    * - prove
      - prove (k-induction)
      - 3
      - pass, 34 assertions
-     - 4.2 min
+     - 10.8 min
    * - cover
      - cover
      - 40
      - all reached
-     - 0.7 min
+     - 4.7 min
 
 The cover task reaches a lost head at step 8, a delivered pass-2 start and a delivered sample in
 TRACK with carrier lock low at step 9, an overrun at step 23 and a delivered pass-2 start after an
