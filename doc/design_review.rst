@@ -157,8 +157,11 @@ fix proposed, and the README lists them as known issues.
    * - C6
      - A rate epoch during an in-track check takes the shared multiplier from the check, whose ramp load can then write a wrong ramp word.
      - low
-     - Proposed: cancel a running check on any state change or reference start, and prove that the ramp load comes only in TRACK with the check's own product.
-     - None yet.
+     - The check is dropped on any state change and in any cycle with a reference start.
+       ``formal/acq_ctrl`` proves that a ramp load comes only in TRACK and with no reference start
+       since the check's last start. A rate epoch in TRACK always left TRACK, which already dropped
+       the check, so the case was not reached in the RTL before this change.
+     - ``make unit-acq_ctrl`` (rate epoch while the ramp is formed, no ramp load after it), ``make formal`` (``ap_ramp_in_track``, ``ap_ramp_own_product``)
    * - C7
      - The controller's presence decision point is never raised to the oldest ring sample, so after 2^39 samples at D = 1 with presence held it can wrap and hold the loops for a whole replay.
      - low

@@ -251,7 +251,10 @@ module bgm_acq_ctrl
   end
 
   // IN-TRACK ESTIMATE CHECK
+  // The check is dropped on any state change and on any reference start, which takes the shared
+  // multiplier from it.
   logic               false_lock;
+  logic               ctrl_mul_start;
   logic signed [31:0] est_word;
   logic               check_mul_start;
   logic signed [31:0] check_mul_a;
@@ -264,7 +267,7 @@ module bgm_acq_ctrl
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_clear        (i_clear),
-      .i_active       (state_r == ST_TRACK && !state_change),
+      .i_active       (state_r == ST_TRACK && !state_change && !ctrl_mul_start),
       .i_start        (state_r == ST_TRACK && est_result && i_est_valid),
       .i_drop_history (skip || (est_result && !i_est_valid)),
       .i_periodic     (job_periodic_r),
@@ -506,7 +509,6 @@ module bgm_acq_ctrl
   // SHARED MULTIPLIER
   // The reference loads come only with a state change or in REACQUIRE, and the check starts only
   // in TRACK without one, so the two never compete. A start replaces the multiply in flight.
-  logic               ctrl_mul_start;
   logic               mul_start;
   logic signed [31:0] mul_a;
   logic        [31:0] mul_b;
@@ -821,6 +823,10 @@ module bgm_acq_ctrl
   ap_rescale_after_load :
   assert property (@(posedge i_clk) !i_rst_n ||
                    !(nco_rescale_nxt && (o_nco_est_load || since_load_r < 5'(LOAD_WAIT))));
+  ap_ramp_in_track :
+  assert property (@(posedge i_clk) !i_rst_n || !(o_nco_ramp_load && state_r != ST_TRACK));
+  ap_ramp_own_product :
+  assert property (@(posedge i_clk) !i_rst_n || !(o_nco_ramp_load && !mul_check_r));
   ap_mark_exclusive :
   assert property (@(posedge i_clk) !i_rst_n || !(o_mark_clear && (o_mark_set || o_mark_oldest)));
 

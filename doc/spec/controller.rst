@@ -426,8 +426,11 @@ delivers a result.
 
 The controller starts it for the reference on the ESTIMATE to PULLIN step and on a rate epoch. The
 check starts it for W and twice for the ramp, and only in TRACK without a state change. The two
-never start together, and the check never starts while a reference load is pending. The formal proof
-covers both. A result goes to whichever of the two made the latest start.
+never start together, and the check never starts while a reference load is pending. A result goes
+to whichever of the two made the latest start. A running check is dropped on any state change and
+in any cycle with a reference start, so a rate epoch in the middle of the ramp sequence leaves no
+ramp load behind. The formal proof covers all of this, and that ``o_nco_ramp_load`` comes only in
+TRACK and with no reference start since the check's own last start.
 
 Bounds
 ^^^^^^
@@ -459,7 +462,7 @@ rescale decision comes within 15 cycles of an ``o_nco_est_load``, with ``abc pdr
 3-bit timeouts and a 2-bit tick divider. There a timed state is left within 7 · 3 + 1 = 22 cycles and
 the group within 4 · 22 = 88 cycles. Lowering the VERIFY bound or the group bound by one cycle makes the
 proof fail, and so does a fallback that leaves its flag set. The proof is run by
-``make formal FORMAL_SBY=formal/acq_ctrl/acq_ctrl.sby`` (15 assertions, 80 s on a loaded machine).
+``make formal FORMAL_SBY=formal/acq_ctrl/acq_ctrl.sby`` (17 assertions, 104 s on a loaded machine).
 
 Verification
 ^^^^^^^^^^^^
@@ -498,6 +501,11 @@ fallback, in REACQUIRE. Neither rise may move the mark, and the replay hold must
 point of the first rise. After TRACK is left, a rise in REACQUIRE must set the mark again. The
 controller that moved the mark on every rise fails this case.
 
+A rate epoch while the check forms a ramp (periodic estimates with ramp preload) must stop the
+check. No ramp load may follow, also after the controller is back in TRACK, and VERIFY must pass
+on the rescaled held word. The controller before the explicit drop on a reference start passes
+this case too, because a rate epoch in TRACK always changes the state.
+
 The verify fallback has three directed cases. A loss of lock in VERIFY after an estimate goes to
 REACQUIRE without a pulse, and a second loss goes to ESTIMATE with ``o_est_start``. A fallback whose
 REACQUIRE times out reaches ESTIMATE after exactly ``TO_REACQ`` ticks. A loss in VERIFY after a hold
@@ -521,7 +529,7 @@ The multiplier checks every product against the simulator's own 64-bit product i
    * - Cycle model, directed walk and random inputs
      - passed, with 258 false locks, 17 ramp preloads and 472 verify fallbacks
      - ``make unit-acq_ctrl``
-   * - Bounds, group bound, multiplier ownership, replay hold and the rescale after a load, 15 assertions
+   * - Bounds, group bound, multiplier ownership, replay hold, the rescale after a load and the ramp load, 17 assertions
      - proved, unbounded
      - ``make formal``
    * - Acquisition at 4 Mbps and 5 dB, 16 seeds

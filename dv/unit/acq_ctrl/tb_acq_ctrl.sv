@@ -516,7 +516,7 @@ module tb_acq_ctrl;
       else m_calc_age++;
     end
     if (skip || (result && !est_valid)) m_hist_valid = 1'b0;
-    if (m_state != ST_TRACK || changed) begin
+    if (m_state != ST_TRACK || changed || p.nco_rescale) begin
       m_calc_age   = 0;
       m_hist_valid = 1'b0;
       p.ramp_load  = 1'b0;
@@ -1374,6 +1374,54 @@ module tb_acq_ctrl;
     rate_ratio = 32'h4000_0000;
   endtask
 
+  // RATE EPOCH DURING THE IN-TRACK CHECK
+  // Periodic estimates with ramp preload, and a rate epoch while the check forms the ramp on the
+  // shared multiplier. The reference rescale takes the multiplier, the check must stop and no ramp
+  // load may follow, also after the controller is back in TRACK. VERIFY must pass on the rescaled
+  // held word.
+  task automatic epoch_during_check();
+    int          loads;
+    logic [31:0] held;
+    acquire(32'sd715_827_883);
+    cfg.est_periodic      = 1'b1;
+    cfg.ramp_preload      = 1'b1;
+    cfg.false_lock_thresh = 32'hFFFF_FFFF;
+    cfg.est_period        = 32'd64;
+    run_estimate(1'b1, 32'sd715_827_883);
+    run_estimate(1'b1, 32'sd715_899_466);
+    step(RAMP_AT + 5);
+    loads = ramp_loads;
+    run_estimate(1'b1, 32'sd715_971_049);
+    step(CHECK_AT + 10);
+    if (loads == 0 || dut.u_check.calc_r == dut.u_check.CALC_IDLE)
+      $fatal(1, "no ramp sequence running at the rate epoch");
+    rate_ratio  = 32'h8000_0000;
+    held        = nco_freq;
+    rate_change = 1'b1;
+    tim_epoch   = 1'b1;
+    step();
+    tim_epoch   = 1'b0;
+    rate_change = 1'b0;
+    if (state != ST_REACQUIRE || !nco_rescale) $fatal(1, "rate epoch during the check");
+    cfg.false_lock_thresh = 32'd2_147_484;
+    nco_freq = rescaled(held, rate_ratio);
+    set_lock(1'b0);
+    step(20);
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    wait_state(ST_TRACK, 40);
+    step(RAMP_AT);
+    if (ramp_loads != loads) $fatal(1, "ramp load after a rate epoch during the check");
+    cfg.est_periodic = 1'b0;
+    cfg.ramp_preload = 1'b0;
+    cfg.est_period   = 32'd16;
+    enable = 1'b0;
+    step(2);
+    presence   = 1'b0;
+    nco_freq   = '0;
+    rate_ratio = 32'h4000_0000;
+  endtask
+
   // RANDOM INPUTS
   // A steady run keeps lock for long stretches so that periodic estimates chain up.
   task automatic random_inputs(input int cycles, input logic steady);
@@ -1433,6 +1481,7 @@ module tb_acq_ctrl;
     mark_through_fade();
     decision_wrap();
     epoch_after_load();
+    epoch_during_check();
 
     rst_n = 1'b0;
     step(2);

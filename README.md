@@ -140,7 +140,7 @@ Failing cases (`dv/known_issues.txt`)
 
 Weaknesses found by review, probes and reading
 
-- Review cases C1 to C7 (`doc/design_review.rst`). C1, C4, C5 and C7 are fixed. The high one still open:
+- Review cases C1 to C7 (`doc/design_review.rst`). C1, C4, C5, C6 and C7 are fixed. The high one still open:
   at 1 Mbps a 100 µs dropout can drop timing lock through the strength test for longer than `TO_HOLD`.
   The acquisition samples before a commit applied between the presence decision and TRACK are not
   delivered, because the rewind never replays samples of the old configuration.
