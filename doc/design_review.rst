@@ -128,7 +128,10 @@ fix proposed, and the README lists them as known issues.
        before the newest epoch sample the reader has taken, and that epoch sample is taken once. The
        settle pass ends short of an epoch sample it has not yet taken, so pass 2 takes it for the
        first time, after the older samples. The samples before such a commit are not delivered.
-     - ``make unit-replay`` (epoch read live before a rewind, epoch written while the settle pass waits for the writer, both required in every run), formal ``replay_order`` and ``replay_prove``. A top-level case with a commit in PULLIN or VERIFY is still needed.
+       Running this case showed a second fault: the rescale reached the NCO before the epoch sample
+       and scaled the held words by the old ratio. The controller now takes the rate epoch as the
+       flagged sample enters the NCO, which loads the new ratio from it.
+     - ``make top-corner_commit_rate_change_4m`` (relocks from the rescaled NCO without an estimate), ``make unit-replay`` (epoch read live before a rewind, epoch written while the settle pass waits for the writer, both required in every run), formal ``replay_order`` and ``replay_prove``. A top-level case with a commit in PULLIN or VERIFY is still needed.
    * - C2
      - At 1 Mbps a 100 µs dropout can drop timing lock through the strength test, because a 256-bit window then holds the whole dropout. The next window that can set lock ends about 400 µs later, after ``TO_HOLD``, so HOLD goes to REACQUIRE, the open frame is aborted and frame sync needs two more markers.
      - high

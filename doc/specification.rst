@@ -235,7 +235,7 @@ Acquisition and recovery
    * - VERIFY
      - PULLIN, REACQUIRE
      - lock held for ``VERIFY_WINDOW`` and the frequency check passed. The first loss of lock after an
-       estimate load goes to REACQUIRE, a later one to ESTIMATE
+       estimate load or a rate epoch goes to REACQUIRE, a later one to ESTIMATE
      - ``TO_VERIFY``, then ESTIMATE
    * - TRACK
      - VERIFY, HOLD
@@ -246,7 +246,7 @@ Acquisition and recovery
      - lock returns (to TRACK)
      - ``TO_HOLD``, then REACQUIRE
    * - REACQUIRE
-     - HOLD, TRACK, VERIFY (first loss of lock after an estimate), PULLIN (rate epoch)
+     - HOLD, TRACK, VERIFY (first loss of lock after an estimate or a rate epoch), PULLIN (rate epoch)
      - lock (to VERIFY)
      - ``TO_REACQ``, then ESTIMATE
 
@@ -296,9 +296,9 @@ Farrow, the new configuration travels with the data:
   taps, detector settings) switch in each unit as the flagged sample reaches it.
 - Frame-level fields (marker, frame length, thresholds, output mode) switch at the first frame boundary
   after the flagged bit, or at that bit when the synchronizer is not locked.
-- A change of D or Farrow ratio sends the controller to REACQUIRE when the flagged sample reaches the
-  Farrow. The held frequency word is multiplied by ``RATE_RATIO`` (R_old/R_new) and the ramp word by its
-  square.
+- A change of D or Farrow ratio sends the controller to REACQUIRE when the flagged sample leaves the
+  Farrow for the NCO. The held frequency word is multiplied by ``RATE_RATIO`` (R_old/R_new) and the
+  ramp word by its square.
 
 A rewind never starts before an epoch sample that the reader has taken, and the settle pass stops
 short of one it has not, so samples written before a commit are never replayed through the new

@@ -477,11 +477,13 @@ module bgm_acq_ctrl
   end
 
   // VERIFY FALLBACK
-  // One loss of lock in VERIFY per estimate load goes back to REACQUIRE, where the loops pull in
-  // again from the NCO words they reached. A second loss runs a new estimate.
+  // One loss of lock in VERIFY per estimate load or rescale goes back to REACQUIRE, where the loops
+  // pull in again from the NCO words they reached. A second loss runs a new estimate.
+  // After a rate epoch the lock detectors still hold the lock from before it, so REACQUIRE passes
+  // to VERIFY at once and that VERIFY usually loses lock within microseconds.
   always_comb begin
-    fallback_ok_nxt = fallback_ok_r || nco_est_load_nxt;
-    if (fallback || nco_rescale_nxt) begin
+    fallback_ok_nxt = fallback_ok_r || nco_est_load_nxt || nco_rescale_nxt;
+    if (fallback) begin
       fallback_ok_nxt = 1'b0;
     end
     if (!(state_nxt inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE})) begin

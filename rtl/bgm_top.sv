@@ -89,7 +89,10 @@ module bgm_top
   // LOOP STATUS
   logic                   tim_lock;
   logic [31:0]            tim_rate;
-  logic                   tim_epoch;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                   tim_epoch;  // the controller takes the epoch at the NCO input instead
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   nco_epoch;
   logic                   car_lock;
   logic signed [15:0]     car_phase_err;
   logic                   car_phase_err_valid;
@@ -374,6 +377,11 @@ module bgm_top
   );
 
   // ACQUISITION CONTROLLER
+  // A rate epoch is taken as the flagged sample enters the NCO, which loads RATE_RATIO from it.
+  // Taken at the Farrow input, the rescale reached the NCO before the new ratio and scaled the held
+  // word by the old one.
+  assign nco_epoch = far_valid && far_smp.flags.epoch;
+
   bgm_acq_ctrl u_acq_ctrl (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
@@ -391,7 +399,7 @@ module bgm_top
     .i_est_request   (est_request),
     .i_car_lock      (car_lock),
     .i_tim_lock      (tim_lock),
-    .i_tim_epoch     (tim_epoch),
+    .i_tim_epoch     (nco_epoch),
     .i_rewind_busy   (rewind_busy),
     .i_rewind_done   (rewind_done),
     .i_rd_index      (ring_rd_index),

@@ -157,7 +157,12 @@ Transitions
 ^^^^^^^^^^^
 
 Lock below means ``i_car_lock`` and ``i_tim_lock`` both high. A rate epoch is ``i_tim_epoch`` with
-``i_rate_change`` high. The NCO writes an estimate load 15 clocks after ``o_nco_est_load`` and cannot
+``i_rate_change`` high. ``i_tim_epoch`` is high in the cycle in which the timing unit's output sample
+that carries the epoch flag enters the NCO. The NCO loads ``RATE_RATIO`` from that sample, so
+``o_nco_rescale`` in the next cycle scales the held words by the new ratio. The epoch was first
+taken as the Farrow took the flagged sample from the ring. The rescale then reached the NCO before
+the new ratio and scaled the held words by the old one (1.0 in ``make
+top-loop_rate_change_verify_4m``), so REACQUIRE could not relock at the new rate. The NCO writes an estimate load 15 clocks after ``o_nco_est_load`` and cannot
 take a rescale before then, so a rate epoch that arrives in the 15 cycles after the decision of an
 ``o_nco_est_load`` is held, and the state machine sees it 16 cycles after that decision. The NCO then
 shows the estimate, and both the NCO and the verify reference rescale it. Without the hold the NCO
@@ -307,15 +312,20 @@ when the estimate is recent. REACQUIRE loads nothing, so the loops pull in again
 and ramp words that the NCO holds, and the verify reference is kept. The next VERIFY checks the
 frequency against the same estimate.
 
+A rate epoch needs the fallback as well. The lock detectors still hold the lock reached before the
+epoch, so REACQUIRE passes to VERIFY in its first cycle, and that VERIFY loses lock once the
+detectors judge samples at the new rate (5 µs later in the 4 Mbps case). The fallback then lets the
+loops relock from the rescaled NCO words instead of running a full estimate.
+
 The rule is kept in one flag:
 
 - It is set by every ``o_nco_est_load``, that is on the ESTIMATE to PULLIN step and on an in-track
-  false lock.
-- It is cleared by the fallback itself, by a rate epoch and on any step to a state other than
-  PULLIN, VERIFY or REACQUIRE (a clear or a disable included).
+  false lock, and by every ``o_nco_rescale``.
+- It is cleared by the fallback itself and on any step to a state other than PULLIN, VERIFY or
+  REACQUIRE (a clear or a disable included).
 
 A loss of lock in VERIFY takes the fallback only while the flag is set, so there is at most one
-fallback per estimate load. The estimate is then at most ``TO_PULLIN`` + ``TO_VERIFY`` old (or
+fallback per estimate load or rate epoch. The estimate is then at most ``TO_PULLIN`` + ``TO_VERIFY`` old (or
 ``TO_REACQ`` + ``TO_VERIFY`` after an in-track false lock), and at most four timed states pass
 between entering PULLIN, VERIFY or REACQUIRE from another state and leaving that group. Without a rate
 epoch the controller reaches TRACK or starts a new estimate within four state bounds, that is within
@@ -506,10 +516,13 @@ check. No ramp load may follow, also after the controller is back in TRACK, and 
 on the rescaled held word. The controller before the explicit drop on a reference start passes
 this case too, because a rate epoch in TRACK always changes the state.
 
-The verify fallback has three directed cases. A loss of lock in VERIFY after an estimate goes to
+The verify fallback has four directed cases. A loss of lock in VERIFY after an estimate goes to
 REACQUIRE without a pulse, and a second loss goes to ESTIMATE with ``o_est_start``. A fallback whose
 REACQUIRE times out reaches ESTIMATE after exactly ``TO_REACQ`` ticks. A loss in VERIFY after a hold
-timeout goes straight to ESTIMATE.
+timeout goes straight to ESTIMATE. After a rate epoch in TRACK with both lock levels still high,
+VERIFY follows at once, and its loss of lock must go to REACQUIRE and then to TRACK, while after
+the next epoch a second loss must run the estimate. The controller whose rate epoch cleared the flag
+fails the bench.
 
 The bench fails on the controller without the verify check, and on the controller without the
 rescaled reference. Then 150,000 cycles of random inputs and 50,000 cycles of steady lock with
@@ -556,8 +569,7 @@ Known limits:
 - The ramp preload assumes a power-of-two ``EST_PERIOD``.
 - A lock on noise that passes the estimator gets a second VERIFY through the fallback. The frequency
   check against the same estimate still applies to it.
-- A rate epoch clears the fallback flag, so a loss of lock in the VERIFY that follows a rate change
-  runs a full estimate. ``make top-corner_rate_change_4m`` takes this path after its rate change.
+- A second loss of lock after a rate epoch runs a full estimate, as after an estimate load.
 - The 48-cycle wait for the rescaled reference follows the NCO's rescale latency of 43 clocks. A
   slower NCO rescale would let the compare judge the old word and fail a good lock.
 - A VERIFY entered straight after an estimate load or a rate epoch waits for its reference, up to

@@ -441,9 +441,8 @@ module tb_acq_ctrl;
       if (m_load_wait > 0) m_load_wait--;
       if (p.nco_est_load) m_load_wait = LOAD_AT;
     end
-    if (p.nco_est_load) m_fallback_ok = 1'b1;
-    if (fallback || p.nco_rescale || !(next inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE}))
-      m_fallback_ok = 1'b0;
+    if (p.nco_est_load || p.nco_rescale) m_fallback_ok = 1'b1;
+    if (fallback || !(next inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE})) m_fallback_ok = 1'b0;
     if (fallback) fallbacks++;
     if (changed || m_state != ST_VERIFY || !m_ref_ready) m_fill = 0;
     else if (m_fill < CMP_DEPTH) m_fill++;
@@ -1422,6 +1421,58 @@ module tb_acq_ctrl;
     rate_ratio = 32'h4000_0000;
   endtask
 
+  // STALE LOCK AFTER A RATE EPOCH
+  // A rate epoch in TRACK with both lock levels still high: REACQUIRE passes to VERIFY at once, and
+  // the loss of lock that follows must take the fallback to REACQUIRE, not a new estimate. The
+  // loops then lock from the rescaled word and reach TRACK. A second loss in that VERIFY runs the
+  // estimate.
+  task automatic stale_lock_after_epoch();
+    logic [31:0] held;
+    acquire(32'sd715_827_883);
+    rate_ratio  = 32'h8000_0000;
+    held        = nco_freq;
+    rate_change = 1'b1;
+    tim_epoch   = 1'b1;
+    step();
+    tim_epoch   = 1'b0;
+    rate_change = 1'b0;
+    if (state != ST_REACQUIRE || !nco_rescale) $fatal(1, "rate epoch in TRACK");
+    nco_freq = rescaled(held, rate_ratio);
+    wait_state(ST_VERIFY, 3);
+    step(5);
+    set_lock(1'b0);
+    wait_state(ST_REACQUIRE, 2);
+    if (est_start || ev_timeout || ev_false_lock) $fatal(1, "pulse on the fallback after a rate epoch");
+    step(20);
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    wait_state(ST_TRACK, 40);
+    expect_pulse("ev_lock", ev_lock);
+
+    // one fallback per epoch: the second loss after the next epoch runs the estimate
+    rate_change = 1'b1;
+    tim_epoch   = 1'b1;
+    step();
+    tim_epoch   = 1'b0;
+    rate_change = 1'b0;
+    wait_state(ST_VERIFY, 3);
+    step(2);
+    set_lock(1'b0);
+    wait_state(ST_REACQUIRE, 2);
+    step(5);
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    step(2);
+    set_lock(1'b0);
+    wait_state(ST_ESTIMATE, 2);
+    expect_pulse("est_start", est_start);
+    enable = 1'b0;
+    step(2);
+    presence   = 1'b0;
+    nco_freq   = '0;
+    rate_ratio = 32'h4000_0000;
+  endtask
+
   // RANDOM INPUTS
   // A steady run keeps lock for long stretches so that periodic estimates chain up.
   task automatic random_inputs(input int cycles, input logic steady);
@@ -1482,6 +1533,7 @@ module tb_acq_ctrl;
     decision_wrap();
     epoch_after_load();
     epoch_during_check();
+    stale_lock_after_epoch();
 
     rst_n = 1'b0;
     step(2);

@@ -130,10 +130,9 @@ Failing cases (`dv/known_issues.txt`)
 
 - `loop_residual_1m`: with a 700 Hz carrier residual at the start of pull-in at 1 Mbps, every frame in
   the first 1.7 ms of TRACK is flagged EXCURSION.
-- `loop_rate_change_verify_4m`: after a rate change the controller enters VERIFY on the lock left from
-  before the epoch and runs a full estimate instead of relocking from the rescaled NCO.
-- `corner_commit_rate_change_4m`: after a rate-change commit in TRACK every frame carries EXCURSION. The
-  case passed before the replay hold was merged, and the interaction has not been found.
+- `loop_rate_change_verify_4m`: after a rate change the controller relocks the carrier from the
+  rescaled NCO through the verify fallback, but VERIFY starts on the timing lock level left from before
+  the epoch, the first timing window at the new rate fails and the second loss runs a full estimate.
 - `random-6`: a 12 dB fade of 42 µs with slow ramps is not flagged, because the AGC follows it. Its bits
   were correct. Longer deep fades gave good frames with wrong bits on earlier draws, and wrong raw beats
   with no flag, so fade flagging is a known data-integrity weakness.
