@@ -328,8 +328,8 @@ module bgm_acq_ctrl
   logic mark_oldest_nxt;
   logic blind_retry;
   logic fallback;
-  logic fallback_ok_r;
-  logic fallback_ok_nxt;
+  logic [1:0] fallback_left_r;  // verify fallbacks still allowed
+  logic [1:0] fallback_left_nxt;
   logic rewind_req_nxt;
   logic nco_est_load_nxt;
   logic nco_rescale_nxt;
@@ -403,7 +403,7 @@ module bgm_acq_ctrl
           if (rate_epoch) begin
             nco_rescale_nxt = 1'b1;
             state_nxt       = ST_REACQUIRE;
-          end else if (!lock && fallback_ok_r) begin
+          end else if (!lock && fallback_left_r != '0) begin
             fallback  = 1'b1;
             state_nxt = ST_REACQUIRE;
           end else if (!lock) begin
@@ -477,17 +477,24 @@ module bgm_acq_ctrl
   end
 
   // VERIFY FALLBACK
-  // One loss of lock in VERIFY per estimate load or rescale goes back to REACQUIRE, where the loops
-  // pull in again from the NCO words they reached. A second loss runs a new estimate.
-  // After a rate epoch the lock detectors still hold the lock from before it, so REACQUIRE passes
-  // to VERIFY at once and that VERIFY usually loses lock within microseconds.
+  // A loss of lock in VERIFY after an estimate load goes back to REACQUIRE once, where the loops
+  // pull in again from the NCO words they reached. A later loss runs a new estimate.
+  // A rescale allows two fallbacks. Both lock levels still hold the lock from before the epoch, so
+  // REACQUIRE passes to VERIFY at once, and the carrier and timing detectors each drop once as
+  // they judge samples at the new rate.
   always_comb begin
-    fallback_ok_nxt = fallback_ok_r || nco_est_load_nxt || nco_rescale_nxt;
+    fallback_left_nxt = fallback_left_r;
+    if (nco_est_load_nxt) begin
+      fallback_left_nxt = 2'd1;
+    end
+    if (nco_rescale_nxt) begin
+      fallback_left_nxt = 2'd2;
+    end
     if (fallback) begin
-      fallback_ok_nxt = 1'b0;
+      fallback_left_nxt = fallback_left_r - 1'b1;
     end
     if (!(state_nxt inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE})) begin
-      fallback_ok_nxt = 1'b0;
+      fallback_left_nxt = '0;
     end
   end
 
@@ -681,7 +688,7 @@ module bgm_acq_ctrl
       ref_rescaled_r  <= 1'b0;
       ref_wait_r      <= '0;
       cmp_fill_r      <= '0;
-      fallback_ok_r   <= 1'b0;
+      fallback_left_r <= '0;
       load_wait_r     <= '0;
       epoch_held_r    <= 1'b0;
     end else begin
@@ -712,7 +719,7 @@ module bgm_acq_ctrl
       ref_rescaled_r  <= ref_rescaled_nxt;
       ref_wait_r      <= ref_wait_nxt;
       cmp_fill_r      <= cmp_fill_nxt;
-      fallback_ok_r   <= fallback_ok_nxt;
+      fallback_left_r <= fallback_left_nxt;
       load_wait_r     <= load_wait_nxt;
       epoch_held_r    <= epoch_held_nxt;
     end
@@ -761,17 +768,20 @@ module bgm_acq_ctrl
       STAY_W'((2 ** TO_W - 1) * ((TICK_W > 0) ? (2 ** TICK_W - 1) : 1));
 
   // At most four timed states pass between entering the PULLIN, VERIFY and REACQUIRE chain and
-  // leaving it, unless a rate epoch restarts the chain.
+  // leaving it. A rescale restarts the chain, and since it allows two fallbacks the bound is then
+  // six states.
   localparam int CHAIN_W = STAY_W + 2;
   localparam logic [CHAIN_W-1:0] CHAIN_BOUND = {TIMED_BOUND, 2'b11};  // 4 * (TIMED_BOUND + 1) - 1
+  localparam logic [CHAIN_W-1:0] EPOCH_CHAIN_BOUND =
+      CHAIN_W'(TIMED_BOUND) * CHAIN_W'(6) + CHAIN_W'(5);  // 6 * (TIMED_BOUND + 1) - 1
 
-  logic [ STAY_W-1:0] stay_r;
-  logic [CHAIN_W-1:0] chain_r;
-  logic               in_chain;
-  logic               stay_chain;
-  logic               track_lost_r;
-  logic               idle_go_r;
-  logic [        4:0] since_load_r;  // cycles since o_nco_est_load, saturating
+  logic [STAY_W-1:0] stay_r;
+  logic [ CHAIN_W:0] chain_r;  // count, with a flag on top when it restarted at a rescale
+  logic              in_chain;
+  logic              stay_chain;
+  logic              track_lost_r;
+  logic              idle_go_r;
+  logic [       4:0] since_load_r;  // cycles since o_nco_est_load, saturating
 
   assign in_chain = state_r inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE};
   assign stay_chain = in_chain && state_nxt inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE} &&
@@ -785,8 +795,12 @@ module bgm_acq_ctrl
       idle_go_r    <= 1'b0;
       since_load_r <= '1;
     end else begin
-      stay_r       <= state_change ? '0 : (stay_r == '1) ? stay_r : stay_r + 1'b1;
-      chain_r      <= !stay_chain ? '0 : (chain_r == '1) ? chain_r : chain_r + 1'b1;
+      stay_r <= state_change ? '0 : (stay_r == '1) ? stay_r : stay_r + 1'b1;
+      if (!stay_chain) begin
+        chain_r <= {nco_rescale_nxt, CHAIN_W'(0)};
+      end else if (chain_r[CHAIN_W-1:0] != '1) begin
+        chain_r[CHAIN_W-1:0] <= chain_r[CHAIN_W-1:0] + 1'b1;
+      end
       track_lost_r <= state_r == ST_TRACK && !lock && !hold_off;
       idle_go_r    <= state_r == ST_IDLE && i_enable && !i_clear;
       if (o_nco_est_load) begin
@@ -811,7 +825,9 @@ module bgm_acq_ctrl
   ap_reacq_bound :
   assert property (@(posedge i_clk) !i_rst_n || !(state_r == ST_REACQUIRE && stay_r > TIMED_BOUND));
   ap_chain_bound :
-  assert property (@(posedge i_clk) !i_rst_n || !(in_chain && chain_r > CHAIN_BOUND));
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   !(in_chain && chain_r[CHAIN_W-1:0] >
+                     (chain_r[CHAIN_W] ? EPOCH_CHAIN_BOUND : CHAIN_BOUND)));
   ap_mul_owner :
   assert property (@(posedge i_clk) !i_rst_n || !(check_mul_start && (ctrl_mul_start || ref_pend_r)));
   ap_track_reaction :

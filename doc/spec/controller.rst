@@ -312,26 +312,29 @@ when the estimate is recent. REACQUIRE loads nothing, so the loops pull in again
 and ramp words that the NCO holds, and the verify reference is kept. The next VERIFY checks the
 frequency against the same estimate.
 
-A rate epoch needs the fallback as well. The lock detectors still hold the lock reached before the
-epoch, so REACQUIRE passes to VERIFY in its first cycle, and that VERIFY loses lock once the
-detectors judge samples at the new rate (5 µs later in the 4 Mbps case). The fallback then lets the
-loops relock from the rescaled NCO words instead of running a full estimate.
+A rate epoch needs two fallbacks. Both lock detectors still hold the lock reached before the epoch,
+so REACQUIRE passes to VERIFY in its first cycle. That VERIFY loses lock once the carrier detector
+judges samples at the new rate (5 µs later in the 4 Mbps case), and the next one can lose it again
+when the first timing window at the new rate ends (80 µs later in ``make
+top-loop_rate_change_verify_4m``). The fallbacks let the loops relock from the rescaled NCO words
+instead of running a full estimate.
 
-The rule is kept in one flag:
+The rule is kept in a count of the fallbacks left:
 
-- It is set by every ``o_nco_est_load``, that is on the ESTIMATE to PULLIN step and on an in-track
-  false lock, and by every ``o_nco_rescale``.
-- It is cleared by the fallback itself and on any step to a state other than PULLIN, VERIFY or
-  REACQUIRE (a clear or a disable included).
+- Every ``o_nco_est_load``, that is the ESTIMATE to PULLIN step and an in-track false lock, sets it
+  to 1, and every ``o_nco_rescale`` sets it to 2.
+- Each fallback lowers it by 1, and any step to a state other than PULLIN, VERIFY or REACQUIRE (a
+  clear or a disable included) sets it to 0.
 
-A loss of lock in VERIFY takes the fallback only while the flag is set, so there is at most one
-fallback per estimate load or rate epoch. The estimate is then at most ``TO_PULLIN`` + ``TO_VERIFY`` old (or
-``TO_REACQ`` + ``TO_VERIFY`` after an in-track false lock), and at most four timed states pass
-between entering PULLIN, VERIFY or REACQUIRE from another state and leaving that group. Without a rate
-epoch the controller reaches TRACK or starts a new estimate within four state bounds, that is within
-4 · (T · max(``TICK_DIV``, 1) + 1) cycles with T the largest of ``TO_PULLIN``, ``TO_VERIFY`` and
-``TO_REACQ``. A rate epoch restarts the count. At the reset values the fallback adds at most
-``TO_VERIFY`` + ``TO_REACQ`` = 1 ms before the new estimate.
+A loss of lock in VERIFY takes the fallback only while the count is above 0, so there is at most one
+fallback per estimate load and two per rate epoch. The estimate is then at most ``TO_PULLIN`` +
+``TO_VERIFY`` old (or ``TO_REACQ`` + ``TO_VERIFY`` after an in-track false lock), and at most four
+timed states pass between entering PULLIN, VERIFY or REACQUIRE from another state and leaving that
+group, or six after a rate epoch. Without a rate epoch the controller reaches TRACK or starts a new
+estimate within four state bounds, that is within 4 · (T · max(``TICK_DIV``, 1) + 1) cycles with T
+the largest of ``TO_PULLIN``, ``TO_VERIFY`` and ``TO_REACQ``. A rate epoch restarts the count with a
+bound of six state bounds. At the reset values one fallback adds at most ``TO_VERIFY`` + ``TO_REACQ``
+= 1 ms before the new estimate.
 
 Verify frequency check
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -462,17 +465,18 @@ Bounds
    * - IDLE
      - Left in the cycle after ``i_enable`` is high with ``i_clear`` low.
    * - PULLIN, VERIFY and REACQUIRE together
-     - Left within four state bounds of entering the group, unless a rate epoch occurs (see the
-       verify fallback).
+     - Left within four state bounds of entering the group, and within six state bounds of a rate
+       epoch (see the verify fallback).
 
 Each bound is an assertion in the RTL, written as a clocked ``assert property`` of one expression over a
 cycles-in-state or cycles-in-group counter, so that both Verilator and the formal flow read it.
 ``formal/acq_ctrl`` proves all of them, that ``o_replay_hold`` is high only in TRACK and that no
 rescale decision comes within 15 cycles of an ``o_nco_est_load``, with ``abc pdr`` (an unbounded proof) on the controller with
 3-bit timeouts and a 2-bit tick divider. There a timed state is left within 7 · 3 + 1 = 22 cycles and
-the group within 4 · 22 = 88 cycles. Lowering the VERIFY bound or the group bound by one cycle makes the
-proof fail, and so does a fallback that leaves its flag set. The proof is run by
-``make formal FORMAL_SBY=formal/acq_ctrl/acq_ctrl.sby`` (17 assertions, 104 s on a loaded machine).
+the group within 4 · 22 = 88 cycles, or 6 · 22 = 132 cycles after a rescale. Lowering the VERIFY
+bound or the group bound by one cycle made the proof fail, and so did a fallback that left its flag
+set. Both were checked on the single fallback flag, before a rescale allowed two. The proof is run by
+``make formal FORMAL_SBY=formal/acq_ctrl/acq_ctrl.sby`` (17 assertions, 150 s on a loaded machine).
 
 Verification
 ^^^^^^^^^^^^
@@ -521,7 +525,7 @@ REACQUIRE without a pulse, and a second loss goes to ESTIMATE with ``o_est_start
 REACQUIRE times out reaches ESTIMATE after exactly ``TO_REACQ`` ticks. A loss in VERIFY after a hold
 timeout goes straight to ESTIMATE. After a rate epoch in TRACK with both lock levels still high,
 VERIFY follows at once, and its loss of lock must go to REACQUIRE and then to TRACK, while after
-the next epoch a second loss must run the estimate. The controller whose rate epoch cleared the flag
+the next epoch two losses must go to REACQUIRE and the third must run the estimate. The controller whose rate epoch cleared the flag
 fails the bench.
 
 The bench fails on the controller without the verify check, and on the controller without the
@@ -540,7 +544,7 @@ The multiplier checks every product against the simulator's own 64-bit product i
      - Result
      - Target
    * - Cycle model, directed walk and random inputs
-     - passed, with 258 false locks, 17 ramp preloads and 472 verify fallbacks
+     - passed, with 274 false locks, 17 ramp preloads and 525 verify fallbacks
      - ``make unit-acq_ctrl``
    * - Bounds, group bound, multiplier ownership, replay hold, the rescale after a load and the ramp load, 17 assertions
      - proved, unbounded
@@ -569,7 +573,7 @@ Known limits:
 - The ramp preload assumes a power-of-two ``EST_PERIOD``.
 - A lock on noise that passes the estimator gets a second VERIFY through the fallback. The frequency
   check against the same estimate still applies to it.
-- A second loss of lock after a rate epoch runs a full estimate, as after an estimate load.
+- A third loss of lock after a rate epoch runs a full estimate.
 - The 48-cycle wait for the rescaled reference follows the NCO's rescale latency of 43 clocks. A
   slower NCO rescale would let the compare judge the old word and fail a good lock.
 - A VERIFY entered straight after an estimate load or a rate epoch waits for its reference, up to

@@ -164,7 +164,7 @@ module tb_acq_ctrl;
   logic        [       31:0] m_nco_d2;
   logic        [       31:0] m_nco_d3;
   logic        [       31:0] m_thresh_prev;
-  logic                      m_fallback_ok;  // a loss of lock in VERIFY may go to REACQUIRE
+  int                        m_fallback_left;  // losses of lock in VERIFY that go to REACQUIRE
   logic        [INDEX_W-1:0] m_decision;  // write index at the last o_mark_set
   logic                      m_decision_valid;
   logic                      m_replay_hold;
@@ -212,7 +212,7 @@ module tb_acq_ctrl;
     m_ref_ready    = 1'b0;
     m_ref_wait     = 0;
     m_fill         = 0;
-    m_fallback_ok  = 1'b0;
+    m_fallback_left = 0;
     m_decision     = '0;
     m_decision_valid = 1'b0;
     m_replay_hold  = 1'b0;
@@ -337,7 +337,7 @@ module tb_acq_ctrl;
           if (epoch_now) begin
             p.nco_rescale = 1'b1;
             next = ST_REACQUIRE;
-          end else if (!lock_now && m_fallback_ok) begin
+          end else if (!lock_now && m_fallback_left > 0) begin
             fallback = 1'b1;
             next = ST_REACQUIRE;
           end else if (!lock_now) begin
@@ -441,8 +441,10 @@ module tb_acq_ctrl;
       if (m_load_wait > 0) m_load_wait--;
       if (p.nco_est_load) m_load_wait = LOAD_AT;
     end
-    if (p.nco_est_load || p.nco_rescale) m_fallback_ok = 1'b1;
-    if (fallback || !(next inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE})) m_fallback_ok = 1'b0;
+    if (p.nco_est_load) m_fallback_left = 1;
+    if (p.nco_rescale) m_fallback_left = 2;
+    if (fallback) m_fallback_left--;
+    if (!(next inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE})) m_fallback_left = 0;
     if (fallback) fallbacks++;
     if (changed || m_state != ST_VERIFY || !m_ref_ready) m_fill = 0;
     else if (m_fill < CMP_DEPTH) m_fill++;
@@ -1449,19 +1451,21 @@ module tb_acq_ctrl;
     wait_state(ST_TRACK, 40);
     expect_pulse("ev_lock", ev_lock);
 
-    // one fallback per epoch: the second loss after the next epoch runs the estimate
+    // two fallbacks per epoch: the third loss after the next epoch runs the estimate
     rate_change = 1'b1;
     tim_epoch   = 1'b1;
     step();
     tim_epoch   = 1'b0;
     rate_change = 1'b0;
     wait_state(ST_VERIFY, 3);
-    step(2);
-    set_lock(1'b0);
-    wait_state(ST_REACQUIRE, 2);
-    step(5);
-    set_lock(1'b1);
-    wait_state(ST_VERIFY, 3);
+    for (int n = 0; n < 2; n++) begin
+      step(2);
+      set_lock(1'b0);
+      wait_state(ST_REACQUIRE, 2);
+      step(5);
+      set_lock(1'b1);
+      wait_state(ST_VERIFY, 3);
+    end
     step(2);
     set_lock(1'b0);
     wait_state(ST_ESTIMATE, 2);

@@ -130,15 +130,16 @@ Failing cases (`dv/known_issues.txt`)
 
 - `loop_residual_1m`: with a 700 Hz carrier residual at the start of pull-in at 1 Mbps, every frame in
   the first 1.7 ms of TRACK is flagged EXCURSION.
-- `loop_rate_change_verify_4m`: after a rate change the controller relocks the carrier from the
-  rescaled NCO through the verify fallback, but VERIFY starts on the timing lock level left from before
-  the epoch, the first timing window at the new rate fails and the second loss runs a full estimate.
 - `random-6`: a 12 dB fade of 42 µs with slow ramps is not flagged, because the AGC follows it. Its bits
   were correct. Longer deep fades gave good frames with wrong bits on earlier draws, and wrong raw beats
   with no flag, so fade flagging is a known data-integrity weakness.
 
 Weaknesses found by review, probes and reading
 
+- The top-level bench built at the default `OPT_FAST=-O2` (gcc 12.4) crashed in its first clock for
+  two intermediate versions of the controller: gcc loaded a `VlWide` member of the root class with an
+  aligned SSE load at an offset that is 8 modulo 16. The same sources built with `OPT_FAST=-O1` ran. The
+  crash follows the layout of the model's members, so any added register can bring it back.
 - Review cases C1 to C7 (`doc/design_review.rst`). C1, C4, C5, C6 and C7 are fixed. The high one still open:
   at 1 Mbps a 100 µs dropout can drop timing lock through the strength test for longer than `TO_HOLD`.
   The acquisition samples before a commit applied between the presence decision and TRACK are not
