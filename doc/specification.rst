@@ -235,7 +235,7 @@ Acquisition and recovery
    * - VERIFY
      - PULLIN, REACQUIRE
      - lock held for ``VERIFY_WINDOW`` and the frequency check passed. The first loss of lock after an
-       estimate load or a rate epoch goes to REACQUIRE, a later one to ESTIMATE
+       estimate load and the first two after a rate epoch go to REACQUIRE, a later one to ESTIMATE
      - ``TO_VERIFY``, then ESTIMATE
    * - TRACK
      - VERIFY, HOLD
@@ -246,7 +246,7 @@ Acquisition and recovery
      - lock returns (to TRACK)
      - ``TO_HOLD``, then REACQUIRE
    * - REACQUIRE
-     - HOLD, TRACK, VERIFY (first loss of lock after an estimate or a rate epoch), PULLIN (rate epoch)
+     - HOLD, TRACK, VERIFY (loss of lock after an estimate or a rate epoch), PULLIN (rate epoch)
      - lock (to VERIFY)
      - ``TO_REACQ``, then ESTIMATE
 

@@ -29,8 +29,8 @@ through an APB4 register port and one level interrupt. Four instances are meant 
 - Frame synchronizer with a 16- to 64-bit marker in four rotations, flywheel, slip detection and
   per-frame status.
 - Acquisition controller (presence, estimate, pull-in, verify, track, hold, reacquire), every state
-  bounded by a programmable timeout, with one fallback from VERIFY to REACQUIRE per estimate and a
-  verify frequency check rescaled at a rate change.
+  bounded by a programmable timeout, with one fallback from VERIFY to REACQUIRE per estimate, two per
+  rate change, and a verify frequency check rescaled at a rate change.
 - Shadowed configuration applied at a frame boundary and carried through the datapath as epochs.
 - 32-bit saturating counters, W1C interrupt status and a clean close path for soft reset and disable.
 - APB read data and error returned from registers, with FREQ_FRAC latched by the FREQ read.
