@@ -10,8 +10,8 @@ Four later changes to the plan were reviewed the same way, by a reviewer who had
 read only the requirements and the specification: the fallback from VERIFY to REACQUIRE, the replay
 hold before the presence decision point, the active-arm timing detector with the lock strength test
 and the narrow loop delays, and the rescaled verify reference with one shared multiplier. Its cases
-are C1 to C7. None of them is fixed yet, so each row gives the fix proposed and says that no test
-covers it, and the README lists every one as a known issue.
+are C1 to C7. A row whose fix is built names it and the test that covers it. The other rows give the
+fix proposed, and the README lists them as known issues.
 
 .. list-table::
    :header-rows: 1
@@ -123,8 +123,15 @@ covers it, and the README lists every one as a known issue.
    * - C1
      - A commit that changes the rate while the controller is in PULLIN, VERIFY or REACQUIRE leaves the mark before the epoch sample. The rewind at TRACK replays old-rate samples through the new configuration with the rescaled NCO word, the epoch sample is taken a second time and rescales the NCO again, and REACQUIRE then times out into a full estimate.
      - high
-     - Proposed: clear or move the mark to the epoch sample on every rate epoch, let the ring refuse a rewind target before its newest epoch sample, and raise the epoch pulse only on the first take of an epoch sample.
-     - None yet. A top-level case with a commit in PULLIN or VERIFY is needed.
+     - The ring raises its first undelivered sample past every epoch sample taken outside the settle
+       pass. The rewind target is never before that sample, so no rewind replays a sample written
+       before the newest epoch sample the reader has taken, and that epoch sample is taken once. The
+       settle pass ends short of an epoch sample it has not yet taken, so pass 2 takes it for the
+       first time, after the older samples. The samples before such a commit are not delivered.
+       Running this case showed a second fault: the rescale reached the NCO before the epoch sample
+       and scaled the held words by the old ratio. The controller now takes the rate epoch as the
+       flagged sample enters the NCO, which loads the new ratio from it.
+     - ``make top-corner_commit_rate_change_4m`` (relocks from the rescaled NCO without an estimate), ``make unit-replay`` (epoch read live before a rewind, epoch written while the settle pass waits for the writer, both required in every run), formal ``replay_order`` and ``replay_prove``. A top-level case with a commit in PULLIN or VERIFY is still needed.
    * - C2
      - At 1 Mbps a 100 µs dropout can drop timing lock through the strength test, because a 256-bit window then holds the whole dropout. The next window that can set lock ends about 400 µs later, after ``TO_HOLD``, so HOLD goes to REACQUIRE, the open frame is aborted and frame sync needs two more markers.
      - high
@@ -138,20 +145,30 @@ covers it, and the README lists every one as a known issue.
    * - C4
      - A presence rise in REACQUIRE, which the VERIFY fallback now puts on the first acquisition path, moves a valid mark past a fade, so the bits before the fade are never delivered although the ring still holds them.
      - medium
-     - Proposed: set the mark on a presence rise only when the controller holds no valid mark.
-     - ``top-loop_fade_replay_4m`` shows the same loss through ESTIMATE (listed in ``dv/known_issues.txt``).
+     - A presence rise sets the mark in ESTIMATE, PULLIN and REACQUIRE only while the controller holds
+       no valid mark. The mark becomes free again at enable, soft reset and clear, when a rewind has
+       used it and when TRACK or HOLD is left. A rise in PRESENCE, which follows a failed estimate,
+       starts a new acquisition and always sets the mark.
+     - ``make unit-acq_ctrl`` (rises after a fade in ESTIMATE and, after a verify fallback, in REACQUIRE keep the mark and the decision point), ``make top-loop_fade_replay_4m`` (the same loss through ESTIMATE)
    * - C5
      - A rate epoch within 15 cycles of an estimate load rescales the word from before the load, so the estimate is lost and VERIFY checks against the stray word.
      - low
-     - Proposed: defer the rescale until the loaded word is visible, and prove it in ``formal/acq_ctrl``.
-     - None yet.
+     - A rate epoch within 15 cycles of an estimate load decision is held until the NCO shows the
+       loaded word, 16 cycles after the decision, and is then taken as usual. ``formal/acq_ctrl``
+       proves that no rescale decision comes sooner.
+     - ``make unit-acq_ctrl`` (rate epoch four cycles after the load, VERIFY against the rescaled estimate), ``make formal`` (``ap_rescale_after_load``)
    * - C6
      - A rate epoch during an in-track check takes the shared multiplier from the check, whose ramp load can then write a wrong ramp word.
      - low
-     - Proposed: cancel a running check on any state change or reference start, and prove that the ramp load comes only in TRACK with the check's own product.
-     - None yet.
+     - The check is dropped on any state change and in any cycle with a reference start.
+       ``formal/acq_ctrl`` proves that a ramp load comes only in TRACK and with no reference start
+       since the check's last start. A rate epoch in TRACK always left TRACK, which already dropped
+       the check, so the case was not reached in the RTL before this change.
+     - ``make unit-acq_ctrl`` (rate epoch while the ramp is formed, no ramp load after it), ``make formal`` (``ap_ramp_in_track``, ``ap_ramp_own_product``)
    * - C7
      - The controller's presence decision point is never raised to the oldest ring sample, so after 2^39 samples at D = 1 with presence held it can wrap and hold the loops for a whole replay.
      - low
-     - Proposed: drop the decision point when it falls behind the oldest sample, as the ring does for its mark.
-     - None yet.
+     - The controller drops the decision point once the writer is two 65,536-sample blocks past it
+       (bits 39 to 16 of the write index less those of the point). The ring's clamp keeps every
+       rewind target above that, so the drop never removes a hold a replay could use.
+     - ``make unit-acq_ctrl`` (a point 2^39 samples old holds no replay, one a ring length old still does)

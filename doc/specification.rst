@@ -235,7 +235,7 @@ Acquisition and recovery
    * - VERIFY
      - PULLIN, REACQUIRE
      - lock held for ``VERIFY_WINDOW`` and the frequency check passed. The first loss of lock after an
-       estimate load goes to REACQUIRE, a later one to ESTIMATE
+       estimate load and the first two after a rate epoch go to REACQUIRE, a later one to ESTIMATE
      - ``TO_VERIFY``, then ESTIMATE
    * - TRACK
      - VERIFY, HOLD
@@ -246,13 +246,14 @@ Acquisition and recovery
      - lock returns (to TRACK)
      - ``TO_HOLD``, then REACQUIRE
    * - REACQUIRE
-     - HOLD, TRACK, VERIFY (first loss of lock after an estimate), PULLIN (rate epoch)
+     - HOLD, TRACK, VERIFY (loss of lock after an estimate or a rate epoch), PULLIN (rate epoch)
      - lock (to VERIFY)
      - ``TO_REACQ``, then ESTIMATE
 
 The ring is written continuously and every sample has a 40-bit absolute index. When presence is declared
-in a state without lock, the ring's mark is set to the write index less the presence detector's fixed
-decision latency, so it falls near the signal onset. When an estimate starts without a presence event (a
+in a state without lock and no mark is held, the ring's mark is set to the write index less the presence
+detector's fixed decision latency, so it falls near the signal onset. A later presence rise in the same
+acquisition, after a fade for example, leaves the mark where it is. When an estimate starts without a presence event (a
 blind retry, or a pull-in timeout with no mark), the mark is set to the oldest undelivered sample. The
 mark is cleared at enable, soft reset, commit and whenever TRACK or HOLD is left.
 
@@ -270,7 +271,8 @@ before the presence decision point, the write index at which the mark was set. T
 noise before the onset, and the loops coast through it on the frequency and rate of the live lock.
 
 The target is the latest of the mark, the oldest sample that stays in the ring through the settle pass,
-the first sample written since the clear, and the first sample not yet delivered. Delivered sample indices
+the first sample written since the clear, and the first sample not yet delivered, which is also raised
+past every epoch sample read (see configuration epochs below). Delivered sample indices
 therefore strictly increase. If the ring overwrote the mark, the head is lost, counted and flagged. The
 reader then drains at up to one sample per clock after the Farrow and reaches the writer, from where it is
 live. The handover has no gap and no duplicate by construction.
@@ -294,9 +296,14 @@ Farrow, the new configuration travels with the data:
   taps, detector settings) switch in each unit as the flagged sample reaches it.
 - Frame-level fields (marker, frame length, thresholds, output mode) switch at the first frame boundary
   after the flagged bit, or at that bit when the synchronizer is not locked.
-- A change of D or Farrow ratio sends the controller to REACQUIRE when the flagged sample reaches the
-  Farrow. The held frequency word is multiplied by ``RATE_RATIO`` (R_old/R_new) and the ramp word by its
-  square.
+- A change of D or Farrow ratio sends the controller to REACQUIRE when the flagged sample leaves the
+  Farrow for the NCO. The held frequency word is multiplied by ``RATE_RATIO`` (R_old/R_new) and the
+  ramp word by its square.
+
+A rewind never starts before an epoch sample that the reader has taken, and the settle pass stops
+short of one it has not, so samples written before a commit are never replayed through the new
+configuration and no epoch sample reaches the Farrow twice. The acquisition samples before a commit
+applied between the presence decision and TRACK are therefore not delivered.
 
 The commit stays pending until the frame-level fields have switched. A second commit before then is
 refused. When the datapath is disabled, a commit applies everything at once.

@@ -63,6 +63,7 @@ module bgm_acq_ctrl
 
   localparam logic [TO_W-1:0] TIMER_MAX = '1;
   localparam int RESCALE_WAIT = 48;  // decision to rescaled reference, NCO rescale takes 44
+  localparam int LOAD_WAIT = 15;  // NCO writes an estimate load 15 clocks after the pulse
 
   // MICROSECOND TICK
   // The tick divider restarts at every state entry, so a timeout of T lands exactly
@@ -114,12 +115,29 @@ module bgm_acq_ctrl
   // counts as an onset.
   logic presence_d_r;
   logic presence_rise;
+  logic mark_rise;
   logic lock;
+  logic epoch_in;
   logic rate_epoch;
+  logic mark_valid_r;
 
+  // A presence rise after the mark of this acquisition, for example at the end of a fade, must
+  // not move the mark, because the bits before the fade would be lost with it.
   assign presence_rise = i_presence && !presence_d_r;
+  assign mark_rise     = presence_rise && !mark_valid_r;
   assign lock          = i_car_lock && i_tim_lock;
-  assign rate_epoch    = i_tim_epoch && i_rate_change;
+  assign epoch_in      = i_tim_epoch && i_rate_change;
+
+  // RATE EPOCH AFTER AN ESTIMATE LOAD
+  // The NCO cannot take a rescale until it has written the estimate, and the reference must
+  // rescale the estimate, not the word before it. A rate epoch that comes sooner is held until the
+  // loaded word is visible.
+  logic [3:0] load_wait_r;
+  logic [3:0] load_wait_nxt;
+  logic       epoch_held_r;
+  logic       epoch_held_nxt;
+
+  assign rate_epoch = (epoch_in || epoch_held_r) && load_wait_r == '0;
 
   // REPLAY HOLD-OFF
   // After a rewind the lock detectors judge replayed samples, which may begin with noise before
@@ -156,9 +174,18 @@ module bgm_acq_ctrl
   // detectors are held there. A mark taken at the oldest sample has no decision point.
   // The point is dropped once the reader is live again in TRACK, so that the modulo compare is
   // never made against a point more than one replay old.
+  // It is also dropped two ring lengths behind the writer. No rewind starts that far back, and a
+  // point held for 2^39 samples with presence up would turn the compare over and hold the loops
+  // for a whole replay.
+  localparam int BLOCK_W = $clog2(RING_DEPTH);
+
   logic [INDEX_W-1:0] decision_index_r;
   logic               decision_valid_r;
+  logic               decision_old;
   logic               replay_hold_r;
+
+  assign decision_old = (i_wr_index[INDEX_W-1:BLOCK_W] - decision_index_r[INDEX_W-1:BLOCK_W]) >
+      (INDEX_W - BLOCK_W)'(1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || !i_enable) begin
@@ -170,6 +197,8 @@ module bgm_acq_ctrl
     end else if (o_mark_clear || o_mark_oldest) begin
       decision_valid_r <= 1'b0;
     end else if (state_r == ST_TRACK && !o_rewind_req && !hold_off) begin
+      decision_valid_r <= 1'b0;
+    end else if (decision_old) begin
       decision_valid_r <= 1'b0;
     end
   end
@@ -222,7 +251,10 @@ module bgm_acq_ctrl
   end
 
   // IN-TRACK ESTIMATE CHECK
+  // The check is dropped on any state change and on any reference start, which takes the shared
+  // multiplier from it.
   logic               false_lock;
+  logic               ctrl_mul_start;
   logic signed [31:0] est_word;
   logic               check_mul_start;
   logic signed [31:0] check_mul_a;
@@ -235,7 +267,7 @@ module bgm_acq_ctrl
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_clear        (i_clear),
-      .i_active       (state_r == ST_TRACK && !state_change),
+      .i_active       (state_r == ST_TRACK && !state_change && !ctrl_mul_start),
       .i_start        (state_r == ST_TRACK && est_result && i_est_valid),
       .i_drop_history (skip || (est_result && !i_est_valid)),
       .i_periodic     (job_periodic_r),
@@ -290,15 +322,14 @@ module bgm_acq_ctrl
   assign freq_checked = !ref_use_r || cmp_fill_r == 2'd3;
 
   // STATE MACHINE
-  logic mark_valid_r;
   logic mark_valid_nxt;
   logic mark_set_nxt;
   logic mark_clear_nxt;
   logic mark_oldest_nxt;
   logic blind_retry;
   logic fallback;
-  logic fallback_ok_r;
-  logic fallback_ok_nxt;
+  logic [1:0] fallback_left_r;  // verify fallbacks still allowed
+  logic [1:0] fallback_left_nxt;
   logic rewind_req_nxt;
   logic nco_est_load_nxt;
   logic nco_rescale_nxt;
@@ -342,7 +373,7 @@ module bgm_acq_ctrl
         end
 
         ST_ESTIMATE: begin
-          mark_set_nxt = presence_rise;
+          mark_set_nxt = mark_rise;
           if (est_result && i_est_valid) begin
             nco_est_load_nxt = 1'b1;
             state_nxt        = ST_PULLIN;
@@ -356,7 +387,7 @@ module bgm_acq_ctrl
         end
 
         ST_PULLIN: begin
-          mark_set_nxt = presence_rise;
+          mark_set_nxt = mark_rise;
           if (rate_epoch) begin
             nco_rescale_nxt = 1'b1;
             state_nxt       = ST_REACQUIRE;
@@ -372,7 +403,7 @@ module bgm_acq_ctrl
           if (rate_epoch) begin
             nco_rescale_nxt = 1'b1;
             state_nxt       = ST_REACQUIRE;
-          end else if (!lock && fallback_ok_r) begin
+          end else if (!lock && fallback_left_r != '0) begin
             fallback  = 1'b1;
             state_nxt = ST_REACQUIRE;
           end else if (!lock) begin
@@ -417,7 +448,7 @@ module bgm_acq_ctrl
         end
 
         ST_REACQUIRE: begin
-          mark_set_nxt    = presence_rise;
+          mark_set_nxt    = mark_rise;
           nco_rescale_nxt = rate_epoch;
           if (lock) begin
             state_nxt = ST_VERIFY;
@@ -432,16 +463,38 @@ module bgm_acq_ctrl
     end
   end
 
-  // VERIFY FALLBACK
-  // One loss of lock in VERIFY per estimate load goes back to REACQUIRE, where the loops pull in
-  // again from the NCO words they reached. A second loss runs a new estimate.
   always_comb begin
-    fallback_ok_nxt = fallback_ok_r || nco_est_load_nxt;
-    if (fallback || nco_rescale_nxt) begin
-      fallback_ok_nxt = 1'b0;
+    if (i_clear || !i_enable) begin
+      load_wait_nxt  = '0;
+      epoch_held_nxt = 1'b0;
+    end else begin
+      load_wait_nxt  = (load_wait_r == '0) ? '0 : load_wait_r - 1'b1;
+      epoch_held_nxt = (epoch_in || epoch_held_r) && load_wait_r != '0;
+      if (nco_est_load_nxt) begin
+        load_wait_nxt = 4'(LOAD_WAIT);
+      end
+    end
+  end
+
+  // VERIFY FALLBACK
+  // A loss of lock in VERIFY after an estimate load goes back to REACQUIRE once, where the loops
+  // pull in again from the NCO words they reached. A later loss runs a new estimate.
+  // A rescale allows two fallbacks. Both lock levels still hold the lock from before the epoch, so
+  // REACQUIRE passes to VERIFY at once, and the carrier and timing detectors each drop once as
+  // they judge samples at the new rate.
+  always_comb begin
+    fallback_left_nxt = fallback_left_r;
+    if (nco_est_load_nxt) begin
+      fallback_left_nxt = 2'd1;
+    end
+    if (nco_rescale_nxt) begin
+      fallback_left_nxt = 2'd2;
+    end
+    if (fallback) begin
+      fallback_left_nxt = fallback_left_r - 1'b1;
     end
     if (!(state_nxt inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE})) begin
-      fallback_ok_nxt = 1'b0;
+      fallback_left_nxt = '0;
     end
   end
 
@@ -465,7 +518,6 @@ module bgm_acq_ctrl
   // SHARED MULTIPLIER
   // The reference loads come only with a state change or in REACQUIRE, and the check starts only
   // in TRACK without one, so the two never compete. A start replaces the multiply in flight.
-  logic               ctrl_mul_start;
   logic               mul_start;
   logic signed [31:0] mul_a;
   logic        [31:0] mul_b;
@@ -636,7 +688,9 @@ module bgm_acq_ctrl
       ref_rescaled_r  <= 1'b0;
       ref_wait_r      <= '0;
       cmp_fill_r      <= '0;
-      fallback_ok_r   <= 1'b0;
+      fallback_left_r <= '0;
+      load_wait_r     <= '0;
+      epoch_held_r    <= 1'b0;
     end else begin
       state_r         <= state_nxt;
       tick_count_r    <= tick_count_nxt;
@@ -665,7 +719,9 @@ module bgm_acq_ctrl
       ref_rescaled_r  <= ref_rescaled_nxt;
       ref_wait_r      <= ref_wait_nxt;
       cmp_fill_r      <= cmp_fill_nxt;
-      fallback_ok_r   <= fallback_ok_nxt;
+      fallback_left_r <= fallback_left_nxt;
+      load_wait_r     <= load_wait_nxt;
+      epoch_held_r    <= epoch_held_nxt;
     end
   end
 
@@ -712,16 +768,20 @@ module bgm_acq_ctrl
       STAY_W'((2 ** TO_W - 1) * ((TICK_W > 0) ? (2 ** TICK_W - 1) : 1));
 
   // At most four timed states pass between entering the PULLIN, VERIFY and REACQUIRE chain and
-  // leaving it, unless a rate epoch restarts the chain.
+  // leaving it. A rescale restarts the chain, and since it allows two fallbacks the bound is then
+  // six states.
   localparam int CHAIN_W = STAY_W + 2;
   localparam logic [CHAIN_W-1:0] CHAIN_BOUND = {TIMED_BOUND, 2'b11};  // 4 * (TIMED_BOUND + 1) - 1
+  localparam logic [CHAIN_W-1:0] EPOCH_CHAIN_BOUND =
+      CHAIN_W'(TIMED_BOUND) * CHAIN_W'(6) + CHAIN_W'(5);  // 6 * (TIMED_BOUND + 1) - 1
 
-  logic [ STAY_W-1:0] stay_r;
-  logic [CHAIN_W-1:0] chain_r;
-  logic               in_chain;
-  logic               stay_chain;
-  logic               track_lost_r;
-  logic               idle_go_r;
+  logic [STAY_W-1:0] stay_r;
+  logic [ CHAIN_W:0] chain_r;  // count, with a flag on top when it restarted at a rescale
+  logic              in_chain;
+  logic              stay_chain;
+  logic              track_lost_r;
+  logic              idle_go_r;
+  logic [       4:0] since_load_r;  // cycles since o_nco_est_load, saturating
 
   assign in_chain = state_r inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE};
   assign stay_chain = in_chain && state_nxt inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE} &&
@@ -733,11 +793,21 @@ module bgm_acq_ctrl
       chain_r      <= '0;
       track_lost_r <= 1'b0;
       idle_go_r    <= 1'b0;
+      since_load_r <= '1;
     end else begin
-      stay_r       <= state_change ? '0 : (stay_r == '1) ? stay_r : stay_r + 1'b1;
-      chain_r      <= !stay_chain ? '0 : (chain_r == '1) ? chain_r : chain_r + 1'b1;
+      stay_r <= state_change ? '0 : (stay_r == '1) ? stay_r : stay_r + 1'b1;
+      if (!stay_chain) begin
+        chain_r <= {nco_rescale_nxt, CHAIN_W'(0)};
+      end else if (chain_r[CHAIN_W-1:0] != '1) begin
+        chain_r[CHAIN_W-1:0] <= chain_r[CHAIN_W-1:0] + 1'b1;
+      end
       track_lost_r <= state_r == ST_TRACK && !lock && !hold_off;
       idle_go_r    <= state_r == ST_IDLE && i_enable && !i_clear;
+      if (o_nco_est_load) begin
+        since_load_r <= 5'd1;
+      end else if (since_load_r != '1) begin
+        since_load_r <= since_load_r + 1'b1;
+      end
     end
   end
 
@@ -755,7 +825,9 @@ module bgm_acq_ctrl
   ap_reacq_bound :
   assert property (@(posedge i_clk) !i_rst_n || !(state_r == ST_REACQUIRE && stay_r > TIMED_BOUND));
   ap_chain_bound :
-  assert property (@(posedge i_clk) !i_rst_n || !(in_chain && chain_r > CHAIN_BOUND));
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   !(in_chain && chain_r[CHAIN_W-1:0] >
+                     (chain_r[CHAIN_W] ? EPOCH_CHAIN_BOUND : CHAIN_BOUND)));
   ap_mul_owner :
   assert property (@(posedge i_clk) !i_rst_n || !(check_mul_start && (ctrl_mul_start || ref_pend_r)));
   ap_track_reaction :
@@ -766,6 +838,13 @@ module bgm_acq_ctrl
   assert property (@(posedge i_clk) !i_rst_n || !(o_deliver && state_r != ST_TRACK && state_r != ST_HOLD));
   ap_replay_hold_track :
   assert property (@(posedge i_clk) !i_rst_n || !(o_replay_hold && state_r != ST_TRACK));
+  ap_rescale_after_load :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   !(nco_rescale_nxt && (o_nco_est_load || since_load_r < 5'(LOAD_WAIT))));
+  ap_ramp_in_track :
+  assert property (@(posedge i_clk) !i_rst_n || !(o_nco_ramp_load && state_r != ST_TRACK));
+  ap_ramp_own_product :
+  assert property (@(posedge i_clk) !i_rst_n || !(o_nco_ramp_load && !mul_check_r));
   ap_mark_exclusive :
   assert property (@(posedge i_clk) !i_rst_n || !(o_mark_clear && (o_mark_set || o_mark_oldest)));
 

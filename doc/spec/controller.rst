@@ -138,8 +138,12 @@ The controller records the presence decision point, which is ``i_wr_index`` in t
 mark and this point are the presence window, which starts with noise before the onset. The point is
 valid from ``o_mark_set`` until ``o_mark_clear``, ``o_mark_oldest``, ``i_clear`` or a disable, and
 until a cycle in TRACK without ``o_rewind_req`` in which the replay hold-off does not apply. It
-therefore serves one replay only, and the modulo compare is never made against an old point. A
-mark at the oldest sample has no decision point and no hold.
+therefore serves one replay only. It is also dropped in any state once ``i_wr_index[39:16]`` less
+the same bits of the point (24-bit wrap) is 2 or more, that is once the writer is more than one
+ring length past it. The ring clamps every rewind target above its oldest sample, so no replay
+can start before such a point and the drop never removes a hold. Without it, presence held for
+2^39 samples (25 minutes at D = 1) before a lock would turn the modulo compare over and hold the
+loops for a whole replay. A mark at the oldest sample has no decision point and no hold.
 
 ``o_replay_hold`` is registered. It is high in the cycle after one in which the controller stays in
 TRACK, the replay hold-off applies (see the transitions below), the decision point is valid and
@@ -153,7 +157,17 @@ Transitions
 ^^^^^^^^^^^
 
 Lock below means ``i_car_lock`` and ``i_tim_lock`` both high. A rate epoch is ``i_tim_epoch`` with
-``i_rate_change`` high. A presence rise is ``i_presence`` high after a cycle in which it was low. The
+``i_rate_change`` high. ``i_tim_epoch`` is high in the cycle in which the timing unit's output sample
+that carries the epoch flag enters the NCO. The NCO loads ``RATE_RATIO`` from that sample, so
+``o_nco_rescale`` in the next cycle scales the held words by the new ratio. The epoch was first
+taken as the Farrow took the flagged sample from the ring. The rescale then reached the NCO before
+the new ratio and scaled the held words by the old one (1.0 in ``make
+top-loop_rate_change_verify_4m``), so REACQUIRE could not relock at the new rate. The NCO writes an estimate load 15 clocks after ``o_nco_est_load`` and cannot
+take a rescale before then, so a rate epoch that arrives in the 15 cycles after the decision of an
+``o_nco_est_load`` is held, and the state machine sees it 16 cycles after that decision. The NCO then
+shows the estimate, and both the NCO and the verify reference rescale it. Without the hold the NCO
+dropped the rescale and kept an old-rate word, and the reference was the rescaled word from before
+the load. A presence rise is ``i_presence`` high after a cycle in which it was low. The
 presence history is held low in IDLE, so a signal that is already present at enable counts as a rise in
 the first PRESENCE cycle. An estimate result is ``i_est_done`` after the controller's own start (see
 below). Within a state the rows are in priority order, and ``i_clear`` low with ``i_enable`` high is
@@ -262,8 +276,12 @@ assumed. When ``i_clear`` is high or ``i_enable`` is low the next state is IDLE,
 
 Further rules:
 
-- A presence rise in ESTIMATE, PULLIN or REACQUIRE pulses ``o_mark_set`` without a change of state, so
-  replay is armed again after a failed reacquisition.
+- A presence rise in ESTIMATE, PULLIN or REACQUIRE pulses ``o_mark_set`` without a change of state,
+  but only while the controller holds no valid mark. Replay is thus armed again after a failed
+  reacquisition, while a fade between the onset and the lock, which makes presence fall and rise
+  again, leaves the mark at the onset. Moving it would lose every bit before the fade although the
+  ring still holds them. A presence rise in PRESENCE always pulses ``o_mark_set``, since PRESENCE is
+  only reached after an estimate has failed or timed out and the next rise starts a new acquisition.
 - Every entry to ESTIMATE without a valid mark pulses ``o_mark_oldest``. The controller counts a mark as
   valid from ``o_mark_set`` or ``o_mark_oldest`` until ``o_mark_clear``, ``i_rewind_done``, ``i_clear``
   or a disable. The blind retry from PRESENCE always pulses ``o_mark_oldest``.
@@ -294,21 +312,29 @@ when the estimate is recent. REACQUIRE loads nothing, so the loops pull in again
 and ramp words that the NCO holds, and the verify reference is kept. The next VERIFY checks the
 frequency against the same estimate.
 
-The rule is kept in one flag:
+A rate epoch needs two fallbacks. Both lock detectors still hold the lock reached before the epoch,
+so REACQUIRE passes to VERIFY in its first cycle. That VERIFY loses lock once the carrier detector
+judges samples at the new rate (5 µs later in the 4 Mbps case), and the next one can lose it again
+when the first timing window at the new rate ends (80 µs later in ``make
+top-loop_rate_change_verify_4m``). The fallbacks let the loops relock from the rescaled NCO words
+instead of running a full estimate.
 
-- It is set by every ``o_nco_est_load``, that is on the ESTIMATE to PULLIN step and on an in-track
-  false lock.
-- It is cleared by the fallback itself, by a rate epoch and on any step to a state other than
-  PULLIN, VERIFY or REACQUIRE (a clear or a disable included).
+The rule is kept in a count of the fallbacks left:
 
-A loss of lock in VERIFY takes the fallback only while the flag is set, so there is at most one
-fallback per estimate load. The estimate is then at most ``TO_PULLIN`` + ``TO_VERIFY`` old (or
-``TO_REACQ`` + ``TO_VERIFY`` after an in-track false lock), and at most four timed states pass
-between entering PULLIN, VERIFY or REACQUIRE from another state and leaving that group. Without a rate
-epoch the controller reaches TRACK or starts a new estimate within four state bounds, that is within
-4 · (T · max(``TICK_DIV``, 1) + 1) cycles with T the largest of ``TO_PULLIN``, ``TO_VERIFY`` and
-``TO_REACQ``. A rate epoch restarts the count. At the reset values the fallback adds at most
-``TO_VERIFY`` + ``TO_REACQ`` = 1 ms before the new estimate.
+- Every ``o_nco_est_load``, that is the ESTIMATE to PULLIN step and an in-track false lock, sets it
+  to 1, and every ``o_nco_rescale`` sets it to 2.
+- Each fallback lowers it by 1, and any step to a state other than PULLIN, VERIFY or REACQUIRE (a
+  clear or a disable included) sets it to 0.
+
+A loss of lock in VERIFY takes the fallback only while the count is above 0, so there is at most one
+fallback per estimate load and two per rate epoch. The estimate is then at most ``TO_PULLIN`` +
+``TO_VERIFY`` old (or ``TO_REACQ`` + ``TO_VERIFY`` after an in-track false lock), and at most four
+timed states pass between entering PULLIN, VERIFY or REACQUIRE from another state and leaving that
+group, or six after a rate epoch. Without a rate epoch the controller reaches TRACK or starts a new
+estimate within four state bounds, that is within 4 · (T · max(``TICK_DIV``, 1) + 1) cycles with T
+the largest of ``TO_PULLIN``, ``TO_VERIFY`` and ``TO_REACQ``. A rate epoch restarts the count with a
+bound of six state bounds. At the reset values one fallback adds at most ``TO_VERIFY`` + ``TO_REACQ``
+= 1 ms before the new estimate.
 
 Verify frequency check
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -413,8 +439,11 @@ delivers a result.
 
 The controller starts it for the reference on the ESTIMATE to PULLIN step and on a rate epoch. The
 check starts it for W and twice for the ramp, and only in TRACK without a state change. The two
-never start together, and the check never starts while a reference load is pending. The formal proof
-covers both. A result goes to whichever of the two made the latest start.
+never start together, and the check never starts while a reference load is pending. A result goes
+to whichever of the two made the latest start. A running check is dropped on any state change and
+in any cycle with a reference start, so a rate epoch in the middle of the ramp sequence leaves no
+ramp load behind. The formal proof covers all of this, and that ``o_nco_ramp_load`` comes only in
+TRACK and with no reference start since the check's own last start.
 
 Bounds
 ^^^^^^
@@ -436,16 +465,18 @@ Bounds
    * - IDLE
      - Left in the cycle after ``i_enable`` is high with ``i_clear`` low.
    * - PULLIN, VERIFY and REACQUIRE together
-     - Left within four state bounds of entering the group, unless a rate epoch occurs (see the
-       verify fallback).
+     - Left within four state bounds of entering the group, and within six state bounds of a rate
+       epoch (see the verify fallback).
 
 Each bound is an assertion in the RTL, written as a clocked ``assert property`` of one expression over a
 cycles-in-state or cycles-in-group counter, so that both Verilator and the formal flow read it.
-``formal/acq_ctrl`` proves all of them, and that ``o_replay_hold`` is high only in TRACK, with ``abc pdr`` (an unbounded proof) on the controller with
+``formal/acq_ctrl`` proves all of them, that ``o_replay_hold`` is high only in TRACK and that no
+rescale decision comes within 15 cycles of an ``o_nco_est_load``, with ``abc pdr`` (an unbounded proof) on the controller with
 3-bit timeouts and a 2-bit tick divider. There a timed state is left within 7 · 3 + 1 = 22 cycles and
-the group within 4 · 22 = 88 cycles. Lowering the VERIFY bound or the group bound by one cycle makes the
-proof fail, and so does a fallback that leaves its flag set. The proof is run by
-``make formal FORMAL_SBY=formal/acq_ctrl/acq_ctrl.sby`` (14 assertions, 61 s on a loaded machine).
+the group within 4 · 22 = 88 cycles, or 6 · 22 = 132 cycles after a rescale. Lowering the VERIFY
+bound or the group bound by one cycle made the proof fail, and so did a fallback that left its flag
+set. Both were checked on the single fallback flag, before a rescale allowed two. The proof is run by
+``make formal FORMAL_SBY=formal/acq_ctrl/acq_ctrl.sby`` (17 assertions, 150 s on a loaded machine).
 
 Verification
 ^^^^^^^^^^^^
@@ -471,11 +502,31 @@ error at 10 Mbps, a rate epoch in TRACK and a periodic run with ramp preload, ch
   decision, where VERIFY waits for the rescaled reference and passes.
 - A rate epoch followed by a loss of lock in REACQUIRE, with the NCO pulled one word beyond the
   threshold from the rescaled word (fails, counted once) and exactly the threshold (passes).
+- A rate epoch four cycles after ``o_nco_est_load`` in PULLIN, while the NCO still shows an unrelated
+  word. The rescale must come 16 cycles after the load decision, and VERIFY must pass with the NCO
+  at the rescaled estimate plus the threshold. The controller without the hold fails this case.
 
-The verify fallback has three directed cases. A loss of lock in VERIFY after an estimate goes to
+A decision point two ring lengths and then 2^39 samples behind the writer must not hold a
+replay, while one a ring length behind still must. The controller without the drop fails this
+case.
+
+A fade has its own directed case. Presence falls and rises again in ESTIMATE and, after a verify
+fallback, in REACQUIRE. Neither rise may move the mark, and the replay hold must end at the decision
+point of the first rise. After TRACK is left, a rise in REACQUIRE must set the mark again. The
+controller that moved the mark on every rise fails this case.
+
+A rate epoch while the check forms a ramp (periodic estimates with ramp preload) must stop the
+check. No ramp load may follow, also after the controller is back in TRACK, and VERIFY must pass
+on the rescaled held word. The controller before the explicit drop on a reference start passes
+this case too, because a rate epoch in TRACK always changes the state.
+
+The verify fallback has four directed cases. A loss of lock in VERIFY after an estimate goes to
 REACQUIRE without a pulse, and a second loss goes to ESTIMATE with ``o_est_start``. A fallback whose
 REACQUIRE times out reaches ESTIMATE after exactly ``TO_REACQ`` ticks. A loss in VERIFY after a hold
-timeout goes straight to ESTIMATE.
+timeout goes straight to ESTIMATE. After a rate epoch in TRACK with both lock levels still high,
+VERIFY follows at once, and its loss of lock must go to REACQUIRE and then to TRACK, while after
+the next epoch two losses must go to REACQUIRE and the third must run the estimate. The controller whose rate epoch cleared the flag
+fails the bench.
 
 The bench fails on the controller without the verify check, and on the controller without the
 rescaled reference. Then 150,000 cycles of random inputs and 50,000 cycles of steady lock with
@@ -493,9 +544,9 @@ The multiplier checks every product against the simulator's own 64-bit product i
      - Result
      - Target
    * - Cycle model, directed walk and random inputs
-     - passed, with 258 false locks, 17 ramp preloads and 472 verify fallbacks
+     - passed, with 274 false locks, 17 ramp preloads and 525 verify fallbacks
      - ``make unit-acq_ctrl``
-   * - Bounds, group bound, multiplier ownership and replay hold, 14 assertions
+   * - Bounds, group bound, multiplier ownership, replay hold, the rescale after a load and the ramp load, 17 assertions
      - proved, unbounded
      - ``make formal``
    * - Acquisition at 4 Mbps and 5 dB, 16 seeds
@@ -522,8 +573,7 @@ Known limits:
 - The ramp preload assumes a power-of-two ``EST_PERIOD``.
 - A lock on noise that passes the estimator gets a second VERIFY through the fallback. The frequency
   check against the same estimate still applies to it.
-- A rate epoch clears the fallback flag, so a loss of lock in the VERIFY that follows a rate change
-  runs a full estimate. ``make top-corner_rate_change_4m`` takes this path after its rate change.
+- A third loss of lock after a rate epoch runs a full estimate.
 - The 48-cycle wait for the rescaled reference follows the NCO's rescale latency of 43 clocks. A
   slower NCO rescale would let the compare judge the old word and fail a good lock.
 - A VERIFY entered straight after an estimate load or a rate epoch waits for its reference, up to

@@ -10,6 +10,7 @@ module tb_acq_ctrl;
   localparam int REF_AT = MUL_AT + 1;  // cycles from the NCO load decision to the verify reference
   localparam int CMP_DEPTH = 3;  // cycles in VERIFY before the first frequency compare
   localparam int RESCALE_AT = 48;  // cycles from a rate epoch to the rescaled reference
+  localparam int LOAD_AT = 15;  // cycles from o_nco_est_load to the loaded NCO word
 
   // DUT
   logic                      clk = 1'b0;
@@ -163,10 +164,12 @@ module tb_acq_ctrl;
   logic        [       31:0] m_nco_d2;
   logic        [       31:0] m_nco_d3;
   logic        [       31:0] m_thresh_prev;
-  logic                      m_fallback_ok;  // a loss of lock in VERIFY may go to REACQUIRE
+  int                        m_fallback_left;  // losses of lock in VERIFY that go to REACQUIRE
   logic        [INDEX_W-1:0] m_decision;  // write index at the last o_mark_set
   logic                      m_decision_valid;
   logic                      m_replay_hold;
+  int                        m_load_wait;  // cycles until a rate epoch may follow an estimate load
+  logic                      m_epoch_held;
   int                        fallbacks = 0;
 
   function automatic logic signed [31:0] sat(longint value);
@@ -209,10 +212,12 @@ module tb_acq_ctrl;
     m_ref_ready    = 1'b0;
     m_ref_wait     = 0;
     m_fill         = 0;
-    m_fallback_ok  = 1'b0;
+    m_fallback_left = 0;
     m_decision     = '0;
     m_decision_valid = 1'b0;
     m_replay_hold  = 1'b0;
+    m_load_wait    = 0;
+    m_epoch_held   = 1'b0;
   endtask
 
   task automatic m_step();
@@ -239,6 +244,8 @@ module tb_acq_ctrl;
     logic       checked;
     logic       far;
     logic       fallback;
+    logic       epoch_in;
+    logic       epoch_now;
 
     // compare history runs through reset
     far = $unsigned(m_nco_d3 - m_ref) > m_thresh_prev &&
@@ -268,6 +275,8 @@ module tb_acq_ctrl;
     next     = m_state;
     hold_off = rewind_busy || $signed(rd_index - m_live_index) < 0;
     lock_now = car_lock && tim_lock;
+    epoch_in = tim_epoch && rate_change;
+    epoch_now = (epoch_in || m_epoch_held) && m_load_wait == 0;
     rise     = presence && !m_pres_d;
     result   = m_run && est_done;
     div      = (cfg.tick_div == 0) ? 1 : int'(cfg.tick_div);
@@ -302,7 +311,7 @@ module tb_acq_ctrl;
           end
         end
         ST_ESTIMATE: begin
-          p.mark_set = rise;
+          p.mark_set = rise && !m_mark_valid;
           if (result) begin
             p.nco_est_load = est_valid;
             p.ev_est_fail = !est_valid;
@@ -313,8 +322,8 @@ module tb_acq_ctrl;
           end
         end
         ST_PULLIN: begin
-          p.mark_set = rise;
-          if (tim_epoch && rate_change) begin
+          p.mark_set = rise && !m_mark_valid;
+          if (epoch_now) begin
             p.nco_rescale = 1'b1;
             next = ST_REACQUIRE;
           end else if (lock_now) begin
@@ -325,10 +334,10 @@ module tb_acq_ctrl;
           end
         end
         ST_VERIFY: begin
-          if (tim_epoch && rate_change) begin
+          if (epoch_now) begin
             p.nco_rescale = 1'b1;
             next = ST_REACQUIRE;
-          end else if (!lock_now && m_fallback_ok) begin
+          end else if (!lock_now && m_fallback_left > 0) begin
             fallback = 1'b1;
             next = ST_REACQUIRE;
           end else if (!lock_now) begin
@@ -347,7 +356,7 @@ module tb_acq_ctrl;
           end
         end
         ST_TRACK: begin
-          if (tim_epoch && rate_change) begin
+          if (epoch_now) begin
             p.nco_rescale = 1'b1;
             next = ST_REACQUIRE;
           end else if (false_lock) begin
@@ -360,7 +369,7 @@ module tb_acq_ctrl;
           end
         end
         ST_HOLD: begin
-          if (tim_epoch && rate_change) begin
+          if (epoch_now) begin
             p.nco_rescale = 1'b1;
             next = ST_REACQUIRE;
           end else if (lock_now) begin
@@ -371,8 +380,8 @@ module tb_acq_ctrl;
           end
         end
         ST_REACQUIRE: begin
-          p.mark_set = rise;
-          p.nco_rescale = tim_epoch && rate_change;
+          p.mark_set = rise && !m_mark_valid;
+          p.nco_rescale = epoch_now;
           if (lock_now) begin
             next = ST_VERIFY;
           end else if (timed_out) begin
@@ -398,6 +407,8 @@ module tb_acq_ctrl;
       m_decision_valid = 1'b0;
     end else if (m_state == ST_TRACK && !m_pulse.rewind_req && !hold_off) begin
       m_decision_valid = 1'b0;
+    end else if (24'((wr_index >> 16) - (m_decision >> 16)) > 24'd1) begin
+      m_decision_valid = 1'b0;
     end
 
     // reference capture and compare fill
@@ -422,9 +433,18 @@ module tb_acq_ctrl;
       m_ref_use   = 1'b0;
       m_ref_ready = 1'b0;
     end
-    if (p.nco_est_load) m_fallback_ok = 1'b1;
-    if (fallback || p.nco_rescale || !(next inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE}))
-      m_fallback_ok = 1'b0;
+    if (clear || !enable) begin
+      m_load_wait  = 0;
+      m_epoch_held = 1'b0;
+    end else begin
+      m_epoch_held = (epoch_in || m_epoch_held) && m_load_wait != 0;
+      if (m_load_wait > 0) m_load_wait--;
+      if (p.nco_est_load) m_load_wait = LOAD_AT;
+    end
+    if (p.nco_est_load) m_fallback_left = 1;
+    if (p.nco_rescale) m_fallback_left = 2;
+    if (fallback) m_fallback_left--;
+    if (!(next inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE})) m_fallback_left = 0;
     if (fallback) fallbacks++;
     if (changed || m_state != ST_VERIFY || !m_ref_ready) m_fill = 0;
     else if (m_fill < CMP_DEPTH) m_fill++;
@@ -497,7 +517,7 @@ module tb_acq_ctrl;
       else m_calc_age++;
     end
     if (skip || (result && !est_valid)) m_hist_valid = 1'b0;
-    if (m_state != ST_TRACK || changed) begin
+    if (m_state != ST_TRACK || changed || p.nco_rescale) begin
       m_calc_age   = 0;
       m_hist_valid = 1'b0;
       p.ramp_load  = 1'b0;
@@ -805,12 +825,12 @@ module tb_acq_ctrl;
     expect_pulse("ev_timeout", ev_timeout);
     expect_pulse("mark_oldest", mark_oldest);
 
-    // presence rising again while estimating re-arms the mark
+    // presence rising again while estimating keeps the mark taken at the oldest sample
     presence = 1'b0;
     step(2);
     presence = 1'b1;
     step();
-    expect_pulse("mark_set", mark_set);
+    if (mark_set) $fatal(1, "presence rise moved a valid mark in ESTIMATE");
 
     // invalid estimate: PRESENCE with est_fail
     run_estimate(1'b0, '0);
@@ -1159,6 +1179,304 @@ module tb_acq_ctrl;
     nco_freq = '0;
   endtask
 
+  // MARK KEPT THROUGH A FADE
+  // Presence falls and rises again after the mark was set, in ESTIMATE and in REACQUIRE after a
+  // verify fallback. The mark and its decision point stay. Once TRACK is left the mark is clear,
+  // and a presence rise in REACQUIRE sets it again.
+  task automatic mark_through_fade();
+    presence = 1'b0;
+    set_lock(1'b0);
+    wr_index = 40'd20000;
+    rd_index = 40'd20000;
+    enable   = 1'b1;
+    wait_state(ST_PRESENCE, 5);
+    step(3);
+    presence = 1'b1;
+    wait_state(ST_ESTIMATE, 3);
+    expect_pulse("mark_set", mark_set);
+
+    // fade in ESTIMATE
+    step(2);
+    presence = 1'b0;
+    wr_index = 40'd20500;
+    rd_index = 40'd20500;
+    step(4);
+    presence = 1'b1;
+    step(2);
+    if (mark_set || mark_oldest) $fatal(1, "presence rise after a fade moved the mark in ESTIMATE");
+    run_estimate(1'b1, 32'sd715_827_883);
+    wait_state(ST_PULLIN, 3);
+    nco_freq = to_word(32'sd715_827_883, nco_scale);
+    step(REF_AT);
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    step(2);
+    set_lock(1'b0);
+    wait_state(ST_REACQUIRE, 2);
+
+    // fade in REACQUIRE after the fallback
+    presence = 1'b0;
+    wr_index = 40'd21000;
+    rd_index = 40'd21000;
+    step(4);
+    presence = 1'b1;
+    step(2);
+    if (mark_set || mark_oldest) $fatal(1, "presence rise moved a valid mark in REACQUIRE");
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    wr_index = 40'd22000;
+    rd_index = 40'd22000;
+    wait_state(ST_TRACK, 40);
+    expect_pulse("rewind_req", rewind_req);
+
+    // the replay is held up to the first decision point, not the later rises
+    step();
+    rewind_busy = 1'b1;
+    rd_index = 40'd19800;
+    step(2);
+    if (!replay_hold) $fatal(1, "no replay hold before the first decision point");
+    rd_index = 40'd20000;
+    step(2);
+    if (replay_hold) $fatal(1, "replay hold past the first decision point");
+    rewind_busy = 1'b0;
+    rd_index = 40'd22000;
+    step(2);
+
+    // leaving TRACK frees the mark
+    set_lock(1'b0);
+    wait_state(ST_HOLD, 2);
+    wait_state(ST_REACQUIRE, 40);
+    expect_pulse("mark_clear", mark_clear);
+    presence = 1'b0;
+    step(2);
+    presence = 1'b1;
+    step();
+    expect_pulse("mark_set", mark_set);
+    enable = 1'b0;
+    step(2);
+    presence = 1'b0;
+    nco_freq = '0;
+  endtask
+
+  // DECISION POINT FAR BEHIND THE WRITER
+  // Presence is held while the writer runs two ring lengths past the decision point, and later
+  // 2^39 samples past it, where the modulo compare turns over. A rewind in TRACK must then not be
+  // held, and the same replay with the writer one ring length on must be.
+  task automatic decision_wrap();
+    logic [INDEX_W-1:0] point;
+    presence = 1'b0;
+    set_lock(1'b0);
+    point    = 40'd30000;
+    wr_index = point;
+    rd_index = point;
+    enable   = 1'b1;
+    wait_state(ST_PRESENCE, 5);
+    step(3);
+    presence = 1'b1;
+    wait_state(ST_ESTIMATE, 3);
+    expect_pulse("mark_set", mark_set);
+    step(2);
+    wr_index = point + 40'd131072 + 40'd5;
+    step(2);
+    wr_index = point + (40'd1 << 39) + 40'd4000;
+    rd_index = wr_index;
+    run_estimate(1'b1, 32'sd715_827_883);
+    wait_state(ST_PULLIN, 3);
+    nco_freq = to_word(32'sd715_827_883, nco_scale);
+    step(REF_AT);
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    wait_state(ST_TRACK, 40);
+    step();
+    rewind_busy = 1'b1;
+    rd_index = point + (40'd1 << 39) + 40'd100;
+    step(3);
+    if (replay_hold) $fatal(1, "replay hold from a decision point 2^39 samples old");
+    rewind_busy = 1'b0;
+    rd_index = wr_index;
+    enable = 1'b0;
+    step(2);
+
+    // one ring length on, the point is kept
+    wr_index = point;
+    rd_index = point;
+    enable   = 1'b1;
+    wait_state(ST_PRESENCE, 5);
+    presence = 1'b0;
+    step(3);
+    presence = 1'b1;
+    wait_state(ST_ESTIMATE, 3);
+    step(2);
+    wr_index = point + 40'd65536;
+    rd_index = wr_index;
+    run_estimate(1'b1, 32'sd715_827_883);
+    wait_state(ST_PULLIN, 3);
+    step(REF_AT);
+    wait_state(ST_VERIFY, 3);
+    wait_state(ST_TRACK, 40);
+    step();
+    rewind_busy = 1'b1;
+    rd_index = point - 40'd100;
+    step(3);
+    if (!replay_hold) $fatal(1, "no replay hold from a decision point one ring length back");
+    rewind_busy = 1'b0;
+    rd_index = wr_index;
+    enable = 1'b0;
+    step(2);
+    presence = 1'b0;
+    nco_freq = '0;
+  endtask
+
+  // RATE EPOCH RIGHT AFTER AN ESTIMATE LOAD
+  // The epoch comes four cycles after o_nco_est_load, while the NCO still shows the word before
+  // the load. The rescale must wait until the NCO shows the estimate, LOAD_AT cycles after the
+  // pulse, and VERIFY must then check against the rescaled estimate.
+  task automatic epoch_after_load();
+    logic [31:0] loaded;
+    logic [31:0] thresh = cfg.false_lock_thresh;
+    presence   = 1'b0;
+    set_lock(1'b0);
+    nco_freq   = 32'd1_234_567_890;
+    rate_ratio = 32'h8000_0000;
+    loaded     = to_word(32'sd715_827_883, nco_scale);
+    enable     = 1'b1;
+    wait_state(ST_PRESENCE, 5);
+    step(3);
+    presence = 1'b1;
+    wait_state(ST_ESTIMATE, 3);
+    run_estimate(1'b1, 32'sd715_827_883);
+    wait_state(ST_PULLIN, 3);
+    expect_pulse("nco_est_load", nco_est_load);
+    step(4);
+    rate_change = 1'b1;
+    tim_epoch   = 1'b1;
+    step();
+    tim_epoch   = 1'b0;
+    rate_change = 1'b0;
+    for (int n = 5; n < LOAD_AT; n++) begin
+      if (nco_rescale || state != ST_PULLIN)
+        $fatal(1, "rate epoch taken %0d cycles after the estimate load", n);
+      step();
+    end
+    nco_freq = loaded;
+    step();
+    if (state != ST_REACQUIRE || !nco_rescale)
+      $fatal(1, "rate epoch not taken once the estimate is in the NCO");
+    nco_freq = rescaled(loaded, rate_ratio) + thresh;
+    step(20);
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    wait_state(ST_TRACK, 40);
+    expect_pulse("ev_lock", ev_lock);
+    enable = 1'b0;
+    step(2);
+    presence   = 1'b0;
+    nco_freq   = '0;
+    rate_ratio = 32'h4000_0000;
+  endtask
+
+  // RATE EPOCH DURING THE IN-TRACK CHECK
+  // Periodic estimates with ramp preload, and a rate epoch while the check forms the ramp on the
+  // shared multiplier. The reference rescale takes the multiplier, the check must stop and no ramp
+  // load may follow, also after the controller is back in TRACK. VERIFY must pass on the rescaled
+  // held word.
+  task automatic epoch_during_check();
+    int          loads;
+    logic [31:0] held;
+    acquire(32'sd715_827_883);
+    cfg.est_periodic      = 1'b1;
+    cfg.ramp_preload      = 1'b1;
+    cfg.false_lock_thresh = 32'hFFFF_FFFF;
+    cfg.est_period        = 32'd64;
+    run_estimate(1'b1, 32'sd715_827_883);
+    run_estimate(1'b1, 32'sd715_899_466);
+    step(RAMP_AT + 5);
+    loads = ramp_loads;
+    run_estimate(1'b1, 32'sd715_971_049);
+    step(CHECK_AT + 10);
+    if (loads == 0 || dut.u_check.calc_r == dut.u_check.CALC_IDLE)
+      $fatal(1, "no ramp sequence running at the rate epoch");
+    rate_ratio  = 32'h8000_0000;
+    held        = nco_freq;
+    rate_change = 1'b1;
+    tim_epoch   = 1'b1;
+    step();
+    tim_epoch   = 1'b0;
+    rate_change = 1'b0;
+    if (state != ST_REACQUIRE || !nco_rescale) $fatal(1, "rate epoch during the check");
+    cfg.false_lock_thresh = 32'd2_147_484;
+    nco_freq = rescaled(held, rate_ratio);
+    set_lock(1'b0);
+    step(20);
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    wait_state(ST_TRACK, 40);
+    step(RAMP_AT);
+    if (ramp_loads != loads) $fatal(1, "ramp load after a rate epoch during the check");
+    cfg.est_periodic = 1'b0;
+    cfg.ramp_preload = 1'b0;
+    cfg.est_period   = 32'd16;
+    enable = 1'b0;
+    step(2);
+    presence   = 1'b0;
+    nco_freq   = '0;
+    rate_ratio = 32'h4000_0000;
+  endtask
+
+  // STALE LOCK AFTER A RATE EPOCH
+  // A rate epoch in TRACK with both lock levels still high: REACQUIRE passes to VERIFY at once, and
+  // the loss of lock that follows must take the fallback to REACQUIRE, not a new estimate. The
+  // loops then lock from the rescaled word and reach TRACK. A second loss in that VERIFY runs the
+  // estimate.
+  task automatic stale_lock_after_epoch();
+    logic [31:0] held;
+    acquire(32'sd715_827_883);
+    rate_ratio  = 32'h8000_0000;
+    held        = nco_freq;
+    rate_change = 1'b1;
+    tim_epoch   = 1'b1;
+    step();
+    tim_epoch   = 1'b0;
+    rate_change = 1'b0;
+    if (state != ST_REACQUIRE || !nco_rescale) $fatal(1, "rate epoch in TRACK");
+    nco_freq = rescaled(held, rate_ratio);
+    wait_state(ST_VERIFY, 3);
+    step(5);
+    set_lock(1'b0);
+    wait_state(ST_REACQUIRE, 2);
+    if (est_start || ev_timeout || ev_false_lock) $fatal(1, "pulse on the fallback after a rate epoch");
+    step(20);
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    wait_state(ST_TRACK, 40);
+    expect_pulse("ev_lock", ev_lock);
+
+    // two fallbacks per epoch: the third loss after the next epoch runs the estimate
+    rate_change = 1'b1;
+    tim_epoch   = 1'b1;
+    step();
+    tim_epoch   = 1'b0;
+    rate_change = 1'b0;
+    wait_state(ST_VERIFY, 3);
+    for (int n = 0; n < 2; n++) begin
+      step(2);
+      set_lock(1'b0);
+      wait_state(ST_REACQUIRE, 2);
+      step(5);
+      set_lock(1'b1);
+      wait_state(ST_VERIFY, 3);
+    end
+    step(2);
+    set_lock(1'b0);
+    wait_state(ST_ESTIMATE, 2);
+    expect_pulse("est_start", est_start);
+    enable = 1'b0;
+    step(2);
+    presence   = 1'b0;
+    nco_freq   = '0;
+    rate_ratio = 32'h4000_0000;
+  endtask
+
   // RANDOM INPUTS
   // A steady run keeps lock for long stretches so that periodic estimates chain up.
   task automatic random_inputs(input int cycles, input logic steady);
@@ -1215,6 +1533,11 @@ module tb_acq_ctrl;
 
     directed();
     verify_check();
+    mark_through_fade();
+    decision_wrap();
+    epoch_after_load();
+    epoch_during_check();
+    stale_lock_after_epoch();
 
     rst_n = 1'b0;
     step(2);

@@ -29,8 +29,8 @@ through an APB4 register port and one level interrupt. Four instances are meant 
 - Frame synchronizer with a 16- to 64-bit marker in four rotations, flywheel, slip detection and
   per-frame status.
 - Acquisition controller (presence, estimate, pull-in, verify, track, hold, reacquire), every state
-  bounded by a programmable timeout, with one fallback from VERIFY to REACQUIRE per estimate and a
-  verify frequency check rescaled at a rate change.
+  bounded by a programmable timeout, with one fallback from VERIFY to REACQUIRE per estimate, two per
+  rate change, and a verify frequency check rescaled at a rate change.
 - Shadowed configuration applied at a frame boundary and carried through the datapath as epochs.
 - 32-bit saturating counters, W1C interrupt status and a clean close path for soft reset and disable.
 - APB read data and error returned from registers, with FREQ_FRAC latched by the FREQ read.
@@ -127,22 +127,19 @@ Failing cases (`dv/known_issues.txt`)
 
 - `loop_residual_1m`: with a 700 Hz carrier residual at the start of pull-in at 1 Mbps, every frame in
   the first 1.7 ms of TRACK is flagged EXCURSION.
-- `loop_rate_change_verify_4m`: after a rate change the controller enters VERIFY on the lock left from
-  before the epoch and runs a full estimate instead of relocking from the rescaled NCO.
-- `loop_fade_replay_4m`: a fade between the onset and the lock moves the mark past the fade, so the first
-  two frames after the onset are never delivered (no frame is wrong or unflagged).
-- `corner_commit_rate_change_4m`: after a rate-change commit in TRACK every frame carries EXCURSION. The
-  case passed before the replay hold was merged, and the interaction has not been found.
 - `random-6`: a 12 dB fade of 42 µs with slow ramps is not flagged, because the AGC follows it. Its bits
   were correct. Longer deep fades gave good frames with wrong bits on earlier draws, and wrong raw beats
   with no flag, so fade flagging is a known data-integrity weakness.
 
 Weaknesses found by review, probes and reading
 
-- Review cases C1 to C7 (`doc/design_review.rst`), none fixed yet. The two high ones: a rate change before
-  TRACK leaves the mark before the epoch sample, so the rewind replays old-rate samples and the NCO is
-  rescaled twice; and at 1 Mbps a 100 µs dropout can drop timing lock through the strength test for
-  longer than `TO_HOLD`.
+- The top-level bench built at `OPT_FAST=-O2` (gcc 12.4) crashed in its first clock for some layouts
+  of the model's members: gcc loaded a `VlWide` member of the root class with an aligned SSE load at an
+  offset that is 8 modulo 16. The Makefile builds the bench with `-fno-tree-slp-vectorize`, with which
+  the same sources run.
+- Review cases C1 to C7 (`doc/design_review.rst`). C1, C2, C4, C5, C6 and C7 are fixed, C3 is open.
+  The acquisition samples before a commit applied between the presence decision and TRACK are not
+  delivered, because the rewind never replays samples of the old configuration.
 - Acquisition seed 8 of `make top-acq` locked early in PULLIN, lost timing lock in VERIFY and did not
   reach TRACK before the DC tracker got its slow gear. The lock is declared before the timing loop has
   settled. It reaches TRACK with the slow gear, but with a DC corner of 437 Hz at D = 16 seed 4 failed
