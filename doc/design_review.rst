@@ -135,12 +135,18 @@ fix proposed, and the README lists them as known issues.
    * - C2
      - At 1 Mbps a 100 µs dropout can drop timing lock through the strength test, because a 256-bit window then holds the whole dropout. The next window that can set lock ends about 400 µs later, after ``TO_HOLD``, so HOLD goes to REACQUIRE, the open frame is aborted and frame sync needs two more markers.
      - high
-     - Proposed: use the strength test only to set timing lock, or return from HOLD on the hold levels, and give ``TO_HOLD`` per rate at least the dropout plus two lock windows.
-     - ``make top-recovery`` at 1 Mbps (not met). A ``dropout_1m`` case is needed.
+     - The strength test only sets timing lock. Lock is held on the phase test alone (m at or above its
+       hold level), so a window that holds a dropout no longer drops it. The cost is a slower release
+       on noise: a window keeps lock on noise alone with probability 0.25 instead of 0.03, so lock
+       outlasts a real loss by about a third of a window on average.
+     - ``make unit-timing_lock`` (a burst of energy off the spectral lines with the strength below its old hold level in some window for every placement, no fall of lock). No top-level ``dropout_1m`` case yet, and the 1 Mbps seeds of ``make top-recovery`` do not reach this case.
    * - C3
      - The strength levels (6 to set, 3 to hold) are fixed while lambda on a signal grows with the lock window. At 8 samples per bit and 5 dB about 1 % of windows fall below the hold level, so a locked loop drops to HOLD hundreds of times a second, and with ``TIM_LOCK_CFG.WINDOW`` of 6 a clean signal never sets lock.
      - medium
-     - Proposed: make the two levels register fields that scale with the window, or restrict the window field.
+     - Not fixed. The hold no longer uses the strength (see C2), so only setting is affected. Scaling the
+       set level with the window is unsafe, because on noise lambda does not depend on the window (a
+       level of 1.5 at window 6 passes noise in about 43 % of windows). Proposed: restrict
+       ``TIM_LOCK_CFG.WINDOW`` to 8 to 15.
      - None yet.
    * - C4
      - A presence rise in REACQUIRE, which the VERIFY fallback now puts on the first acquisition path, moves a valid mark past a fade, so the bits before the fade are never delivered although the ring still holds them.
