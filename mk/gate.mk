@@ -23,10 +23,11 @@ gate-netlist:
 	  { echo "gate: no ASAP7 cell models under FLOW_HOME"; exit 1; }
 	@test -s $(GATE_NETLIST) || { echo "gate: no netlist at $(GATE_NETLIST), run make synth"; exit 1; }
 
-# Verilator inlines every cell instance, which took longer than an hour on the full block, so the
-# combinational cells are rewritten as assigns with the functions of the platform's models. An Icarus
-# bench then drives every input combination of each rewritten cell type into both the model and the
-# assign, and the netlist is used only when all of them agree.
+# Verilator's time to inline the cell instances grows faster than their number, and the build of the
+# full block did not finish in an hour, so the combinational cells are rewritten as assigns with the
+# functions of the platform's models. An Icarus bench then drives every input combination of each
+# rewritten cell type into both the model and the assign, and the netlist is used only when all of
+# them agree.
 $(GATE_ASSIGNS): $(GATE_NETLIST) dv/gate/cell_assigns.py | gate-netlist
 	@mkdir -p $(GATE_WORK)
 	$(PYTHON) dv/gate/cell_assigns.py $(GATE_NETLIST) $@.tmp $(GATE_WORK)/tb_bgm_cell_assigns.sv $(GATE_COMB)
