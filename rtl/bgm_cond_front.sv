@@ -22,7 +22,7 @@ module bgm_cond_front
   localparam int DC_W = IN_W + DC_FRAC + 1;  // one bit of headroom for the loop overshoot
   localparam int SHIFT_W = 5;
   localparam int GEAR_W = 18;
-  localparam int SLOW_DLOG2 = 3;  // D above 8 lengthens the time constant
+  localparam int SLOW_DLOG2 = 4;  // D above 16 lengthens the time constant
   localparam int SLOW_STEP = 2;
   localparam int MAX_DLOG2 = 6;
   localparam int OUT_SHIFT = FE_W - IN_W;
@@ -58,7 +58,7 @@ module bgm_cond_front
 
   // DC TRACKER
   // The fast shift runs for 2^(fast + 2) samples after a clear or a bypass, so that a static offset
-  // settles quickly. Above D = 8 the slow shift adds dlog2 - 2, up to DC_FRAC, which keeps the
+  // settles quickly. Above D = 16 the slow shift adds dlog2 - 2, up to DC_FRAC, which keeps the
   // corner a fixed fraction of the lowest bit rate of each D.
   logic [SHIFT_W-1:0] fast_shift_r;
   logic [SHIFT_W-1:0] slow_shift;

@@ -77,13 +77,15 @@ The shift changes gear once. With f = ``dc_shift`` (0 acts as 1):
 
 - For the first 2^(f+2) samples after reset, a clear or the end of a bypass, s = f. This is four time
   constants of the fast loop (182 µs at f = 14).
-- From then on, s = f below D = 16 and s = min(f + min(``dlog2``, 6) − 2, 18) from D = 16 up.
+- From then on, s = f up to D = 16 and s = min(f + min(``dlog2``, 6) − 2, 18) from D = 32 up.
 
 A tracker clocked at 360 MS/s has its corner fixed in hertz. At low bit rates a fixed corner cuts the
 centre of the signal, which sits at the Doppler offset, and raises the phase jitter of the carrier loop.
-The slow gear therefore halves the corner with every doubling of D above 8, so that it stays a fixed
-fraction of the lowest bit rate of each D. The extra step at D = 16 comes from the 1 Mbps runs
-of ``make top-jitter`` below. At the reset value of ``dc_shift`` (14):
+The slow gear therefore lowers the corner for D = 32 and 64, where it would otherwise cut the
+centre of a 1 or 2 Mbps signal. D = 16 keeps the fast corner, because the slower corner of 874 Hz there
+made timing lock fall twice in VERIFY in ``make top-corner_bin_edge_4m`` (a 4 Mbps signal at the
+200 kHz edge under full ramp), which passes with the fast corner. The extra step at D = 32 and 64
+comes from the 1 Mbps runs of ``make top-jitter`` below. At the reset value of ``dc_shift`` (14):
 
 .. list-table:: Slow gear at ``dc_shift`` 14
    :header-rows: 1
@@ -94,16 +96,11 @@ of ``make top-jitter`` below. At the reset value of ``dc_shift`` (14):
      - Corner
      - Time constant
      - Corner at the lowest bit rate of the D
-   * - 1 to 8
+   * - 1 to 16
      - 14
      - 3.50 kHz
      - 45.5 µs
-     - 3.5·10^-4 of 10 Mbps
-   * - 16
-     - 16
-     - 874 Hz
-     - 182 µs
-     - 2.2·10^-4 of 4 Mbps
+     - 8.7·10^-4 of 4 Mbps
    * - 32
      - 17
      - 437 Hz
@@ -116,8 +113,8 @@ of ``make top-jitter`` below. At the reset value of ``dc_shift`` (14):
      - 2.2·10^-4 of 1 Mbps
 
 A static offset present at enable is left at 1.8 % of its size at the end of the fast gear. It is
-down to 1 % 292 µs after enable at D = 16 and 622 µs after at D = 64, where the slow loop alone would
-take 838 µs and 3,353 µs (float loop at ``dc_shift`` 14). A change of D at a commit keeps the estimate
+down to 1 % 622 µs after enable at D = 64, where the slow loop alone would take 3,353 µs (float loop
+at ``dc_shift`` 14). A change of D at a commit keeps the estimate
 and the gear, because the offset belongs to the ADC rather than to the rate. The shifts are registered
 from the configuration, so a new ``dc_shift`` or ``dlog2`` reaches the loop two clocks after the apply
 instant.

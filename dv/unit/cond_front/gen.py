@@ -9,7 +9,7 @@ IN_MAX = 2047
 IN_MIN = -2048
 DC_FRAC = 18
 FE_W = 16
-SLOW_DLOG2 = 3
+SLOW_DLOG2 = 4
 SLOW_STEP = 2
 MAX_DLOG2 = 6
 STEP_AT = 2000
@@ -151,8 +151,8 @@ def segments(rng):
     ovr[200:1100] = rng.random(900) < 0.5
     seg.append(((15, 0, 100, 256, 0), i, q, ovr))
 
-    # a tone at the slow corner, D = 16 and D = 64
-    for dlog2, n in ((4, 12000), (6, 50000)):
+    # a tone at the slow corner, D = 32 and D = 64
+    for dlog2, n in ((5, 25000), (6, 50000)):
         omega = 2.0 ** -gears(6, dlog2)[1]
         t = np.arange(n)
         i = 250 + 1200 * np.cos(omega * t) + rng.normal(0, 3, n)
