@@ -257,8 +257,10 @@ module bgm_farrow
       end
     end
 
+    // The rounding bit is widened by concatenation because the synthesis front end
+    // sign-extends a size cast of a select from a signed variable.
     rate_nxt  = pos_t'({1'b0, i_ratio}) + pos_t'(nu_nxt >>> NU_SHIFT);
-    round_nxt = 3'(rate_nxt[POS_W-1:FRAC_W]) + 3'(rate_nxt[FRAC_W-1]);
+    round_nxt = rate_nxt[FRAC_W+2:FRAC_W] + {2'b00, rate_nxt[FRAC_W-1]};
   end
 
   always_ff @(posedge i_clk) begin
