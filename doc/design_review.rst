@@ -131,7 +131,7 @@ fix proposed, and the README lists them as known issues.
        Running this case showed a second fault: the rescale reached the NCO before the epoch sample
        and scaled the held words by the old ratio. The controller now takes the rate epoch as the
        flagged sample enters the NCO, which loads the new ratio from it.
-     - ``make top-corner_commit_rate_change_4m`` (relocks from the rescaled NCO without an estimate), ``make unit-replay`` (epoch read live before a rewind, epoch written while the settle pass waits for the writer, both required in every run), formal ``replay_order`` and ``replay_prove``. A top-level case with a commit in PULLIN or VERIFY is still needed.
+     - ``make top-corner_commit_rate_change_4m`` (relocks from the rescaled NCO without an estimate), ``make unit-replay`` (epoch read live before a rewind, epoch written while the settle pass waits for the writer, both required in every run), formal ``replay_order`` and ``replay_prove``, ``make top-review_commit_pullin_4m`` and ``make top-review_commit_verify_4m`` (a commit in PULLIN and in VERIFY, relock without an estimate)
    * - C2
      - At 1 Mbps a 100 µs dropout can drop timing lock through the strength test, because a 256-bit window then holds the whole dropout. The next window that can set lock ends about 400 µs later, after ``TO_HOLD``, so HOLD goes to REACQUIRE, the open frame is aborted and frame sync needs two more markers.
      - high
@@ -155,7 +155,7 @@ fix proposed, and the README lists them as known issues.
        no valid mark. The mark becomes free again at enable, soft reset and clear, when a rewind has
        used it and when TRACK or HOLD is left. A rise in PRESENCE, which follows a failed estimate,
        starts a new acquisition and always sets the mark.
-     - ``make unit-acq_ctrl`` (rises after a fade in ESTIMATE and, after a verify fallback, in REACQUIRE keep the mark and the decision point), ``make top-loop_fade_replay_4m`` (the same loss through ESTIMATE)
+     - ``make unit-acq_ctrl`` (rises after a fade in ESTIMATE and, after a verify fallback, in REACQUIRE keep the mark and the decision point), ``make top-loop_fade_replay_4m`` (the same loss through ESTIMATE), ``make top-review_reacquire_dropout_4m`` (a dropout in VERIFY, every frame from the onset delivered)
    * - C5
      - A rate epoch within 15 cycles of an estimate load rescales the word from before the load, so the estimate is lost and VERIFY checks against the stray word.
      - low

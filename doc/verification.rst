@@ -435,9 +435,7 @@ Test plan
      - ``random-1`` to ``random-12``
      - The random checks above, with the checks of the directed cases
 
-Of these, ``loop_residual_1m``, ``loop_rate_change_verify_4m``, ``loop_fade_replay_4m``,
-``corner_commit_rate_change_4m``, ``review_commit_pullin_4m``, ``review_commit_verify_4m``,
-``review_reacquire_dropout_4m`` and ``acq_pullin_1m`` fail on the RTL as committed and are listed
+Of these, ``loop_residual_1m`` and ``acq_pullin_1m`` fail on the RTL as committed and are listed
 with their reasons in ``dv/known_issues.txt``.
 
 Cover points
@@ -665,10 +663,7 @@ Status
 ------
 
 The last ``make test`` on the RTL as committed passed every unit test, every directed case and every
-random seed of the suite except the five listed in ``dv/known_issues.txt``. The measured targets
-(``make top-acq``, ``make top-falselock``, ``make top-ber``, ``make top-jitter``, ``make top-recovery``
-and ``make model-yardstick``) were each run once on the integrated RTL. The README's table of measured
-results gives their figures and says which late changes each run predates. ``make top-acq``,
-``make top-falselock`` and ``make top-ber`` meet their targets. ``make top-jitter`` meets it at 10 and
-90 Mbps and misses it at 1 Mbps, for the reason given in the carrier section (excess at 1 Mbit/s).
-
+random seed of the suite except the cases listed in ``dv/known_issues.txt``. ``make top-acq``,
+``make top-falselock`` and ``make top-jitter`` were run on the RTL as committed and meet their targets.
+``make top-ber`` and ``make top-recovery`` were last run on earlier RTL. The README's table of measured
+results gives every figure and says which changes each run predates.

@@ -741,17 +741,17 @@ B_L·T = 0.005, 60,000 bits per point, at 1, 10 and 90 Mbit/s.
      - 10 Mbit/s
      - 90 Mbit/s
    * - 5 dB
-     - 2.31
+     - 1.88
      - 1.57
      - 1.55
    * - 7 dB
-     - 2.16
+     - 1.70
      - 1.58
      - 1.26
    * - 10 dB
-     - 2.44
+     - 1.87
      - 1.50
-     - 1.30
+     - 1.31
 
 The float loop alone with perfect timing (``jitter_check.py`` above) stays at 1.37 to 1.56, and the
 loop delay accounts for a factor of 1.18 of that. Other track gains move the variance and the bound
@@ -760,7 +760,8 @@ together, and more damping widens the noise bandwidth slightly, so we keep the t
 Excess at 1 Mbit/s
 ^^^^^^^^^^^^^^^^^^
 
-The 1 Mbit/s points miss the limit for two reasons, neither of them in the carrier loop.
+Before the slow gear of the DC tracker was built (front-end section), the 1 Mbit/s points missed the
+limit (2.31, 2.16 and 2.44) for two reasons, neither of them in the carrier loop.
 
 - The DC tracker of ``bgm_cond_front`` runs at the 360 MHz input rate, so its high-pass corner is
   fixed in hertz, about 3.5 kHz at the reset value of ``dc_shift`` (14), which ``program.py`` leaves in

@@ -25,6 +25,11 @@ through an APB4 register port and one level interrupt. Four instances are meant 
 - Timing loop on the C0 output: a squared-signal Gardner detector in pull-in and an active-arm Gardner
   detector from verify on, with a lock detector that tests both the timing phase and the line strength.
 - Loop delays that carry the narrow detector error, with the gains applied after the fixed delay.
+- DC tracker with a fast gear after a clear and a slow corner that falls with D at 2 and 1 Mbps, so
+  that it stays clear of the centre of a low-rate signal.
+- Multipliers that run once per bit are shared over the clocks of a bit (Wiener equalizer, Eb/N0
+  chain, timing detectors), and the wide products are built from radix-4 Booth rows with ripple-carry
+  adds, which the flow maps far smaller than its default adders.
 - Three-tap Wiener equalizer, hard and soft decisions scaled by a running Eb/N0 estimate.
 - Frame synchronizer with a 16- to 64-bit marker in four rotations, flywheel, slip detection and
   per-frame status.
@@ -68,33 +73,37 @@ which `.ci/run` installs with the other tools.
 
 ## Measured results
 
-Each figure names the make target that measured it. `make top-acq`, `make top-falselock`,
-`make top-jitter` and `make top-recovery` ran on the RTL of this release, which includes the slow gear
-of the DC tracker. `make top-ber` ran before four later changes: the replay hold
-before the presence decision point, the controller's live-point drop, that epoch flag and the slow
-gear. The first three act outside the live stretch that the BER runs measure, and the slow gear leaves
-D = 1 to 8 at its old corner. None of them was rerun for BER.
+Each figure names the make target that measured it. Unless a row says otherwise, the figure is from
+the RTL of this release (commit 568f37f, whose RTL is unchanged in the final commit). The target runs
+shared the machine with layout runs and other simulations.
 
 | Measure | Requirement | Result | Target |
 | --- | --- | --- | --- |
-| Acquisition, 4 Mbps, 5 dB, 2,048 points, 16 seeds | 15 of 16 within 2.5 ms, no bit lost | 16 of 16, TRACK 1.90 to 2.29 ms after the onset (met) | `make top-acq` |
+| Acquisition, 4 Mbps, 5 dB, 2,048 points, 16 seeds | 15 of 16 within 2.5 ms, no bit lost | 16 of 16, TRACK 1.90 to 2.45 ms after the onset (met) | `make top-acq` |
 | False lock, 2 ms of noise, 16 seeds | no lock | 16 of 16 (met) | `make top-falselock` |
-| Eb/N0 at BER 1e-3, 10 Mbps, 200,000 bits or more per point | within 0.5 dB of the float model | 7.46 dB against 7.29 dB (met) | `make top-ber` |
-| Eb/N0 at BER 1e-3, 90 Mbps, 200,000 bits or more per point | within 0.5 dB of the float model | 7.41 dB against 7.14 dB (met) | `make top-ber` |
-| Phase-error variance over the bound at 5 / 7 / 10 dB, 10 Mbps | at most 2 | 1.57 / 1.58 / 1.50 (met) | `make top-jitter` |
+| Phase-error variance over the bound at 5 / 7 / 10 dB, 1 Mbps | at most 2 | 1.88 / 1.70 / 1.87 (met) | `make top-jitter` |
+| The same at 10 Mbps | at most 2 | 1.57 / 1.58 / 1.50 (met) | `make top-jitter` |
 | The same at 90 Mbps | at most 2 | 1.55 / 1.26 / 1.31 (met) | `make top-jitter` |
-| The same at 1 Mbps | at most 2 | 1.88 / 1.70 / 1.87 (met) | `make top-jitter` |
-| Lock and frame sync after a 100 µs dropout, 16 seeds per rate | within 0.5 ms, spanning frames flagged | 63 of 64. Worst return 38, 84, 148 and 364 µs at 1, 4, 10 and 90 Mbps. One 1 Mbps seed delivered a frame that spans the dropout as good (not met) | `make top-recovery` |
+| Lock and frame sync after a 100 µs dropout, 16 seeds per rate | within 0.5 ms, spanning frames flagged | 63 of 64 (not met). Worst return 38.3, 83.5, 147.9 and 363.8 µs at 1, 4, 10 and 90 Mbps. At 1 Mbps seed 15 returns 18 µs after the dropout, but frame 7, which starts two marker bits before the end of the dropout, is delivered unflagged. Not rerun on this release: the run predates the timing lock change of review case C2, the controller and replay fixes, the excursion restart, the shared multipliers and the fast DC corner at D = 16 | `make top-recovery` |
+| Eb/N0 at BER 1e-3, 10 Mbps, 200,000 bits or more per point | within 0.5 dB of the float model | 7.46 dB against 7.29 dB (met). Not rerun on this release, see below | `make top-ber` |
+| Eb/N0 at BER 1e-3, 90 Mbps, 200,000 bits or more per point | within 0.5 dB of the float model | 7.41 dB against 7.14 dB (met). Not rerun on this release, see below | `make top-ber` |
 | Float model BER 1e-3, 10 / 90 Mbps | yardstick | 7.29 / 7.14 dB | `make model-yardstick` |
 | Float model phase-error variance over the bound, 10 Mbps, 5 / 7 / 10 dB | yardstick | 1.61 / 1.40 / 1.35 | `make model-yardstick` |
-| Default test suite | all pass | 51 of 56 pass (16 unit tests, 28 directed and 12 random top-level cases); the 5 failing cases are listed in `dv/known_issues.txt` | `make test` |
-| RTL line and branch coverage | 90 % | 99.2 % of lines, 98.7 % of branches; all 32 cover points of the test plan hit | `make coverage` |
-| Formal proofs | all proved | acq_ctrl bounds proved unbounded (14 assertions), NCO continuity by induction at depth 4, ring order by induction at depth 3 (34 assertions) and bounded at depth 32, ring data bounded at depth 24, ring covers reached | `make formal` |
-| Mutants | 30, at most two waived | 29 killed, 1 waived (M07, equivalent after reset, `dv/mutants/waivers.tsv`) | `make mutants` |
-| Setup slack before placement, 2,777 ps, WC / BC | no negative slack | +910.9 / +1,033.4 ps, no failing endpoint | `make synth` |
-| Cell count, full size | below 470,000 (area aim) | 487,347 cells and 34 RAM macros, down from 587,519 (not met) | `make synth` |
-| Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | `bgm_cond_front`, `bgm_output`, `bgm_framesync` and `bgm_agc` (2,249 to 13,287 cells) pass at commit 59cc8d9; the other units are not yet laid out or were still routing (see `syn/README.rst`) | `make pnr` |
-| Gate-level checks | one top-level case on the netlist, control outputs known after reset from X | On the netlist of commit 59cc8d9 the reset check found `o_tlast` unknown after reset (now reset in the RTL, not rerun); the netlist case had not finished building (see `syn/README.rst`) | `make gate-top`, `make gate-xreset` |
+| Default test suite | all pass | 59 of 63 pass (17 unit tests, 34 directed and 12 random top-level cases); the 4 failing cases are listed in `dv/known_issues.txt` | `make test` |
+| RTL line and branch coverage | 90 % | 99.2 % of lines, 98.7 % of branches, all 32 cover points hit, on the release before this one; not rerun for this table | `make coverage` |
+| Formal proofs | all proved | acq_ctrl bounds (17 assertions) and the four replay tasks rerun on the new controller and ring; NCO continuity by induction at depth 4 as before | `make formal` |
+| Mutants | 30, at most two waived | 29 killed, 1 waived (M07) on the release before this one; M04, M09, M10, M30 and M34, whose lines moved, were applied again by hand and are still caught | `make mutants` |
+| Setup slack before placement, 2,777 ps, WC / BC | no negative slack | +926.3 / +1,033.4 ps, no failing endpoint | `make synth` |
+| Cell count, full size | below 470,000 (area aim) | 382,593 cells and 34 RAM macros (met; 587,519 two releases ago, 487,347 in the last) | `make synth` |
+| Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | 10 of 28 layout units pass on this release's sources: `bgm_output`, `bgm_costas`, `bgm_cond_front`, `bgm_sincos`, `bgm_cic`, `bgm_timing_loop`, `bgm_decim_hb1`, `bgm_presence`, `bgm_framesync` and `bgm_agc` (2,241 to 13,287 cells). Five were stopped unfinished and 13 not started (not met, see `syn/README.rst`) | `make pnr` |
+| Gate-level reset from X | control outputs known after reset | passes on the netlist of this release | `make gate-xreset` |
+| Gate-level top-level case | one case passes on the netlist | passes on the netlist of this release: `clean_90m_short` reaches TRACK at sample 386,693 as the RTL does and delivers 4 good frames with no bit error | `make gate-top` |
+
+`make top-ber` ran on the release before this one. Since then the DC tracker is unchanged at 10 and
+90 Mbps (D = 1 to 8), the shared multipliers and the area changes of the timing unit are bit-exact,
+the timing lock change of review case C2 only alters when lock is held, and the controller, replay
+and excursion changes act outside the live stretch that the BER runs measure. The
+run was not repeated, so the figures stand for the earlier RTL only.
 
 ## Limits
 
@@ -110,47 +119,57 @@ Each item is a missed target, a weakness found by a test, a probe, a review or b
 yet built. Failing test cases are listed with their reasons in `dv/known_issues.txt`, and the review
 cases C1 to C7 are in `doc/design_review.rst`.
 
-Missed targets
+Missed targets and checks
 
-- Recovery after a 100 µs dropout: 63 of 64 seeds (`make top-recovery`). At 1 Mbps seed 15, which was
-  still acquiring at the dropout before the DC tracker's slow gear, now reaches TRACK 140 µs before it
-  and returns 18 µs after it. Frame 6 is flagged LOWQ and NOTRACK, but frame 7, which the bench also
-  counts as spanning the fault, is delivered good. Why frame 7 carries no flag has not been looked into.
-- Area: the release RTL synthesizes to 487,347 cells (`make synth`), against an aim of 470,000 and
-  down from 587,519. The C0 filter fell from 148,519 to 88,955 cells, the NCO from 55,753 to 29,249 and
-  the controller from 29,337 to 7,188. The carrier loop grew by its delay line and gain stages (12,685
-  to 23,420), and the timing unit stayed at 112,608 because the narrower delay was offset by the new
-  detector and the lock strength test. The largest units are now the timing unit (Farrow 35,332, lock
-  33,528) and the C0 filter.
+- Recovery after a 100 µs dropout: 63 of 64 seeds (`make top-recovery`, on RTL before the last changes
+  of this release, see the table). At 1 Mbps seed 15 returns 18 µs after the dropout, but frame 7,
+  whose marker starts 1.9 µs before the end of the dropout, is delivered good. Its bits were correct.
+  Why frame 7 carries no flag has not been looked into.
+- Layout (`make pnr`): 10 of the 28 layout units pass on this release's sources, after two rounds of
+  runs. `bgm_c0_filter`, `bgm_ted`, `bgm_timing_lock`, `bgm_acq_ctrl` and `bgm_timing_fifo_19` were
+  stopped in detailed routing, the C0 filter at 11.6 GB of memory, and 13 units were not started.
+  `syn/README.rst` lists each. Timing after placement is therefore known for those 10 units only.
 
 Failing cases (`dv/known_issues.txt`)
 
-- `loop_residual_1m`: with a 700 Hz carrier residual at the start of pull-in at 1 Mbps, every frame in
-  the first 1.7 ms of TRACK is flagged EXCURSION.
-- `random-6`: a 12 dB fade of 42 µs with slow ramps is not flagged, because the AGC follows it. Its bits
-  were correct. Longer deep fades gave good frames with wrong bits on earlier draws, and wrong raw beats
-  with no flag, so fade flagging is a known data-integrity weakness.
+- `loop_residual_1m`: with the slow DC corner at D = 64, pull-in at 1 Mbps lasts 431 µs instead of
+  181 µs, so frame sync comes late and only 2 of the 3 good frames that the case requires after 3.6 ms
+  arrive in the run. No frame is flagged and no bit is wrong.
+- `acq_pullin_1m`: at 1 Mbps and 10 dB, PULLIN lasts 688 µs before carrier and timing lock hold
+  together, so TRACK comes 2.61 ms after the onset where the case asks for 2.5 ms. The acquisition
+  target is stated at 4 Mbps, and applying it at 1 Mbps is the case's own reading.
+- `random-6`: a 12 dB fade of 42 µs with 10 µs ramps leaves 9.4 dB and is not flagged, because the
+  AGC follows it. Its bits were correct, and the specification flags slow fades only below about 3 to
+  6 dB. The bench expects a flag at every fade onset, whatever is left. Longer deep fades gave good
+  frames with wrong bits on earlier draws, and wrong raw beats with no flag, so fade flagging remains a
+  data-integrity weakness.
 
 Weaknesses found by review, probes and reading
 
+- Review case C3 (`doc/design_review.rst`) is open: with `TIM_LOCK_CFG.WINDOW` below 8 a clean signal
+  never sets timing lock. C1, C2, C4, C5, C6 and C7 are fixed.
+- The fix of C2 holds timing lock on the phase test alone, so on noise a window keeps lock with
+  probability 0.25 (0.03 before), and lock outlasts a real loss by about a third of a window on average.
+- The acquisition samples before a commit applied between the presence decision and TRACK are not
+  delivered, because the rewind never replays samples of the old configuration.
+- Acquisition seed 8 of `make top-acq` locks early in PULLIN, and `loop_late_onset_1m` and
+  `corner_quarter_rate_1m` pass or fail with small changes of the DC corner at D = 64 (both failed
+  with a slow shift of 17, both pass with the built 18). The timing lock can be declared before the
+  timing loop has settled, and the margins at 1 Mbps are small.
+- The slang front end sign-extended a size cast of a single bit of a signed vector, where simulation
+  zero-extends it. In the Farrow this made the netlist take two samples where the RTL took one; the
+  line is now written with a concatenation. Only the plain form of that construct was searched for in
+  the other units.
 - The top-level bench built at `OPT_FAST=-O2` (gcc 12.4) crashed in its first clock for some layouts
   of the model's members: gcc loaded a `VlWide` member of the root class with an aligned SSE load at an
   offset that is 8 modulo 16. The Makefile builds the bench with `-fno-tree-slp-vectorize`, with which
   the same sources run.
-- Review cases C1 to C7 (`doc/design_review.rst`). C1, C2, C4, C5, C6 and C7 are fixed, C3 is open.
-  The acquisition samples before a commit applied between the presence decision and TRACK are not
-  delivered, because the rewind never replays samples of the old configuration.
-- Acquisition seed 8 of `make top-acq` locked early in PULLIN, lost timing lock in VERIFY and did not
-  reach TRACK before the DC tracker got its slow gear. The lock is declared before the timing loop has
-  settled. It reaches TRACK with the slow gear, but with a DC corner of 437 Hz at D = 16 seed 4 failed
-  instead, so the set has one seed of margin at best.
-- `loop_late_onset_1m` and `corner_quarter_rate_1m` pass or fail with small changes of the DC corner at
-  D = 64: the first frame after the onset is flagged NOTRACK, or too few good frames follow the
-  frequency step, with the slow shift at 17 and at 14 with a short fast gear, and on the RTL before the
-  gear shift with `DC_SHIFT` 13. Both pass with the built slow shift of 18.
+- The timing unit's `o_epoch` output is no longer used at the top, because the controller takes a rate
+  epoch where the flagged sample enters the NCO. It stays for the unit bench.
 - The active-arm timing detector's slope falls as cos 2φ of the carrier phase error, so a large carrier
   error pushes the timing away. The parity rule zeroes only the terms after a parity change.
-- The timing lock strength levels are fixed while the strength grows with the window (review case C3).
+- A slip in the first 512 bits after the excursion references restart is flagged for the 64-bit hold
+  and again each time the fresh references are exceeded, rather than for as long as it lasts.
 - In raw mode a flag raised late cannot reach a beat already sent. A random draw delivered 3 wrong bits
   after a 90-degree jump with no flag.
 - The estimate lead is not used: ESTIMATE lasts the whole collection plus the FFT, about 107 µs more
@@ -165,7 +184,8 @@ Weaknesses found by review, probes and reading
   what is fixed (signs, at least one, monotone). Whether a raw-mode close beat counts in
   `CNT_FRAME_FLAGGED` is not specified, and a soft value of 0 counts as data 0.
 - The random bench's initial reset allows a gap, so "no bit lost from the onset" is checked only where a
-  case asks for the first frame after the onset.
+  case asks for the first frame after the onset. The recovery cases do not ask for it, so frames lost
+  before a flagged first frame are not caught there.
 - The presence detector learns its noise floor after a clear, so a signal already present at enable is
   not detected as an onset. The blind-retry timeout of PRESENCE covers this.
 - The estimator combines only one of the two spectral lines of the squared signal. A 1,024-point
@@ -186,10 +206,5 @@ Weaknesses found by review, probes and reading
   slang first. M16, M26 and M32 did not build that way and M17's line went with the folded C0 filter;
   the four rows are in `dv/mutants/retired.tsv` and later draws replaced them. M05 is caught by a check
   inside the decimator bench.
-- Layout: only `bgm_cond_front`, `bgm_output`, `bgm_framesync` and `bgm_agc` have been laid out and
-  passed (`make pnr`, commit 59cc8d9, unchanged in this release but for TLAST's reset in `bgm_output`). The other units are not yet laid out or were still routing, and `syn/README.rst` lists each.
-  Timing after placement is known only for those four units, and `make synth` times the whole block
-  before placement with ideal clocks.
-- Gate-level: `make gate-xreset` on the netlist of commit 59cc8d9 found `o_tlast` unknown after reset.
-  TLAST now has a reset, but the netlist was not rebuilt and the check was not rerun. The Verilator
-  build of `make gate-top` on that netlist had not finished after more than an hour.
+- `make synth` times the whole block before placement with ideal clocks. Timing after placement is
+  known only for the units that have been laid out.
