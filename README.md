@@ -90,9 +90,9 @@ shared the machine with layout runs and other simulations.
 | Float model BER 1e-3, 10 / 90 Mbps | yardstick | 7.29 / 7.14 dB | `make model-yardstick` |
 | Float model phase-error variance over the bound, 10 Mbps, 5 / 7 / 10 dB | yardstick | 1.61 / 1.40 / 1.35 | `make model-yardstick` |
 | Default test suite | all pass | 59 of 63 pass (17 unit tests, 34 directed and 12 random top-level cases); the 4 failing cases are listed in `dv/known_issues.txt` | `make test` |
-| RTL line and branch coverage | 90 % | 99.2 % of lines, 98.7 % of branches, all 32 cover points hit, on the release before this one; not rerun for this table | `make coverage` |
-| Formal proofs | all proved | acq_ctrl bounds (17 assertions) and the four replay tasks rerun on the new controller and ring; NCO continuity by induction at depth 4 as before | `make formal` |
-| Mutants | 30, at most two waived | 29 killed, 1 waived (M07) on the release before this one; M04, M09, M10, M30 and M34, whose lines moved, were applied again by hand and are still caught | `make mutants` |
+| RTL line and branch coverage | 90 % | 99.1 % of lines, 98.8 % of branches; all 32 cover points of the test plan hit | `make coverage` |
+| Formal proofs | all proved | acq_ctrl bounds proved unbounded, NCO continuity by induction at depth 4, ring order by induction at depth 3 (34 assertions) and bounded at depth 32, ring data bounded at depth 24, ring covers reached | `make formal` |
+| Mutants | 30, at most two waived | 29 killed, 1 waived (M07, equivalent after reset, `dv/mutants/waivers.tsv`). M18's line moved by two with the Farrow fix, so its row now gives the new line number, and it was rerun alone (killed) | `make mutants` |
 | Setup slack before placement, 2,777 ps, WC / BC | no negative slack | +926.3 / +1,033.4 ps, no failing endpoint | `make synth` |
 | Cell count, full size | below 470,000 (area aim) | 382,593 cells and 34 RAM macros (met; 587,519 two releases ago, 487,347 in the last) | `make synth` |
 | Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | 10 of 28 layout units pass on this release's sources: `bgm_output`, `bgm_costas`, `bgm_cond_front`, `bgm_sincos`, `bgm_cic`, `bgm_timing_loop`, `bgm_decim_hb1`, `bgm_presence`, `bgm_framesync` and `bgm_agc` (2,241 to 13,287 cells). Five were stopped unfinished and 13 not started (not met, see `syn/README.rst`) | `make pnr` |
