@@ -52,18 +52,10 @@ module bgm_c0_filter
     return value[BB_W-1:0];
   endfunction
 
-  // Every add of the filter has a whole stage to itself, so a ripple carry is used instead of the
-  // much larger parallel-prefix adder that the flow maps a + to. Narrower operands are
-  // sign-extended in and the unused upper bits are removed by synthesis.
+  // Every add of the filter has a whole stage to itself, so it is a ripple carry. Narrower
+  // operands are sign-extended in.
   function automatic sum_t ripple_add(input sum_t a, input sum_t b);
-    sum_t total;
-    logic carry;
-    carry = 1'b0;
-    for (int k = 0; k < SUM_W; k++) begin
-      total[k] = a[k] ^ b[k] ^ carry;
-      carry = (a[k] & b[k]) | (carry & (a[k] ^ b[k]));
-    end
-    return total;
+    return sum_t'(bgm_arith_pkg::ripple_sum(bgm_arith_pkg::ripple_t'(a), bgm_arith_pkg::ripple_t'(b), 1'b0));
   endfunction
 
   // DELAY LINE AND PRE-ADDER

@@ -59,14 +59,7 @@ module bgm_ebn0
   typedef logic [ADD_W-1:0] add_t;
 
   function automatic add_t ripple_add(input add_t a, input add_t b, input logic carry_in);
-    add_t total;
-    logic carry;
-    carry = carry_in;
-    for (int k = 0; k < ADD_W; k++) begin
-      total[k] = a[k] ^ b[k] ^ carry;
-      carry = (a[k] & b[k]) | (carry & (a[k] ^ b[k]));
-    end
-    return total;
+    return add_t'(bgm_arith_pkg::ripple_sum(bgm_arith_pkg::ripple_t'(a), bgm_arith_pkg::ripple_t'(b), carry_in));
   endfunction
 
   // STATISTICS

@@ -1,4 +1,5 @@
 rtl/bgm_pkg.sv
+rtl/bgm_arith_pkg.sv
 rtl/bgm_est_pkg.sv
 rtl/bgm_regs_pkg.sv
 rtl/bgm_replay_pkg.sv

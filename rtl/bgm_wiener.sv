@@ -37,14 +37,7 @@ module bgm_wiener
   // A ripple carry is far smaller than the parallel-prefix adder the flow maps a + to, and each
   // add has a stage to itself.
   function automatic sum_t ripple_add(input sum_t a, input sum_t b);
-    sum_t total;
-    logic carry;
-    carry = 1'b0;
-    for (int k = 0; k < SUM_W; k++) begin
-      total[k] = a[k] ^ b[k] ^ carry;
-      carry = (a[k] & b[k]) | (carry & (a[k] ^ b[k]));
-    end
-    return total;
+    return sum_t'(bgm_arith_pkg::ripple_sum(bgm_arith_pkg::ripple_t'(a), bgm_arith_pkg::ripple_t'(b), 1'b0));
   endfunction
 
   // DELAY LINE

@@ -1,4 +1,5 @@
 rtl/bgm_pkg.sv
+rtl/bgm_arith_pkg.sv
 rtl/bgm_timing_fifo.sv
 rtl/bgm_mul.sv
 rtl/bgm_c0_filter.sv

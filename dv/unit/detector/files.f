@@ -1,4 +1,5 @@
 rtl/bgm_pkg.sv
+rtl/bgm_arith_pkg.sv
 rtl/bgm_mul.sv
 rtl/bgm_wiener.sv
 rtl/bgm_ebn0.sv

@@ -1,0 +1,22 @@
+// Carry-chain adder shared by the units that give each add a pipeline stage of its own.
+package bgm_arith_pkg;
+
+  localparam int RIPPLE_W = 64;  // widest add; narrower callers cut the sum back
+
+  typedef logic [RIPPLE_W-1:0] ripple_t;
+
+  // The flow maps a + to a parallel-prefix adder that is several times larger than a ripple
+  // carry. Each sum bit depends only on the bits below it, so synthesis removes the upper bits
+  // that a narrower caller drops.
+  function automatic ripple_t ripple_sum(input ripple_t a, input ripple_t b, input logic carry_in);
+    ripple_t total;
+    logic carry;
+    carry = carry_in;
+    for (int k = 0; k < RIPPLE_W; k++) begin
+      total[k] = a[k] ^ b[k] ^ carry;
+      carry = (a[k] & b[k]) | (carry & (a[k] ^ b[k]));
+    end
+    return total;
+  endfunction
+
+endpackage
