@@ -813,6 +813,27 @@ Different readbacks, for example ``FREQ`` and ``RAMP``, are sampled in their own
      - RWS
      - 0
      - Soft bits without Eb/N0 scaling
+   * - 0x188
+     - ``QUAL_CFG``
+     - 7:0
+     - FLOOR
+     - RWS
+     - 0x43
+     - Signal-to-noise floor of the quality flag, UQ3.5 ratio of mean amplitude to mean deviation. 0 turns the test off.
+   * -
+     -
+     - 15:8
+     - HYST
+     - RWS
+     - 0x10
+     - Added to FLOOR for the ratio that clears the flag, UQ3.5
+   * -
+     -
+     - 19:16
+     - WINDOW
+     - RWS
+     - 6
+     - Signal-to-noise averages over 2^WINDOW bits
 
 .. list-table:: Frame-level shadow registers
    :header-rows: 1
@@ -1010,6 +1031,8 @@ The reset values follow from R = 10 Mbps and D = 8, with the formulas of the uni
   presence window 2^10, floor 2^4, on ratio 22/16 and hysteresis 3/16. ``DC_SHIFT`` of 14 gives a time
   constant of 46 µs at 360 MS/s for D up to 8 and of 182 µs to 728 µs at D = 16 to 64, and a saturation burst is 64 flagged samples in 256.
 - ``DET_CFG`` uses the detector defaults (quality threshold 154, Eb/N0 average over 2^8 bits).
+- ``QUAL_CFG`` sets the signal-to-noise floor at a ratio of 67/32, about 0.4 dB Eb/N0, and clears the
+  flag at 83/32, about 3 dB, with averages over 64 bits. A steady link at 5 dB stays clear of it.
 - The marker is the 32-bit CCSDS attached sync marker 0x1ACFFC1D and the frame is 8,952 bits from
   marker to marker (an 8,920-bit, 1,115-byte payload). Three bit errors are accepted in a marker, two
   markers confirm lock and the third missed marker drops it.

@@ -186,6 +186,9 @@ package bgm_pkg;
     logic [7:0] q_thresh;
     logic [3:0] ebn0_shift;
     logic soft_fixed;
+    logic [7:0] qual_floor;
+    logic [7:0] qual_hyst;
+    logic [3:0] qual_window;
   } bgm_rcfg_t;
 
   // Frame-level fields, switched at a frame boundary after the epoch bit
@@ -316,6 +319,7 @@ package bgm_pkg;
   localparam logic [APB_AW-1:0] REG_WIENER_W1 = 12'h17C;
   localparam logic [APB_AW-1:0] REG_WIENER_W2 = 12'h180;
   localparam logic [APB_AW-1:0] REG_DET_CFG = 12'h184;
+  localparam logic [APB_AW-1:0] REG_QUAL_CFG = 12'h188;
 
   localparam logic [APB_AW-1:0] REG_MARKER_LO = 12'h1A0;
   localparam logic [APB_AW-1:0] REG_MARKER_HI = 12'h1A4;

@@ -49,13 +49,15 @@ package bgm_regs_pkg;
   localparam int W_SETTLE_LEN = 41;
   localparam int W_EST_PERIOD = 42;
   localparam int W_ACQ_CFG = 43;
-  localparam int NUM_WORDS = 44;
+  localparam int W_QUAL_CFG = 44;
+  localparam int NUM_WORDS = 45;
 
   typedef logic [NUM_WORDS-1:0][31:0] words_t;
   typedef logic [NUM_WORDS-1:0][APB_AW-1:0] addrs_t;
   typedef logic [C0_COEFS-1:0][15:0] taps_t;
 
   localparam addrs_t WORD_ADDR = {
+    REG_QUAL_CFG,
     REG_ACQ_CFG,
     REG_EST_PERIOD,
     REG_SETTLE_LEN,
@@ -103,6 +105,7 @@ package bgm_regs_pkg;
   };
 
   localparam words_t WORD_MASK = {
+    32'h000F_FFFF,  // QUAL_CFG
     32'h0000_0003,  // ACQ_CFG
     32'hFFFF_FFFF,  // EST_PERIOD
     32'h0000_FFFF,  // SETTLE_LEN
@@ -151,6 +154,7 @@ package bgm_regs_pkg;
 
   // Reset values are set for 10 Mbps at D = 8 (4.5 samples per bit into the Farrow).
   localparam words_t WORD_RESET = {
+    32'h0006_1043,  // QUAL_CFG, floor 67/32, leave at 83/32, 64 bits
     32'h0000_0000,  // ACQ_CFG
     32'h0000_2000,  // EST_PERIOD, 8192 us
     32'h0000_1194,  // SETTLE_LEN, 4500 ring samples
@@ -275,6 +279,9 @@ package bgm_regs_pkg;
     cfg.q_thresh     = words[W_DET_CFG][7:0];
     cfg.ebn0_shift   = words[W_DET_CFG][11:8];
     cfg.soft_fixed   = words[W_DET_CFG][16];
+    cfg.qual_floor   = words[W_QUAL_CFG][7:0];
+    cfg.qual_hyst    = words[W_QUAL_CFG][15:8];
+    cfg.qual_window  = words[W_QUAL_CFG][19:16];
     return cfg;
   endfunction
 

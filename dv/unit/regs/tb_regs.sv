@@ -449,12 +449,15 @@ module tb_regs;
     c.exc_thresh   = m_pend_word[REG_EXCURSION_CFG/4][15:0];
     c.exc_shift    = m_pend_word[REG_EXCURSION_CFG/4][19:16];
     for (int n = 0; n < C0_COEFS; n++) c.c0_taps[n] = m_pend_tap[n];
-    c.wiener_w0  = m_pend_word[REG_WIENER_W0/4][15:0];
-    c.wiener_w1  = m_pend_word[REG_WIENER_W1/4][15:0];
-    c.wiener_w2  = m_pend_word[REG_WIENER_W2/4][15:0];
-    c.q_thresh   = m_pend_word[REG_DET_CFG/4][7:0];
-    c.ebn0_shift = m_pend_word[REG_DET_CFG/4][11:8];
-    c.soft_fixed = m_pend_word[REG_DET_CFG/4][16];
+    c.wiener_w0   = m_pend_word[REG_WIENER_W0/4][15:0];
+    c.wiener_w1   = m_pend_word[REG_WIENER_W1/4][15:0];
+    c.wiener_w2   = m_pend_word[REG_WIENER_W2/4][15:0];
+    c.q_thresh    = m_pend_word[REG_DET_CFG/4][7:0];
+    c.ebn0_shift  = m_pend_word[REG_DET_CFG/4][11:8];
+    c.soft_fixed  = m_pend_word[REG_DET_CFG/4][16];
+    c.qual_floor  = m_pend_word[REG_QUAL_CFG/4][7:0];
+    c.qual_hyst   = m_pend_word[REG_QUAL_CFG/4][15:8];
+    c.qual_window = m_pend_word[REG_QUAL_CFG/4][19:16];
     return c;
   endfunction
 

@@ -72,6 +72,7 @@ module tb_regs_header;
     offset["WIENER_W1"] = 32'(REG_WIENER_W1);
     offset["WIENER_W2"] = 32'(REG_WIENER_W2);
     offset["DET_CFG"] = 32'(REG_DET_CFG);
+    offset["QUAL_CFG"] = 32'(REG_QUAL_CFG);
     offset["MARKER_LO"] = 32'(REG_MARKER_LO);
     offset["MARKER_HI"] = 32'(REG_MARKER_HI);
     offset["FRAME_CFG"] = 32'(REG_FRAME_CFG);
