@@ -13,6 +13,8 @@ and the narrow loop delays, and the rescaled verify reference with one shared mu
 are C1 to C7. A row whose fix is built names it and the test that covers it. The other rows give the
 fix proposed, and the README lists them as known issues.
 
+Row D1 comes from the random top-level runs rather than from a review.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 30 8 32 25
@@ -178,3 +180,12 @@ fix proposed, and the README lists them as known issues.
        (bits 39 to 16 of the write index less those of the point). The ring's clamp keeps every
        rewind target above that, so the drop never removes a hold a replay could use.
      - ``make unit-acq_ctrl`` (a point 2^39 samples old holds no replay, one a ring length old still does)
+   * - D1
+     - A slow deep fade is followed by the AGC, so the amplitude test of the quality flag never fires.
+       Random draws delivered good frames with wrong bits in an 18 dB fade of 133 µs.
+     - high
+     - A second quality test compares a 64-bit mean of the detector magnitude with its mean deviation
+       against a floor with hysteresis (``QUAL_CFG``), and shares the 32-bit delay and hangover of the
+       amplitude test. The specification gives the fades that must and must not be flagged.
+     - ``make unit-detector`` (bit-true stream with two −3 dB stretches, model checks on 20 dB and 6 dB
+       fades), top-level runs of a 20 dB fade from 12 dB and a 6 dB fade from 15 dB at 10 Mbps

@@ -28,6 +28,9 @@ module bgm_detector
   logic [7:0] q_thresh_r;
   logic [3:0] shift_r;
   logic soft_fixed_r;
+  logic [7:0] qual_floor_r;
+  logic [8:0] qual_leave_r;  // floor plus hysteresis
+  logic [3:0] qual_window_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_cfg_load || (i_valid && i_smp.flags.epoch)) begin
@@ -37,6 +40,9 @@ module bgm_detector
       q_thresh_r <= i_rcfg.q_thresh;
       shift_r <= i_rcfg.ebn0_shift;
       soft_fixed_r <= i_rcfg.soft_fixed;
+      qual_floor_r <= i_rcfg.qual_floor;
+      qual_leave_r <= 9'(i_rcfg.qual_floor) + 9'(i_rcfg.qual_hyst);
+      qual_window_r <= i_rcfg.qual_window;
     end
   end
 
@@ -70,20 +76,23 @@ module bgm_detector
   bgm_ebn0 #(
       .Y_W(Y_W)
   ) u_ebn0 (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_clear     (i_clear),
-      .i_shift     (shift_r),
-      .i_q_thresh  (q_thresh_r),
-      .i_soft_fixed(soft_fixed_r),
-      .i_valid     (y_valid),
-      .i_y         (y),
-      .i_flags     (y_flags),
-      .o_valid     (bit_valid),
-      .o_soft      (soft_value),
-      .o_flags     (bit_flags),
-      .o_low       (low),
-      .o_ebn0      (o_ebn0)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (i_clear),
+      .i_shift      (shift_r),
+      .i_q_thresh   (q_thresh_r),
+      .i_soft_fixed (soft_fixed_r),
+      .i_qual_floor (qual_floor_r),
+      .i_qual_leave (qual_leave_r),
+      .i_qual_window(qual_window_r),
+      .i_valid      (y_valid),
+      .i_y          (y),
+      .i_flags      (y_flags),
+      .o_valid      (bit_valid),
+      .o_soft       (soft_value),
+      .o_flags      (bit_flags),
+      .o_low        (low),
+      .o_ebn0       (o_ebn0)
   );
 
   // BIT DELAY

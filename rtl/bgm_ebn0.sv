@@ -1,4 +1,4 @@
-// Running Eb/N0 estimate, soft-decision scaling and the fast low-quality detector.
+// Running Eb/N0 estimate, soft-decision scaling and the two low-quality tests.
 module bgm_ebn0
   import bgm_pkg::*;
 #(
@@ -11,6 +11,9 @@ module bgm_ebn0
     input  logic        [       3:0] i_shift,
     input  logic        [       7:0] i_q_thresh,
     input  logic                     i_soft_fixed,
+    input  logic        [       7:0] i_qual_floor,
+    input  logic        [       8:0] i_qual_leave,
+    input  logic        [       3:0] i_qual_window,
     input  logic                     i_valid,
     input  logic signed [   Y_W-1:0] i_y,
     input  bgm_flags_t               i_flags,
@@ -34,6 +37,10 @@ module bgm_ebn0
   localparam int PROD_W = Y_W + SCALE_W + 1;
   localparam int FIXED_SHIFT = 10;
   localparam int SOFT_MAX = 2 ** (SOFT_W - 1) - 1;
+  localparam int SNR_ACC_W = MAG_W + 15;  // window of up to 2^15 bits
+  localparam int GAIN_FRAC = 5;  // QUAL_CFG ratios are UQ3.5
+  localparam int NOISE_W = MAG_W + 10;
+  localparam int SETTLE_W = 18;  // counts to 2^(window+2)
 
   typedef logic [MAG_W-1:0] mag_t;
 
@@ -59,7 +66,8 @@ module bgm_ebn0
   typedef logic [ADD_W-1:0] add_t;
 
   function automatic add_t ripple_add(input add_t a, input add_t b, input logic carry_in);
-    return add_t'(bgm_arith_pkg::ripple_sum(bgm_arith_pkg::ripple_t'(a), bgm_arith_pkg::ripple_t'(b), carry_in));
+    return add_t'(bgm_arith_pkg::ripple_sum(bgm_arith_pkg::ripple_t'(a),
+                                            bgm_arith_pkg::ripple_t'(b), carry_in));
   endfunction
 
   // STATISTICS
@@ -164,6 +172,77 @@ module bgm_ebn0
     if (valid_r[2]) begin
       fast_level_r <= (MAG_W + 8)'(facc_r >> FAST_SHIFT) << 8;
       slow_level_r <= slow_level;
+    end
+  end
+
+  // SIGNAL-TO-NOISE TEST
+  // U is the short mean of |y| and D the mean deviation of |y| from the U held before the bit.
+  // D adds each deviation to D - D/2^window, which is prepared after the previous update, so that
+  // every stage keeps one add.
+  logic signed [MAG_W:0] part_u_r;
+  mag_t dev_r;
+  logic [SNR_ACC_W-1:0] uacc_r;
+  logic [SNR_ACC_W-1:0] dacc_r;
+  logic [SNR_ACC_W-1:0] dkeep_r;
+  logic [SETTLE_W-1:0] settle_r;
+  logic [NOISE_W-1:0] signal_level_r;
+  logic [NOISE_W-1:0] noise_level_r;
+  logic snr_low_r;
+  mag_t uacc_mean;
+  mag_t dacc_mean;
+  logic [MAG_W:0] dev_up;
+  mag_t dev_down;
+  logic [8:0] snr_gain;
+  logic [NOISE_W-1:0] noise_level;
+  logic [NOISE_W:0] snr_diff;
+  logic settled;
+
+  assign uacc_mean = mag_t'(uacc_r >> i_qual_window);
+  assign dacc_mean = mag_t'(dacc_r >> i_qual_window);
+  assign dev_up = (MAG_W + 1)'(ripple_add(add_t'(abs_r), ~add_t'(uacc_mean), 1'b1));
+  assign dev_down = mag_t'(ripple_add(add_t'(uacc_mean), ~add_t'(abs_r), 1'b1));
+  assign snr_gain = snr_low_r ? i_qual_leave : {1'b0, i_qual_floor};
+  assign settled = (settle_r >> (5'(i_qual_window) + 5'd2)) != '0;
+  assign snr_diff = (NOISE_W + 1)'(ripple_add(
+      add_t'(signal_level_r), ~add_t'(noise_level_r), 1'b1
+  ));
+
+  bgm_mul #(
+      .A_W(MAG_W + 1),
+      .B_W(10),
+      .P_W(NOISE_W)
+  ) u_noise (
+      .i_a({1'b0, dacc_mean}),
+      .i_b({1'b0, snr_gain}),
+      .o_p(noise_level)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      uacc_r <= '0;
+      dacc_r <= '0;
+      dkeep_r <= '0;
+      settle_r <= '0;
+      snr_low_r <= 1'b0;
+    end else begin
+      if (valid_r[1]) begin
+        uacc_r <= SNR_ACC_W'(ripple_add(add_t'(uacc_r), add_t'(part_u_r), 1'b0));
+        dacc_r <= SNR_ACC_W'(ripple_add(add_t'(dkeep_r), add_t'(dev_r), 1'b0));
+        if (!settled) settle_r <= settle_r + 1'b1;
+      end
+      if (valid_r[2]) dkeep_r <= SNR_ACC_W'(ripple_add(add_t'(dacc_r), ~add_t'(dacc_mean), 1'b1));
+      if (valid_r[3]) snr_low_r <= i_qual_floor != '0 && settled && snr_diff[NOISE_W];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[0]) begin
+      part_u_r <= signed'(dev_up);
+      dev_r <= dev_up[MAG_W] ? dev_down : mag_t'(dev_up);
+    end
+    if (valid_r[2]) begin
+      signal_level_r <= NOISE_W'(uacc_mean) << GAIN_FRAC;
+      noise_level_r  <= noise_level;
     end
   end
 
@@ -337,13 +416,19 @@ module bgm_ebn0
   assign o_valid = valid_r[4];
   assign o_soft  = soft_out_r;
   assign o_flags = flags_r[4];
-  assign o_low   = low_r;
+  assign o_low   = low_r || snr_low_r;
   assign o_ebn0  = ebn0_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_soft_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_soft != -SOFT_W'(SOFT_MAX + 1));
+  a_snr_test_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      valid_r[3] && i_qual_floor == '0 |=> !snr_low_r);
+  a_deviation_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      valid_r[1] |-> dev_r <= (abs_r > uacc_mean ? abs_r : uacc_mean));
   a_bit_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_valid |=> !i_valid ##1 !i_valid);
 `endif

@@ -4,7 +4,7 @@ Bit detector
 The detector turns the C0 filter output into one soft bit per strobe. It equalizes the active arm with
 the three-tap Wiener filter of "Design of a Fully Digital GMSK Demodulator for Telemetry Space Link",
 takes the sign as the hard decision, scales a 4-bit soft decision by a running Eb/N0 estimate and flags
-dropouts and fades. Bits leave 32 bits late so that the quality flag also covers the start of a fade.
+dropouts, fast fades and stretches where too little signal is left. Bits leave 32 bits late so that the quality flag also covers the start of a fade.
 
 The unit is ``bgm_detector``. It contains the equalizer (``bgm_wiener``) and the estimator with the soft
 scaling and quality detector (``bgm_ebn0``).
@@ -69,6 +69,18 @@ sample, because the bit ahead of it may still be in the pipeline.
      - bit
      - 0
      - soft decisions without the Eb/N0 scaling
+   * - ``qual_floor``
+     - UQ3.5
+     - 67 (2.09)
+     - signal-to-noise floor, as a ratio of mean amplitude to mean deviation. 0 turns the test off.
+   * - ``qual_hyst``
+     - UQ3.5
+     - 16 (0.5)
+     - added to ``qual_floor`` for the ratio that clears the flag
+   * - ``qual_window``
+     - 0 to 15
+     - 6
+     - signal-to-noise averages over 2^qual_window bits
 
 Equalizer
 ^^^^^^^^^
@@ -130,31 +142,114 @@ which is y·m/var(y), half the log-likelihood ratio of a binary decision, clippe
 Quality flag
 ^^^^^^^^^^^^
 
-After the update for bit k, the bit is judged low quality when 256·(F/8) < ``q_thresh``·(M/2^s), that
-is when the mean amplitude of the last eight bits or so falls below 0.6 of the long-term mean. A dropout
-at 5 dB brings the ratio to about 0.45 within about 10 bits. Holding M and Q meanwhile keeps the
-reference at the signal level.
+Two tests judge every bit, and a bit is judged low quality when either of them fires. The amplitude
+test catches dropouts and fades faster than the AGC. The signal-to-noise test catches a fade that the
+AGC follows but that leaves too little signal, which the amplitude test cannot see.
 
 Bits pass a 32-bit delay. Output bit k gets ``flags.lowq`` when any bit from k−16 to k+32 was judged low
 quality, so the flag covers the whole fade, its onset and 16 bits after it. The first 32 bits after
 reset or ``i_clear`` fill the delay and come out when later bits arrive.
 
-The detector sees the signal after the AGC, so a fade counts only as far as the AGC has not taken it
-out. The AGC follows with a time constant of about 256 samples, 32 to 64 bits. A dropout, and a fade
-that is deep and faster than that, drops F far below M and is flagged. A slower fade is followed by the AGC, which keeps the
-total power at its target, so what reaches the detector is the lower share of the signal in that
-power. The mean amplitude falls with the square root of that share. With the signal well above the
-noise before the fade, the ratio reaches 0.6 when the signal is about 35 % of the power, which is
-−2.7 dB per sample, or an Eb/N0 of about 3 dB at 4 samples per bit and 6 dB at 8 at the AGC. A fade
-slower than the 2^``ebn0_shift``-bit reference needs less still, because M follows it too.
+Amplitude test
+""""""""""""""
 
-A fade is therefore flagged when it is fast or when it takes the link down to the lowest Eb/N0 the link
-is specified for (5 dB). A slow fade that leaves more is not a dropout and is not flagged. Its bits
-are as good as those of a steady signal at the same Eb/N0, and flagging them would throw away frames
-that the decoder can use. For example, at 68.9 Mbit/s (5.2 samples per bit, D = 1) a 12 dB fade
-with 10 µs ramps (689 bits each) on a 21.4 dB signal leaves 9.4 dB. The signal share falls from 96 %
-to 62 %, which leaves F/M at about 0.8, so the bits are not flagged. In ``make top-random-6``
-frame 33 spans the onset of this fade and comes out good with every bit right.
+After the update for bit k, the amplitude test fires when 256·(F/8) < ``q_thresh``·(M/2^s), that is when
+the mean amplitude of the last eight bits or so falls below 0.6 of the long-term mean. A dropout at 5 dB
+brings the ratio to about 0.45 within about 10 bits. Holding M and Q meanwhile keeps the reference at the
+signal level. The hold follows this test only.
+
+The detector sees the signal after the AGC, so this test counts a fade only as far as the AGC has not
+taken it out. The AGC follows with a time constant of about 256 samples, 32 to 64 bits. A dropout, and
+a fade that is deep and faster than that, drops F far below M and fires the test. A slower fade is
+followed by the AGC, which keeps the total power at its target, so what reaches the detector is the
+lower share of the signal in that power, and the mean amplitude falls only with the square root of
+that share.
+
+Signal-to-noise test
+""""""""""""""""""""
+
+The test compares a short-term mean of the magnitude ``|y|`` with the mean deviation of ``|y|``
+around it. Per bit, with w = ``qual_window``, and u = floor(U/2^w) and d = floor(D/2^w) cut to 18 bits
+and taken before the update for bit k:
+
+::
+
+   U += |y| − u
+   D  = D − d + ||y| − u|
+
+Both sums are 33 bits wide, wrap and start at 0 after reset or ``i_clear``. Every bit enters them,
+including ``ovr`` bits, and they never hold. D − d is formed just after the previous update, so it
+uses the window in force for the previous bit. After the update, with u' and d' the new means:
+
+::
+
+   G = qual_floor + qual_hyst   if the test fired on bit k−1
+   G = qual_floor               otherwise
+   fire = qual_floor ≠ 0  and  n ≥ 2^(w+2)  and  32·u' < G·d'
+
+where n counts the bits since reset or ``i_clear``, bit k included, and stops once it reaches
+2^(w+2), so the test stays quiet while the means settle. The decision for bit k is ready at the same point as the amplitude test's, so both
+share the delay and the hangover.
+
+For a binary signal of amplitude A in Gaussian noise of deviation σ at the matched-filter output,
+Eb/N0 = A²/(2σ²), and the expected ratio u/d follows the Eb/N0 as in the table below, which is
+computed from that model. At high Eb/N0 it tends to sqrt(π·Eb/N0). On noise alone it settles at 1.65
+(53/32), so a floor must sit well above 53 to fire on a dropout. ``qual_floor`` = round(32·ratio)
+sets the floor, and the flag clears when the ratio reaches (``qual_floor`` + ``qual_hyst``)/32.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Eb/N0
+     - u/d
+     - 32·u/d
+   * - −3 dB
+     - 1.79
+     - 57
+   * - 0 dB
+     - 2.04
+     - 65
+   * - 1 dB
+     - 2.18
+     - 70
+   * - 2 dB
+     - 2.36
+     - 76
+   * - 3 dB
+     - 2.59
+     - 83
+   * - 4 dB
+     - 2.86
+     - 91
+   * - 5 dB
+     - 3.18
+     - 102
+   * - 6 dB
+     - 3.55
+     - 114
+
+The defaults set the floor at about 0.4 dB (67) and clear the flag at about 3 dB (83), with means over
+64 bits. The residual intersymbol interference after the equalizer counts as deviation, so the
+detector reads a few tenths of a dB below the channel.
+
+Fades that must be flagged
+""""""""""""""""""""""""""
+
+With the default ``QUAL_CFG`` and ``DET_CFG``, and the residual Eb/N0 taken as the channel's Eb/N0
+reduced by the fade at the bit's centre:
+
+- Every bit k for which the residual Eb/N0 is at or below −3 dB on bits k−63 to k is flagged,
+  whatever the speed of the fade. A frame that holds such a bit is therefore flagged.
+- The signal-to-noise test never flags bit k when the residual Eb/N0 is at or above 6 dB on every
+  bit from k−191 to k+32.
+- The amplitude test is not bound by this rule. It can still fire on a fade faster than the AGC
+  whatever Eb/N0 is left, as described above.
+- Between −3 dB and 6 dB either outcome is allowed.
+
+A 20 dB fade from 12 dB therefore flags every frame over its deepest part, and a 6 dB fade from 15 dB
+leaves 9 dB and flags nothing. The 12 dB fade of ``make top-random-6`` (68.9 Mbit/s, 10 µs ramps of 689
+bits, 21.4 dB down to 9.4 dB) is not flagged either, since its bits are as good as those of a steady
+signal at 9.4 dB.
 
 Latency
 ^^^^^^^
@@ -167,6 +262,9 @@ the estimate chain forms m², m·r and S·m on one multiplier between bits. Bits
 least three clocks apart. The timing unit never places strobes closer than four samples, so this
 holds at any bit rate.
 
+The signal-to-noise test has its own small multiplier (19 by 10 bits) for G·d'. D − d is prepared
+in the clocks after each update, which again needs bits three clocks apart.
+
 Verification
 ^^^^^^^^^^^^
 
@@ -175,8 +273,10 @@ GMSK with the Gaussian BT = 0.25 phase pulse at four samples per bit, adds noise
 normalization to an RMS of 4,096 LSB, filters with the float C0 and quantizes. The bench streams it with
 random idle gaps and compares every bit (soft value and all flags) with the bit-true model in
 ``detector_model.py``, and ``o_ebn0`` at idle points. The stream has stretches at 8, 10, 5 and 7 dB, a
-400-bit dropout, an epoch with new Wiener taps on a sample between strobes, ``i_cfg_load`` with
-``soft_fixed``, a reset in mid-traffic and ``i_clear``.
+400-bit dropout, two 500-bit and 400-bit stretches at −3 dB, an epoch with new Wiener taps and a
+different ``QUAL_CFG`` on a sample between strobes, ``i_cfg_load`` with ``soft_fixed`` and the
+signal-to-noise test off, a reset in mid-traffic and ``i_clear``. With the signal-to-noise test taken
+out of the model, 325 of the 6,493 expected bits change, so the bench sees the test.
 
 The model itself is checked against the transmitted data on 4,000 bits per point:
 
@@ -187,18 +287,65 @@ The model itself is checked against the transmitted data on 4,000 bits per point
      - ``o_ebn0`` mean
      - bit error rate
    * - 5 dB
-     - 4.72 dB
-     - 8.4e-3
+     - 4.86 dB
+     - 8.1e-3
    * - 7 dB
-     - 6.69 dB
-     - 1.7e-3
+     - 6.59 dB
+     - 1.4e-3
    * - 10 dB
-     - 9.39 dB
+     - 9.24 dB
      - 0
 
-On a 400-bit dropout at 5 dB every dropout bit is flagged and none of the good bits outside the flag
-window. The estimate reads low by 0.3 to 0.6 dB because the residual intersymbol interference after the
-equalizer counts as noise.
+The estimate reads low by 0.3 to 0.8 dB because the residual intersymbol interference after the
+equalizer counts as noise. On a 400-bit dropout at 5 dB every dropout bit is flagged and none of the
+good bits outside the flag window, which the signal-to-noise test holds for 130 bits after the dropout.
+
+The model checks the signal-to-noise test on its own (``q_thresh`` = 0) against the rule of the
+quality flag section. The AGC is taken as ideal, so the whole fade appears as a change of Eb/N0. A
+steady 5 dB signal over 20,000 bits is never flagged. For the fades below, the table gives the bits
+that must be flagged (at or below −3 dB for 64 bits), those missed, the bits that must not be flagged
+(at or above 6 dB from 192 bits before to 32 after) and those flagged, as ``make unit-detector``
+prints them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - fade
+     - ramps
+     - must flag
+     - missed
+     - must not flag
+     - flagged
+   * - 20 dB from 12 dB, 1,000 bits
+     - 600 bits
+     - 1,345
+     - 0
+     - 1,346
+     - 0
+   * - 20 dB from 12 dB, 1,000 bits
+     - 8 bits
+     - 945
+     - 0
+     - 914
+     - 0
+   * - 12 dB from 9 dB, 300 bits
+     - 150 bits
+     - 245
+     - 0
+     - 1,008
+     - 0
+   * - 6 dB from 15 dB, 1,000 bits
+     - 600 bits
+     - 0
+     - 0
+     - 3,329
+     - 0
+   * - 6 dB from 15 dB, 1,000 bits
+     - 8 bits
+     - 0
+     - 0
+     - 2,145
+     - 0
 
 Not run yet: bits from the closed carrier loop with phase jitter, a fade (as opposed to a dropout), and
 a gate-level check.

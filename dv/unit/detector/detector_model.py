@@ -8,6 +8,9 @@ DELAY = 32
 HANGOVER = 16
 SINCE_MAX = 63
 Y_W = 18
+MAG_MASK = (1 << 18) - 1
+SNR_ACC_MASK = (1 << 33) - 1
+GAIN_FRAC = 5
 
 F_ARM, F_STROBE, F_LOWQ, F_EPOCH = 8, 7, 9, 2
 STICKY = 0b111000000011  # excursion, parity, lowq, gap, ovr
@@ -24,9 +27,10 @@ def recip(f):
 
 
 class DetConfig:
-    def __init__(self, w0, w1, w2, q_thresh, shift, soft_fixed):
+    def __init__(self, w0, w1, w2, q_thresh, shift, soft_fixed, floor=67, hyst=16, window=6):
         self.w = (w0, w1, w2)
         self.q_thresh, self.shift, self.soft_fixed = q_thresh, shift, soft_fixed
+        self.floor, self.hyst, self.window = floor, hyst, window
 
 
 class Detector:
@@ -39,6 +43,9 @@ class Detector:
         self.macc = self.qacc = self.facc = 0
         self.low = 0
         self.held = 0
+        self.uacc = self.dacc = self.dkeep = 0
+        self.settle = 0
+        self.snr_low = 0
         # scale chain: mean1, msq1, mean2, msq2, m2, var3, mean3, lead4, frac4, mean4,
         # recip5, lead5, mean5, scale6, lead6, mean6, est7, lead7, ebn0
         self.ch = dict(mean1=0, msq1=0, mean2=0, msq2=0, m2=0, var3=1, mean3=0, lead4=0, frac4=0,
@@ -116,8 +123,21 @@ class Detector:
         self.facc += mag - (self.facc >> FAST_SHIFT)
         self.low = int(((self.facc >> FAST_SHIFT) << 8) < (self.macc >> s) * c.q_thresh)
 
+        # signal-to-noise test
+        w = c.window
+        u = (self.uacc >> w) & MAG_MASK
+        self.uacc = (self.uacc + mag - u) & SNR_ACC_MASK
+        self.dacc = (self.dkeep + abs(mag - u)) & SNR_ACC_MASK
+        if not self.settle >> (w + 2):
+            self.settle += 1
+        d = (self.dacc >> w) & MAG_MASK
+        self.dkeep = (self.dacc - d) & SNR_ACC_MASK
+        gain = (c.floor + c.hyst) if self.snr_low else c.floor
+        signal = ((self.uacc >> w) & MAG_MASK) << GAIN_FRAC
+        self.snr_low = int(c.floor != 0 and self.settle >> (w + 2) != 0 and signal < d * gain)
+
         # output delay and quality window
-        self.since = 0 if self.low else min(self.since + 1, SINCE_MAX)
+        self.since = 0 if self.low or self.snr_low else min(self.since + 1, SINCE_MAX)
         self.pending.append((soft, flags))
         out = []
         if self.fill == DELAY:

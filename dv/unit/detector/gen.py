@@ -17,7 +17,8 @@ W_CENTRE = int(round(1.0116342 * 2 ** 14))
 
 def write_cfg(path, c):
     with open(path, "w") as f:
-        f.write(" ".join(str(v & 0xFFFF) for v in (*c.w, c.q_thresh, c.shift, c.soft_fixed)) + "\n")
+        f.write(" ".join(str(v & 0xFFFF) for v in (*c.w, c.q_thresh, c.shift, c.soft_fixed, c.floor, c.hyst,
+                                                   c.window)) + "\n")
 
 
 def c0_stream(rng, nbits, regions):
@@ -51,13 +52,14 @@ def main():
     rng = np.random.default_rng(SEED)
 
     cfgs = [dm.DetConfig(W_OUTER, W_CENTRE, W_OUTER, 154, 8, 0),
-            dm.DetConfig(0, 1 << 14, 0, 154, 8, 0),
-            dm.DetConfig(W_OUTER, W_CENTRE, W_OUTER, 128, 7, 1)]
+            dm.DetConfig(0, 1 << 14, 0, 154, 8, 0, floor=72, hyst=24, window=5),
+            dm.DetConfig(W_OUTER, W_CENTRE, W_OUTER, 128, 7, 1, floor=0, hyst=16, window=7)]
     for k, c in enumerate(cfgs):
         write_cfg(os.path.join(out, f"cfg{k}.txt"), c)
 
-    nbits = 6000
-    regions = [(0, 8.0), (1200, 10.0), (2400, 5.0), (3000, None), (3400, 5.0), (4200, 7.0)]
+    nbits = 6600
+    regions = [(0, 8.0), (1200, 10.0), (2400, 5.0), (3000, None), (3400, 5.0), (4200, -3.0), (4700, 7.0),
+               (5600, -3.0), (6000, 7.0)]
     d, ci, cq, true_ebn0 = c0_stream(rng, nbits, regions)
     n = ci.size
     idx = np.arange(n)
@@ -140,8 +142,21 @@ def accuracy(rng):
         assert ber < 0.02, "decisions do not follow d[k]"
         assert abs(est_db - ebn0) < 1.5, "Eb/N0 estimate off by more than 1.5 dB"
     # dropout of 400 bits at 5 dB
-    nbits = 3000
-    d, ci, cq, truth = c0_stream(rng, nbits, [(0, 5.0), (1500, None), (1900, 5.0)])
+    low, _ = flagged(rng, cfg, 3000, [(0, 5.0), (1500, None), (1900, 5.0)])
+    inside = low[1500:1900].mean()
+    late = np.nonzero(low[1900:2400])[0]
+    release = late[-1] + 1 if late.size else 0
+    outside = np.concatenate([low[600:1450], low[1900 + release:]]).mean()
+    print(f"lowq on dropout bits {inside:.3f}, on good bits {outside:.4f}, "
+          f"{release} bits after the dropout")
+    assert inside == 1.0 and outside == 0.0, "quality flag misses the dropout"
+    assert release <= 16 + 4 * 64, "signal-to-noise flag holds too long after a dropout"
+    fades(rng)
+
+
+def flagged(rng, cfg, nbits, regions):
+    """lowq of every output bit (output bit j is input bit j) and the true Eb/N0 per bit."""
+    d, ci, cq, truth = c0_stream(rng, nbits, regions)
     model = dm.Detector(cfg)
     low = []
     for k in range(ci.size):
@@ -150,13 +165,56 @@ def accuracy(rng):
             fl = 1 << dm.F_STROBE | (((k - 20) // 4) % 2 == 0) << dm.F_ARM
         for _, bf in model.step(int(ci[k]), int(cq[k]), fl):
             low.append(bf >> dm.F_LOWQ & 1)
-    low = np.array(low)
-    # output bit j is input bit j (the first output is bit 0, once 32 bits have entered)
-    inside = low[1500:1900].mean()
-    outside = np.concatenate([low[600:1450], low[1990:]]).mean()
-    print(f"lowq on dropout bits {inside:.3f}, on good bits {outside:.4f}")
-    assert inside == 1.0 and outside < 0.01, "quality flag misses the dropout"
+    return np.array(low), truth[:len(low)]
 
+
+def fade_regions(start_db, depth_db, first, ramp, hold, step=8):
+    """Raised-cosine fade of the Eb/N0 in steps of a few bits, for an AGC that follows it."""
+    regions = [(0, start_db)]
+    edges = np.arange(0, ramp, step)
+    for k in edges:
+        regions.append((first + k, start_db - depth_db * (0.5 - 0.5 * np.cos(np.pi * k / ramp))))
+    regions.append((first + ramp, start_db - depth_db))
+    for k in edges:
+        regions.append((first + ramp + hold + k,
+                        start_db - depth_db * (0.5 + 0.5 * np.cos(np.pi * k / ramp))))
+    regions.append((first + 2 * ramp + hold, start_db))
+    return regions
+
+
+def run_length(mask):
+    """Bits of the stretch where mask holds, up to and including each bit."""
+    out = np.zeros(mask.size, int)
+    count = 0
+    for k, m in enumerate(mask):
+        count = count + 1 if m else 0
+        out[k] = count
+    return out
+
+
+def fades(rng):
+    """Signal-to-noise test alone (amplitude test off) on steady signals and on fades. A bit must be
+    flagged once the residual Eb/N0 has been at or below -3 dB for 64 bits, and must not be flagged
+    when it is at or above 6 dB from 192 bits before the bit to 32 bits after it."""
+    cfg = dm.DetConfig(W_OUTER, W_CENTRE, W_OUTER, 0, 8, 0)
+    low, _ = flagged(rng, cfg, 20000, [(0, 5.0)])
+    print(f"steady 5 dB: {int(low[300:].sum())} of {low.size - 300} bits flagged")
+    assert low[300:].sum() == 0, "a steady 5 dB signal is flagged"
+    print(f"{'from dB':>8} {'depth dB':>9} {'ramp':>5} {'hold':>5} {'under':>6} {'missed':>7} {'clear':>6} "
+          f"{'wrong':>6}")
+    for start, depth, ramp, hold in ((12.0, 20.0, 600, 1000), (12.0, 20.0, 8, 1000), (9.0, 12.0, 150, 300),
+                                     (15.0, 6.0, 600, 1000), (15.0, 6.0, 8, 1000)):
+        nbits = 1500 + 2 * ramp + hold
+        low, truth = flagged(rng, cfg, nbits, fade_regions(start, depth, 500, ramp, hold))
+        under = run_length(truth <= -3.0) >= 64
+        clear = (run_length(truth >= 6.0) >= 192) & (run_length((truth >= 6.0)[::-1])[::-1] >= 33)
+        clear[:300] = False
+        missed = int((under & (low == 0)).sum())
+        wrong = int((clear & (low == 1)).sum())
+        print(f"{start:8.1f} {depth:9.1f} {ramp:5d} {hold:5d} {int(under.sum()):6d} {missed:7d} "
+              f"{int(clear.sum()):6d} {wrong:6d}")
+        assert missed == 0, "a deep fade is not flagged"
+        assert wrong == 0, "bits well above the floor are flagged"
 
 if __name__ == "__main__":
     main()

@@ -47,7 +47,7 @@ module tb_detector;
 
   task automatic read_cfg(input int index);
     int fd;
-    int v[6];
+    int v[9];
     string name;
     name = $sformatf("%s/cfg%0d.txt", dir, index);
     fd   = $fopen(name, "r");
@@ -61,6 +61,9 @@ module tb_detector;
     cfgs[index].q_thresh = 8'(v[3]);
     cfgs[index].ebn0_shift = 4'(v[4]);
     cfgs[index].soft_fixed = v[5][0];
+    cfgs[index].qual_floor = 8'(v[6]);
+    cfgs[index].qual_hyst = 8'(v[7]);
+    cfgs[index].qual_window = 4'(v[8]);
     // fields owned by other units are left random
     cfgs[index].nco_scale = $urandom;
     cfgs[index].c0_taps[3] = 16'($urandom);
