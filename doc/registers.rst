@@ -825,7 +825,7 @@ Different readbacks, for example ``FREQ`` and ``RAMP``, are sampled in their own
      - 15:8
      - HYST
      - RWS
-     - 0x10
+     - 0x18
      - Added to FLOOR for the ratio that clears the flag, UQ3.5
    * -
      -
@@ -1032,7 +1032,7 @@ The reset values follow from R = 10 Mbps and D = 8, with the formulas of the uni
   constant of 46 µs at 360 MS/s for D up to 8 and of 182 µs to 728 µs at D = 16 to 64, and a saturation burst is 64 flagged samples in 256.
 - ``DET_CFG`` uses the detector defaults (quality threshold 154, Eb/N0 average over 2^8 bits).
 - ``QUAL_CFG`` sets the signal-to-noise floor at a ratio of 67/32, about 0.4 dB Eb/N0, and clears the
-  flag at 83/32, about 3 dB, with averages over 64 bits. A steady link at 5 dB stays clear of it.
+  flag at 91/32, about 4 dB, with averages over 64 bits. A steady link at 5 dB stays clear of it.
 - The marker is the 32-bit CCSDS attached sync marker 0x1ACFFC1D and the frame is 8,952 bits from
   marker to marker (an 8,920-bit, 1,115-byte payload). Three bit errors are accepted in a marker, two
   markers confirm lock and the third missed marker drops it.

@@ -154,7 +154,7 @@ package bgm_regs_pkg;
 
   // Reset values are set for 10 Mbps at D = 8 (4.5 samples per bit into the Farrow).
   localparam words_t WORD_RESET = {
-    32'h0006_1043,  // QUAL_CFG, floor 67/32, leave at 83/32, 64 bits
+    32'h0006_1843,  // QUAL_CFG, floor 67/32, leave at 91/32, 64 bits
     32'h0000_0000,  // ACQ_CFG
     32'h0000_2000,  // EST_PERIOD, 8192 us
     32'h0000_1194,  // SETTLE_LEN, 4500 ring samples

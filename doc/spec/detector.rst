@@ -75,7 +75,7 @@ sample, because the bit ahead of it may still be in the pipeline.
      - signal-to-noise floor, as a ratio of mean amplitude to mean deviation. 0 turns the test off.
    * - ``qual_hyst``
      - UQ3.5
-     - 16 (0.5)
+     - 24 (0.75)
      - added to ``qual_floor`` for the ratio that clears the flag
    * - ``qual_window``
      - 0 to 15
@@ -228,9 +228,12 @@ sets the floor, and the flag clears when the ratio reaches (``qual_floor`` + ``q
      - 3.55
      - 114
 
-The defaults set the floor at about 0.4 dB (67) and clear the flag at about 3 dB (83), with means over
+The defaults set the floor at about 0.4 dB (67) and clear the flag at about 4 dB (91), with means over
 64 bits. The residual intersymbol interference after the equalizer counts as deviation, so the
 detector reads a few tenths of a dB below the channel.
+
+The wide hysteresis keeps the flag on through a fade that leaves 1 or 2 dB, where the estimate
+wanders around the floor and bit errors are frequent. A steady 5 dB signal does not reach the floor.
 
 Fades that must be flagged
 """"""""""""""""""""""""""
@@ -244,7 +247,8 @@ reduced by the fade at the bit's centre:
   bit from k−191 to k+32.
 - The amplitude test is not bound by this rule. It can still fire on a fade faster than the AGC
   whatever Eb/N0 is left, as described above.
-- Between −3 dB and 6 dB either outcome is allowed.
+- Between −3 dB and 6 dB either outcome is allowed. In 40,000-bit runs of the bit-true model, outside
+  ``make unit-detector``, a steady 1 dB left 0.5 % of its bits unflagged and a steady 2 dB 8 %.
 
 A 20 dB fade from 12 dB therefore flags every frame over its deepest part, and a 6 dB fade from 15 dB
 leaves 9 dB and flags nothing. The 12 dB fade of ``make top-random-6`` (68.9 Mbit/s, 10 µs ramps of 689
@@ -298,7 +302,7 @@ The model itself is checked against the transmitted data on 4,000 bits per point
 
 The estimate reads low by 0.3 to 0.8 dB because the residual intersymbol interference after the
 equalizer counts as noise. On a 400-bit dropout at 5 dB every dropout bit is flagged and none of the
-good bits outside the flag window, which the signal-to-noise test holds for 130 bits after the dropout.
+good bits outside the flag window, which the signal-to-noise test holds for 147 bits after the dropout.
 
 The model checks the signal-to-noise test on its own (``q_thresh`` = 0) against the rule of the
 quality flag section. The AGC is taken as ideal, so the whole fade appears as a change of Eb/N0. A

@@ -27,7 +27,7 @@ def recip(f):
 
 
 class DetConfig:
-    def __init__(self, w0, w1, w2, q_thresh, shift, soft_fixed, floor=67, hyst=16, window=6):
+    def __init__(self, w0, w1, w2, q_thresh, shift, soft_fixed, floor=67, hyst=24, window=6):
         self.w = (w0, w1, w2)
         self.q_thresh, self.shift, self.soft_fixed = q_thresh, shift, soft_fixed
         self.floor, self.hyst, self.window = floor, hyst, window

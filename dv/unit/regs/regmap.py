@@ -92,7 +92,7 @@ REGISTERS = [
     ("WIENER_W2", "RW", whole("TAP", 16, q2_14(WIENER[2]))),
     ("DET_CFG", "RW", [("Q_THRESH", 0, 8, 154), ("EBN0_SHIFT", 8, 4, 8),
                        ("SOFT_FIXED", 16, 1, 0)]),
-    ("QUAL_CFG", "RW", [("FLOOR", 0, 8, 67), ("HYST", 8, 8, 16), ("WINDOW", 16, 4, 6)]),
+    ("QUAL_CFG", "RW", [("FLOOR", 0, 8, 67), ("HYST", 8, 8, 24), ("WINDOW", 16, 4, 6)]),
     ("MARKER_LO", "RW", whole("MARKER", 32, 0x1ACFFC1D)),
     ("MARKER_HI", "RW", whole("MARKER", 32, 0)),
     ("FRAME_CFG", "RW", [("MARKER_LEN", 0, 7, 32), ("FRAME_LEN", 16, 16, 8952)]),
