@@ -188,4 +188,5 @@ Row D1 comes from the random top-level runs rather than from a review.
        against a floor with hysteresis (``QUAL_CFG``), and shares the 32-bit delay and hangover of the
        amplitude test. The specification gives the fades that must and must not be flagged.
      - ``make unit-detector`` (bit-true stream with two −3 dB stretches, model checks on 20 dB and 6 dB
-       fades), top-level runs of a 20 dB fade from 12 dB and a 6 dB fade from 15 dB at 10 Mbps
+       fades), ``make top-random-16`` (the 18 dB fade that failed), top-level runs of a 20 dB fade from
+       12 dB and a 6 dB fade from 15 dB at 10 Mbps

@@ -188,8 +188,10 @@ uses the window in force for the previous bit. After the update, with u' and d' 
    fire = qual_floor ≠ 0  and  n ≥ 2^(w+2)  and  32·u' < G·d'
 
 where n counts the bits since reset or ``i_clear``, bit k included, and stops once it reaches
-2^(w+2), so the test stays quiet while the means settle. The decision for bit k is ready at the same point as the amplitude test's, so both
-share the delay and the hangover.
+2^(w+2), so the test stays quiet while the means settle. The decision for bit k is ready at the same
+point as the amplitude test's, so both share the delay and the hangover. The ratio u'/d' does not
+depend on the gain in front of the detector, so the test judges a fade the same way whether or not
+the AGC has followed it, apart from the gain change inside the window, which counts as deviation.
 
 For a binary signal of amplitude A in Gaussian noise of deviation σ at the matched-filter output,
 Eb/N0 = A²/(2σ²), and the expected ratio u/d follows the Eb/N0 as in the table below, which is
@@ -351,5 +353,26 @@ prints them:
      - 2,145
      - 0
 
-Not run yet: bits from the closed carrier loop with phase jitter, a fade (as opposed to a dropout), and
-a gate-level check.
+Top-level runs of the default ``QUAL_CFG``, with cases written to the build folder and run on the
+top-level bench:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - result
+   * - 20 dB fade of 100 µs with 30 µs ramps from 12 dB, 10 Mbps
+     - passes. Frames 14 to 16 span the fade and are flagged, 19 good frames with no bit error. The
+       carrier lock drops in the fade, so these frames are flagged with the test off as well.
+   * - 6 dB fade of 100 µs with 30 µs ramps from 15 dB, 10 Mbps
+     - passes. 25 good frames, none flagged.
+   * - ``make top-random-16`` (raw, 16.4 Mbps, 18 dB fade from 19 dB)
+     - passes, 359 of 25,966 beats flagged. With ``qual_hyst`` at 16 one raw beat in the fade still
+       carried a wrong bit without a flag.
+   * - ``make top-clean_10m``, ``make top-clean_90m``, ``make top-dropout_4m``,
+       ``make top-loop_fade_replay_4m``, ``make top-corner_bin_edge_4m``
+     - pass. At 5 dB (``corner_bin_edge_4m``) the test adds ``lowq`` only to the first frame after
+       lock, which is flagged already.
+
+Not run yet: a fade at the top level that leaves between −3 dB and 1 dB while the loops hold lock,
+the other random seeds, and a gate-level check.
