@@ -197,7 +197,8 @@ For a binary signal of amplitude A in Gaussian noise of deviation σ at the matc
 Eb/N0 = A²/(2σ²), and the expected ratio u/d follows the Eb/N0 as in the table below, which is
 computed from that model. At high Eb/N0 it tends to sqrt(π·Eb/N0). On noise alone it settles at 1.65
 (53/32), so a floor must sit well above 53 to fire on a dropout. ``qual_floor`` = round(32·ratio)
-sets the floor, and the flag clears when the ratio reaches (``qual_floor`` + ``qual_hyst``)/32.
+sets the floor, and once fired the test stops when the ratio reaches (``qual_floor`` +
+``qual_hyst``)/32.
 
 .. list-table::
    :header-rows: 1
@@ -236,6 +237,8 @@ detector reads a few tenths of a dB below the channel.
 
 The wide hysteresis keeps the flag on through a fade that leaves 1 or 2 dB, where the estimate
 wanders around the floor and bit errors are frequent. A steady 5 dB signal does not reach the floor.
+Once the test has fired on such a link, for example on the poor bits before lock, it clears only when
+the estimate passes about 4 dB, which can take a few hundred bits.
 
 Fades that must be flagged
 """"""""""""""""""""""""""
