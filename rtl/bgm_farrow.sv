@@ -8,19 +8,21 @@ module bgm_farrow
     input  logic                 i_clk,
     input  logic                 i_rst_n,
     input  logic                 i_clear,
-    input  logic          [31:0] i_ratio,       // active FARROW_RATIO, UQ2.30
-    input  logic                 i_rate_reset,  // integrator back to zero
+    input  logic          [31:0] i_ratio,         // active FARROW_RATIO, UQ2.30
+    input  logic                 i_rate_reset,    // integrator back to zero
     input  logic          [ 1:0] i_rd_count,
     input  bgm_ring_smp_t        i_rd_smp0,
     input  bgm_ring_smp_t        i_rd_smp1,
     output logic          [ 1:0] o_rd_take,
     output logic                 o_epoch_take,
-    output logic                 o_issue,       // one output instant, pops one correction
-    input  logic signed   [31:0] i_corr_step,   // position step, 2^-30 input samples
-    input  logic signed   [31:0] i_corr_rate,   // rate step, 2^-38 input samples per output
+    output logic                 o_issue,         // one output instant, pops one correction
+    input  logic signed   [31:0] i_corr_step,     // position step, 2^-30 input samples
+    input  logic signed   [31:0] i_corr_rate,     // rate step, 2^-38 input samples per output
     output logic                 o_valid,
     output bgm_bb_smp_t          o_smp,
-    output logic          [31:0] o_rate
+    output logic          [31:0] o_rate,
+    output logic                 o_probe_strobe,  // strobe instant issued, mu in o_probe_mu
+    output logic signed   [33:0] o_probe_mu
 );
 
   localparam int POS_W = FRAC_W + 4;  // signed, integer part -8..7
@@ -305,6 +307,8 @@ module bgm_farrow
   assign o_rd_take = take;
   assign o_issue = issue;
   assign o_rate = rate_r[POS_W-1] ? '0 : rate_r[31:0];
+  assign o_probe_strobe = issue && (bit_phase_r == 2'd0);
+  assign o_probe_mu = 34'(mu_r);
 
   // INTERPOLATOR
   bgm_farrow_interp #(

@@ -116,6 +116,13 @@ module bgm_regs
     endcase
   end
 
+  // TIM_LOCK_CFG.WINDOW RANGE
+  // A write that would leave WINDOW below 8 is refused, because a clean signal never sets timing
+  // lock over a shorter window.
+  localparam int TIM_WINDOW_LSB = 16;
+  localparam int TIM_WINDOW_BYTE = TIM_WINDOW_LSB / 8;
+  localparam logic [3:0] TIM_WINDOW_MIN = 4'd8;
+
   // COMMIT, CLOSE AND CONTROL STATE
   logic enable_r;
   logic enable_nxt;
@@ -135,6 +142,7 @@ module bgm_regs
   logic est_request_nxt;
 
   logic commit_refused;
+  logic window_refused;
   logic bus_error;
   logic good_write;
   logic ctrl_write;
@@ -148,8 +156,10 @@ module bgm_regs
 
   always_comb begin
     commit_refused = hit_ctrl && i_pstrb[0] && wdata[CTRL_COMMIT] && commit_pend_r;
+    window_refused = word_hit[W_TIM_LOCK_CFG] && i_pstrb[TIM_WINDOW_BYTE] &&
+        wdata[TIM_WINDOW_LSB+:4] < TIM_WINDOW_MIN;
     bus_error = !(hit_word || hit_count || hit_ctrl || hit_irq_status || hit_c0_data ||
-                  hit_readonly) || (i_pwrite && (hit_readonly || commit_refused));
+                  hit_readonly) || (i_pwrite && (hit_readonly || commit_refused || window_refused));
   end
 
   // DECODE REGISTERS
@@ -480,6 +490,10 @@ module bgm_regs
       tap_r
   ))
   else $error("refused write changed state");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   word_r[W_TIM_LOCK_CFG][TIM_WINDOW_LSB+:4] >= TIM_WINDOW_MIN)
+  else $error("TIM_LOCK_CFG.WINDOW below its range");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $past(decode))
   else $error("access without a decoded cycle before it");

@@ -24,7 +24,9 @@ module bgm_timing
     input  logic                 i_rate_reset,
     output logic                 o_lock,
     output logic          [31:0] o_rate,
-    output logic                 o_epoch
+    output logic                 o_epoch,
+    output logic                 o_probe_strobe,
+    output logic signed   [33:0] o_probe_mu
 );
 
   localparam int GAIN_STAGES = 4;  // paced stages of bgm_timing_loop
@@ -97,22 +99,24 @@ module bgm_timing
 
   // RESAMPLER
   bgm_farrow u_farrow (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_clear     (i_clear),
-      .i_ratio     (ratio_r),
-      .i_rate_reset(i_rate_reset),
-      .i_rd_count  (i_rd_count),
-      .i_rd_smp0   (i_rd_smp0),
-      .i_rd_smp1   (i_rd_smp1),
-      .o_rd_take   (o_rd_take),
-      .o_epoch_take(epoch_take),
-      .o_issue     (issue),
-      .i_corr_step (corr_step),
-      .i_corr_rate (corr_rate),
-      .o_valid     (o_valid),
-      .o_smp       (o_smp),
-      .o_rate      (o_rate)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (i_clear),
+      .i_ratio       (ratio_r),
+      .i_rate_reset  (i_rate_reset),
+      .i_rd_count    (i_rd_count),
+      .i_rd_smp0     (i_rd_smp0),
+      .i_rd_smp1     (i_rd_smp1),
+      .o_rd_take     (o_rd_take),
+      .o_epoch_take  (epoch_take),
+      .o_issue       (issue),
+      .i_corr_step   (corr_step),
+      .i_corr_rate   (corr_rate),
+      .o_valid       (o_valid),
+      .o_smp         (o_smp),
+      .o_rate        (o_rate),
+      .o_probe_strobe(o_probe_strobe),
+      .o_probe_mu    (o_probe_mu)
   );
 
   // ERROR DETECTORS

@@ -91,6 +91,10 @@ module bgm_top
   logic [31:0]            tim_rate;
   /* verilator lint_off UNUSEDSIGNAL */
   logic                   tim_epoch;  // the controller takes the epoch at the NCO input instead
+  logic                   tim_probe_strobe;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [33:0]     tim_probe_mu;  // low bits below the probe fraction unused
+  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDSIGNAL */
   logic                   nco_epoch;
   logic                   car_lock;
@@ -274,7 +278,9 @@ module bgm_top
     .i_rate_reset(nco_est_load),
     .o_lock      (tim_lock),
     .o_rate      (tim_rate),
-    .o_epoch     (tim_epoch)
+    .o_epoch     (tim_epoch),
+    .o_probe_strobe(tim_probe_strobe),
+    .o_probe_mu  (tim_probe_mu)
   );
 
   // NCO AND DEROTATOR
@@ -516,6 +522,10 @@ module bgm_top
   logic [INDEX_W-1:0] probe_ring_wr_index;
   logic signed [15:0] probe_car_err;
   logic               probe_car_err_valid;
+  logic               probe_tim_valid;
+  logic [INDEX_W-1:0] probe_tim_index;
+  logic        [15:0] probe_tim_frac;
+  logic               probe_tim_lock;
 
   assign probe_nco_phase       = nco_phase;
   assign probe_nco_phase_valid = nco_phase_valid;
@@ -523,6 +533,14 @@ module bgm_top
   assign probe_ring_wr_index   = ring_wr_index;
   assign probe_car_err         = car_phase_err;
   assign probe_car_err_valid   = car_phase_err_valid;
+
+  // The strobe instant sits mu after the third newest sample of the Farrow window, which is four
+  // before the first sample the ring presents after this clock's take.
+  assign probe_tim_valid = tim_probe_strobe;
+  assign probe_tim_index = ring_rd_index + INDEX_W'(rd_take) - INDEX_W'(4) +
+      INDEX_W'(signed'(tim_probe_mu[33:30]));
+  assign probe_tim_frac  = tim_probe_mu[29:14];
+  assign probe_tim_lock  = tim_lock;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

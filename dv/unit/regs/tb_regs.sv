@@ -8,6 +8,7 @@ module tb_regs;
   // The fraction carries into FREQ on about five steps in eight.
   localparam logic [FREQ_EXT_W-1:0] FREQ_STEP = FREQ_EXT_W'(56'h0000_0123_9E37_79);
 
+  localparam logic [3:0] TIM_WINDOW_MIN = 4'd8;
   localparam int K_NONE = 0;
   localparam int K_ID = 1;
   localparam int K_CTRL = 2;
@@ -211,6 +212,7 @@ module tb_regs;
     if (k == K_NONE) return 1'b1;
     if (write && (k == K_ID || k == K_RO)) return 1'b1;
     if (write && k == K_CTRL && strb[0] && data[CTRL_COMMIT] && m_commit) return 1'b1;
+    if (write && addr == REG_TIM_LOCK_CFG && strb[2] && data[19:16] < TIM_WINDOW_MIN) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -780,20 +782,32 @@ module tb_regs;
     freq_ramp = 1'b0;
   endtask
 
+  // Write one word and check the error and the read back against the field model.
+  task automatic field_write(input logic [APB_AW-1:0] addr, input logic [31:0] data,
+                             input logic [3:0] strb, inout logic [31:0] value);
+    logic refused;
+    refused = m_error(1'b1, addr, data, strb);
+    write(addr, data, strb);
+    if (last_err !== refused)
+      $fatal(1, "pslverr %b on a write of %08h to %03h", last_err, data, addr);
+    if (!refused) value = ((value & ~byte_mask(strb)) | (data & byte_mask(strb))) & mask[addr/4];
+    expect_read(addr, value);
+  endtask
+
   task automatic check_fields();
+    logic [31:0] value;
     foreach (mapped[n]) begin
       automatic logic [APB_AW-1:0] addr = 12'(mapped[n]);
       if (kind[addr/4] == K_RW) begin
-        write(addr, '1);
-        expect_read(addr, mask[addr/4]);
-        write(addr, '0);
-        expect_read(addr, '0);
+        value = reset_value[addr/4];
+        field_write(addr, '1, 4'hF, value);
+        if (value !== mask[addr/4]) $fatal(1, "all ones at %03h read %08h", addr, value);
+        field_write(addr, '0, 4'hF, value);
         for (int b = 0; b < 4; b++) begin
-          write(addr, '1, 4'(1 << b));
-          expect_read(addr, mask[addr/4] & (32'hFF << (8 * b)));
-          write(addr, '0);
+          field_write(addr, '1, 4'(1 << b), value);
+          field_write(addr, '0, 4'hF, value);
         end
-        write(addr, reset_value[addr/4]);
+        field_write(addr, reset_value[addr/4], 4'hF, value);
       end
     end
     // C0 taps, with an index past the centre tap dropping the write
@@ -825,6 +839,25 @@ module tb_regs;
     expect_error(1'b1, REG_RING_LEVEL, '1);
     expect_error(1'b0, 12'hFFC, '0);
     expect_read(REG_ID, BLOCK_ID);
+
+    // TIM_LOCK_CFG.WINDOW below 8 refused, other bytes of the same write dropped with it
+    for (int window = 0; window < 16; window++) begin
+      write(REG_TIM_LOCK_CFG, 32'h0000_3344 | (32'(window) << 16));
+      if (last_err !== (window < 8))
+        $fatal(1, "TIM_LOCK_CFG WINDOW %0d pslverr %b", window, last_err);
+      expect_read(REG_TIM_LOCK_CFG,
+                  (window < 8) ? 32'h0008_80C0 : 32'h0000_3344 | (32'(window) << 16));
+      write(REG_TIM_LOCK_CFG, 32'h0008_80C0);
+    end
+    write(REG_TIM_LOCK_CFG, 32'h0003_1122, 4'b0011);
+    if (last_err) $fatal(1, "TIM_LOCK_CFG write without byte 2 refused");
+    expect_read(REG_TIM_LOCK_CFG, 32'h0008_1122);
+    expect_error(1'b1, REG_TIM_LOCK_CFG, 32'h0000_0000);
+    apb(1'b1, REG_TIM_LOCK_CFG, 32'h0007_0000, 4'b0100);
+    if (!last_err) $fatal(1, "TIM_LOCK_CFG byte 2 alone with WINDOW 7 accepted");
+    expect_read(REG_TIM_LOCK_CFG, 32'h0008_1122);
+    write(REG_TIM_LOCK_CFG, 32'h0008_80C0);
+
     // PPROT is ignored
     pprot = 3'b111;
     write(REG_TO_HOLD, 32'd77);
