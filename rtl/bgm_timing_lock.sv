@@ -3,7 +3,8 @@ module bgm_timing_lock
   import bgm_pkg::*;
 #(
     // Line power against the energy of r that sets lock, in units of its mean on noise (about 1.55)
-    parameter int STRENGTH_ON = 6
+    parameter int STRENGTH_ON   = 6,
+    parameter int STRENGTH_HOLD = 3   // lock falls after two windows in a row below this
 ) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
@@ -309,16 +310,16 @@ module bgm_timing_lock
   // The phase test uses 256 * Re{U conj(L)} / ((|U|^2 + |L|^2) / 2), the cosine of the strobe's
   // phase against the line. The strength test compares N * (|U|^2 + |L|^2) / 2 with the square of
   // the summed abs(r), which stays near 1.55 on noise whatever the window and grows with N on a
-  // signal. Both tests are made on twice the line power. Only the threshold of the current level
-  // is formed, which is safe because a window ends at least four clocks after the one before.
-  // The strength test only sets lock. A window that holds a dropout fails it while its lines keep
-  // their phase, and a lock dropped there would take two more windows to return.
+  // signal. Both tests are made on twice the line power. Only the phase threshold of the current
+  // level is formed, which is safe because a window ends at least four clocks after the one before.
   logic signed [CMP_W-1:0] cross_r;  // 4 Re{U conj(L)}
   logic signed [CMP_W-1:0] power_r;  // |U|^2 + |L|^2
   logic signed [CMP_W-1:0] strong_level_r;
+  logic signed [CMP_W-1:0] weak_level_r;
   logic signed [CMP_W-1:0] cross_d_r;
   logic signed [CMP_W-1:0] level_r;
   logic strong_r;
+  logic weak_r;
   logic [7:0] threshold;
 
   assign threshold = o_lock ? i_cfg.off : i_cfg.on;
@@ -327,20 +328,55 @@ module bgm_timing_lock
     cross_r        <= sum_power_r - dif_power_r;
     power_r        <= sum_power_r + dif_power_r;
     strong_level_r <= mag_scaled_r * CMP_W'(4 * STRENGTH_ON);
+    weak_level_r   <= mag_scaled_r * CMP_W'(4 * STRENGTH_HOLD);
   end
 
   always_ff @(posedge i_clk) begin
     cross_d_r <= cross_r;
     level_r   <= power_r * $signed({1'b0, threshold});
     strong_r  <= power_r >= strong_level_r;
+    weak_r    <= power_r < weak_level_r;
   end
 
   // DECISION
+  // Lock is set by the second window in a row that passes both tests, so a loop still sweeping
+  // through the phase band in pull-in is not taken as settled. Lock falls on a window that fails
+  // the phase test or on the second window in a row below the hold strength. One weak window is
+  // let through because a dropout inside it fails the strength test while the lines keep their
+  // phase. The memory of both is dropped by a hold.
+  logic phase_pass;
+  logic set_pass_r;
+  logic weak_last_r;
+  logic lock_nxt;
+
+  assign phase_pass = (cross_d_r <<< 8) >= level_r;
+
+  always_comb begin
+    lock_nxt = o_lock;
+    if (pipe_r[PIPE-1]) begin
+      if (o_lock) begin
+        lock_nxt = phase_pass && !(weak_r && weak_last_r);
+      end else begin
+        lock_nxt = phase_pass && strong_r && set_pass_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || rot_hold_r) begin
+      set_pass_r  <= 1'b0;
+      weak_last_r <= 1'b0;
+    end else if (pipe_r[PIPE-1]) begin
+      set_pass_r  <= !o_lock && phase_pass && strong_r;
+      weak_last_r <= weak_r;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       o_lock <= 1'b0;
-    end else if (pipe_r[PIPE-1]) begin
-      o_lock <= (cross_d_r <<< 8) >= level_r && (o_lock || strong_r);
+    end else begin
+      o_lock <= lock_nxt;
     end
   end
 
@@ -348,6 +384,13 @@ module bgm_timing_lock
   // The threshold of the level that the decision will test is chosen one clock before it.
   a_window_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) done |-> pipe_r[2:0] == '0);
+
+  a_set_after_two_windows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) $rose(
+      o_lock
+  ) |-> $past(
+      set_pass_r
+  ));
 
   a_bits_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) bits_r <= last || $changed(

@@ -13,7 +13,8 @@ SEGMENT_LEN = 6 * WINDOW_LEN
 MARGIN = 12.0  # distance of m from the thresholds, for a full window inside one segment
 EDGE_MARGIN = 2.0  # the same for a window across a segment boundary, well above rounding in the RTL
 STRENGTH_ON = 6.0  # line power over the energy of r that sets lock in the RTL
-STRENGTH_LOW = 3.0  # a hold level on the strength would drop the lock below this
+STRENGTH_HOLD = 3.0  # two windows in a row below this drop the lock
+STRENGTH_LOW = 2.7  # a burst takes one window below this
 STRENGTH_MARGIN = 0.1  # relative distance of the strength from its levels
 C0_TAPS = np.array([0, 5, 49, 265, 978, 2639, 5476, 9155, 12807, 15438, 16384, 15438, 12807, 9155, 5476, 2639,
                     978, 265, 49, 5, 0]) / 2.0**15
@@ -44,7 +45,7 @@ SEGMENTS = [
     # A burst of energy off the lines, as in a dropout, takes the strength below the low level for a
     # window while the lines keep their phase. The lock must not fall anywhere in the segment.
     dict(up=3000, low=3000, up_phase=0.3, low_phase=0.3, gaps=0, **NOMINAL),
-    dict(up=3000, low=3000, up_phase=0.3, low_phase=0.3, burst=(128, 96, 24000), gaps=20, keep=1,
+    dict(up=3000, low=3000, up_phase=0.3, low_phase=0.3, burst=(128, 40, 32000), gaps=20, keep=1,
          **NOMINAL),
     # Noise alone through the C0 taps and squared, as the detector sees it before a signal. Several
     # of its windows pass the phase test, so only the strength test keeps the lock clear. The lock
@@ -55,6 +56,14 @@ SEGMENTS = [
     dict(noise=5000, gaps=0, never=1, **NOMINAL),
     # lines over the same noise lock again
     dict(up=6000, low=6000, up_phase=0.2, low_phase=0.2, noise=900, gaps=0, **NOMINAL),
+    # Energy off the lines in every window, while the lines keep their phase, drops the lock by the
+    # hold strength. A detector that holds on the phase test alone keeps it.
+    dict(up=3000, low=3000, up_phase=0.2, low_phase=0.2, burst=(0, SEGMENT_LEN, 20000), gaps=10,
+         **NOMINAL),
+    # After a clear, the lines pass for 54 samples and then turn the phase test to -150. Whatever
+    # the placement, one window passes, so a detector that sets on one window locks here.
+    dict(up=6000, low=6000, up_phase=0.5, low_phase=0.5, flip=54, dphi=2.2, gaps=10, event="clear", at=0,
+         never=1, **NOMINAL),
 ]
 NOISE_SEED = 11
 
@@ -74,8 +83,11 @@ def samples(seg, start, rng):
     n = np.arange(start, start + SEGMENT_LEN)
     r = np.zeros(SEGMENT_LEN, dtype=complex)
     if "up" in seg:
+        low_phase = np.full(SEGMENT_LEN, seg["low_phase"])
+        if "flip" in seg:
+            low_phase[seg["at"] + seg["flip"]:] += seg.get("dphi", np.pi)
         r += seg["up"] * np.exp(1j * (np.pi * n / 4 + seg["up_phase"]))
-        r += seg["low"] * np.exp(1j * (-np.pi * n / 4 + seg["low_phase"]))
+        r += seg["low"] * np.exp(1j * (-np.pi * n / 4 + low_phase))
     if "noise" in seg:
         r += squared_noise(rng, seg["noise"], SEGMENT_LEN)
     if "burst" in seg:
@@ -108,6 +120,9 @@ def expected_states(re, im, mag, restarts, ends, cfg_of, pure):
     results = []
     for offset in range(4, WINDOW_LEN + 1, 4):
         lock = 0
+        set_pass = 0
+        weak_last = 0
+        weak_unsure = 0
         states = []
         falls = set()
         boundaries = []
@@ -127,15 +142,29 @@ def expected_states(re, im, mag, restarts, ends, cfg_of, pure):
                 at, first = boundaries[k]
                 if first is None:
                     lock = 0
+                    set_pass = 0
+                    weak_last = 0
+                    weak_unsure = 0
                 else:
                     m, strength = metric(re, im, mag, first, at)
                     on, off = cfg_of(at)
                     seg = (at - 1) // SEGMENT_LEN
                     inside = first // SEGMENT_LEN == seg and at - first == WINDOW_LEN
                     used = off if lock else on
-                    # The phase test only decides where the strength test passes. The strength
-                    # test only sets lock.
+                    # Two windows in a row that pass both tests set lock. A window that fails the
+                    # phase test drops it, and so does the second window in a row below the hold
+                    # strength.
                     strong = lock or strength >= STRENGTH_ON
+                    weak = strength < STRENGTH_HOLD
+                    # The hold strength decides only on the second weak window in a row, so a
+                    # window near its level is ambiguous only next to a weak one, and only where
+                    # the bench looks: a segment that keeps the lock, or the last two windows
+                    # before a segment end.
+                    near_hold = abs(strength / STRENGTH_HOLD - 1) < STRENGTH_MARGIN
+                    critical = SEGMENTS[seg].get("keep") or any(0 <= e - at < 2 * WINDOW_LEN for e in ends)
+                    if lock and critical and ((near_hold and weak_last) or ((weak or near_hold) and weak_unsure)):
+                        raise Ambiguous(f"window ending at {at}: strength {strength:.2f} too close to the hold level")
+                    weak_unsure = int(near_hold)
                     # Like m, the strength must be clear of its level inside a segment, and across a
                     # boundary where the segment holds the state. A short first window after a
                     # restart may vary with the placement, which the agreement check covers.
@@ -149,13 +178,17 @@ def expected_states(re, im, mag, restarts, ends, cfg_of, pure):
                     if strong and off <= pure[seg][0] < on and abs(m - used) < EDGE_MARGIN:
                         raise Ambiguous(f"window ending at {at}: m = {m:.1f} too close to a threshold")
                     if lock:
-                        lock = int(m >= off)
+                        set_pass = 0
+                        lock = int(m >= off and not (weak and weak_last))
                         if not lock:
                             falls.add(seg)
                     else:
-                        lock = int(m >= on and strong)
+                        passed = int(m >= on and strong)
+                        lock = int(passed and set_pass)
+                        set_pass = passed
                         if lock:
                             set_in.add(seg)
+                    weak_last = int(weak)
                 k += 1
             states.append(lock)
         results.append((states, sorted(set_in), sorted(falls)))
@@ -218,6 +251,9 @@ def build(seed):
         seg = SEGMENTS[min(index, len(re) - 1) // SEGMENT_LEN]
         return seg["on"], seg["off"]
 
+    def last_restart(k):
+        return max(r for r in restarts if r < (k + 1) * SEGMENT_LEN)
+
     # m of each segment on its own, over its last full window
     pure = [metric(re, im, mag, end - WINDOW_LEN, end) for end in ends]
     states, set_in, falls = expected_states(re, im, mag, restarts, ends, cfg_of, pure)
@@ -232,10 +268,22 @@ def build(seed):
         if seg.get("keep"):
             for offset in range(4, WINDOW_LEN + 1, 4):
                 lowest = min(metric(re, im, mag, end - WINDOW_LEN, end)[1]
-                             for end in range(restarts[-1] + offset, (k + 1) * SEGMENT_LEN + 1, WINDOW_LEN)
+                             for end in range(last_restart(k) + offset, (k + 1) * SEGMENT_LEN + 1, WINDOW_LEN)
                              if end - WINDOW_LEN >= k * SEGMENT_LEN)
                 if lowest > STRENGTH_LOW * (1 - STRENGTH_MARGIN):
                     raise Ambiguous(f"segment {k}: strength {lowest:.2f} never below the low level")
+    # For every window placement, a segment with a flip holds one window that passes both tests.
+    for k, seg in enumerate(SEGMENTS):
+        if "flip" in seg:
+            start = k * SEGMENT_LEN + seg["at"]
+            for offset in range(4, WINDOW_LEN + 1, 4):
+                ends = [start + offset] + list(range(start + offset + WINDOW_LEN, (k + 1) * SEGMENT_LEN + 1, WINDOW_LEN))
+                passed = 0
+                for index, end in enumerate(ends):
+                    m, strength = metric(re, im, mag, start if index == 0 else end - WINDOW_LEN, end)
+                    passed += m >= seg["on"] + MARGIN and strength >= STRENGTH_ON * (1 + STRENGTH_MARGIN)
+                if passed == 0:
+                    raise Ambiguous(f"segment {k}: no window passes both tests at offset {offset}")
     # For every window placement, the noise segments must contain windows that pass the phase
     # test on their own, so that only the strength test keeps the lock clear.
     phase_only = []
@@ -243,7 +291,7 @@ def build(seed):
         count = 0
         for k, seg in enumerate(SEGMENTS):
             if seg.get("never"):
-                first_end = restarts[-1] + offset
+                first_end = last_restart(k) + offset
                 for end in range(first_end, (k + 1) * SEGMENT_LEN + 1, WINDOW_LEN):
                     if end - WINDOW_LEN >= k * SEGMENT_LEN:
                         count += metric(re, im, mag, end - WINDOW_LEN, end)[0] >= seg["on"]
@@ -288,8 +336,17 @@ def main():
     print(f"noise, 16,000 windows of 256 bits: m mean {m.mean():.1f} sd {m.std():.1f}, strength mean {mean:.2f}")
     print(f"  P(m >= 192) {set_old:.2e}, P(strength >= {STRENGTH_ON:g}) {set_strength:.2e} "
           f"(gamma law {gamma:.2e}), P(both) {set_new:.2e}")
-    print(f"  hold on noise: P(m >= 128) {np.mean(m >= 128):.3f}, "
-          f"with strength >= {STRENGTH_LOW:g} {np.mean((m >= 128) & (strength >= STRENGTH_LOW)):.3f}")
+    keep = np.mean(m >= 128)
+    keep_strong = np.mean((m >= 128) & (strength >= STRENGTH_HOLD))
+    print(f"  hold on noise: P(m >= 128) {keep:.3f}, with strength >= {STRENGTH_HOLD:g} {keep_strong:.3f}")
+    # Lock after n windows of noise, the window before them strong: a window keeps it with
+    # P(m >= 128), and after a weak window only with the strength as well.
+    strong, weak = 1.0, 0.0
+    survival = []
+    for n in range(1, 7):
+        strong, weak = (strong + weak) * keep_strong, strong * (keep - keep_strong)
+        survival.append(strong + weak)
+    print("  lock still held after n windows of noise, n = 1 to 6: " + ", ".join(f"{p:.1e}" for p in survival))
     rng = np.random.default_rng(6)
     m, strength = window_stats(np.convolve(gmsk.modulate(gmsk.precode(gmsk.bits_to_symbols(
         rng.integers(0, 2, 20000))), np.arange(80000) / 4.0, 1.0, 0.0), gmsk.c0_pulse(4), mode="full")[200:80000] ** 2)

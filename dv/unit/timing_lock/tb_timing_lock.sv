@@ -1,7 +1,7 @@
 module tb_timing_lock;
   import bgm_pkg::*;
 
-  localparam int MAX_SAMPLES = 8192;
+  localparam int MAX_SAMPLES = 16384;
   localparam int MAX_SEGMENTS = 32;
   localparam int SETTLE = 16;  // idle clocks before a segment's lock state is read
   localparam int WATCHDOG = 100_000;
