@@ -163,6 +163,8 @@ completes, which is the first cycle after reset.
 - a write to a read-only register (a counter is the exception, see below),
 - a write of 1 to ``CTRL.COMMIT`` while a commit is pending in the setup cycle. The whole write is
   dropped, including the other ``CTRL`` bits.
+- a write to ``TIM_LOCK_CFG`` that writes byte 2 with ``WINDOW`` below 8, because a clean signal never
+  sets timing lock over a shorter window. The whole write is dropped, including ``ON`` and ``OFF``.
 
 A read of ``FREQ`` latches ``FREQ_FRAC``, and no other read has a side effect. Writes take effect at the
 end of the access cycle, so a read in the next transfer returns the new value.
@@ -281,5 +283,23 @@ synthesis.
    * - ``probe_car_err``
      - 16
      - Per-bit carrier phase detector output in track, valid with ``probe_car_err_valid``
+   * - ``probe_tim_valid``
+     - 1
+     - High for one clock when the Farrow places a strobe (on-time bit) instant
+   * - ``probe_tim_index``
+     - 40
+     - Absolute ring index of the sample at or just before that instant, valid with ``probe_tim_valid``
+   * - ``probe_tim_frac``
+     - 16
+     - Position of the instant after that sample in 2^-16 ring samples, valid with ``probe_tim_valid``
+   * - ``probe_tim_lock``
+     - 1
+     - Timing lock level (``o_lock`` of ``bgm_timing``), as ``STATUS.TIM_LOCK`` shows it
+
+The strobe instant is ``probe_tim_index`` + ``probe_tim_frac``/2^16 in ring samples, on the same index
+count as ``probe_ring_rd_index``, so a replayed strobe has the index of the sample it was taken from.
+One ring sample is D input samples at 360 MS/s, and a bit is 4·``FARROW_RATIO``/2^30 ring samples at
+the nominal rate. The instant is the interpolation position on the ring's time axis, so the group
+delay of the decimator is a fixed offset against the model's bit timing.
 
 .. include:: registers.rst

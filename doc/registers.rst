@@ -35,7 +35,9 @@ APB section of the interface). The only read with a side effect is a read of ``F
 - a write to an RO register,
 - a write with ``PSTRB[0]`` set and ``CTRL.COMMIT`` = 1 while a commit is pending in the setup cycle.
   The whole write is dropped, including ``ENABLE``, ``SOFT_RESET``, ``EST_REQUEST`` and
-  ``CLEAR_COUNTERS``.
+  ``CLEAR_COUNTERS``,
+- a write to ``TIM_LOCK_CFG`` with ``PSTRB[2]`` set and ``WINDOW`` below 8. The whole write is dropped,
+  including ``ON`` and ``OFF``.
 
 The ``CTRL`` bits all sit in byte 0, so a ``CTRL`` write with ``PSTRB[0]`` low does nothing. A write to a
 counter clears it whatever the data and strobes. ``C0_DATA`` reads and writes the shadow C0 tap selected
@@ -742,7 +744,7 @@ Different readbacks, for example ``FREQ`` and ``RAMP``, are sampled in their own
      - WINDOW
      - RWS
      - 8
-     - Average over 2^WINDOW bits
+     - Window of 2^WINDOW bits, 8 to 15. A write of 0 to 7 is refused with ``PSLVERR``.
    * - 0x168
      - ``EXCURSION_CFG``
      - 15:0
@@ -1139,7 +1141,8 @@ Verification
 checked every cycle on ``PREADY``, ``PSLVERR``, read data, every configuration output, the enable, clear,
 close, epoch and interrupt lines. The bench reads every reset value from a table built from the
 documented fields and the carrier section's C0 table, writes every field with all byte strobes, checks
-each error case, each collision above, a commit at a boundary, unlocked and disabled, the close sequence,
+each error case (``TIM_LOCK_CFG`` with every ``WINDOW`` value, and with byte 2 written alone and left out),
+each collision above, a commit at a boundary, unlocked and disabled, the close sequence,
 an access waiting through reset, and 120,000 cycles of random traffic with random events and resets in
 mid-traffic. The ``FREQ`` pair is read while F_ext steps every cycle by 0x123 in ``FREQ`` and 0x9E3779 in
 ``FREQ_FRAC``, zero to five idle cycles apart and with other accesses between, and each pair is checked

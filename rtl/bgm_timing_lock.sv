@@ -312,6 +312,8 @@ module bgm_timing_lock
   // the summed abs(r), which stays near 1.55 on noise whatever the window and grows with N on a
   // signal. Both tests are made on twice the line power. Only the phase threshold of the current
   // level is formed, which is safe because a window ends at least four clocks after the one before.
+  // A window of zeros passes the phase test, so the set level is a strict bound and the hold level
+  // an inclusive one. Such a window then never sets lock and counts as weak.
   logic signed [CMP_W-1:0] cross_r;  // 4 Re{U conj(L)}
   logic signed [CMP_W-1:0] power_r;  // |U|^2 + |L|^2
   logic signed [CMP_W-1:0] strong_level_r;
@@ -334,18 +336,16 @@ module bgm_timing_lock
   always_ff @(posedge i_clk) begin
     cross_d_r <= cross_r;
     level_r   <= power_r * $signed({1'b0, threshold});
-    strong_r  <= power_r >= strong_level_r;
-    weak_r    <= power_r < weak_level_r;
+    strong_r  <= power_r > strong_level_r;
+    weak_r    <= power_r <= weak_level_r;
   end
 
   // DECISION
-  // Lock is set by the second window in a row that passes both tests, so a loop still sweeping
-  // through the phase band in pull-in is not taken as settled. Lock falls on a window that fails
-  // the phase test or on the second window in a row below the hold strength. One weak window is
-  // let through because a dropout inside it fails the strength test while the lines keep their
-  // phase. The memory of both is dropped by a hold.
+  // Lock is set by a window that passes both tests. It falls on a window that fails the phase
+  // test or on the second window in a row at or below the hold strength. One weak window is let
+  // through because a dropout inside it fails the strength test while the lines keep their phase.
+  // A hold drops the memory of the last window.
   logic phase_pass;
-  logic set_pass_r;
   logic weak_last_r;
   logic lock_nxt;
 
@@ -357,17 +357,15 @@ module bgm_timing_lock
       if (o_lock) begin
         lock_nxt = phase_pass && !(weak_r && weak_last_r);
       end else begin
-        lock_nxt = phase_pass && strong_r && set_pass_r;
+        lock_nxt = phase_pass && strong_r;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || rot_hold_r) begin
-      set_pass_r  <= 1'b0;
       weak_last_r <= 1'b0;
     end else if (pipe_r[PIPE-1]) begin
-      set_pass_r  <= !o_lock && phase_pass && strong_r;
       weak_last_r <= weak_r;
     end
   end
@@ -385,12 +383,9 @@ module bgm_timing_lock
   a_window_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) done |-> pipe_r[2:0] == '0);
 
-  a_set_after_two_windows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) $rose(
-      o_lock
-  ) |-> $past(
-      set_pass_r
-  ));
+  a_weak_pair_drops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear || rot_hold_r) pipe_r[PIPE-1] &&
+                   weak_r && weak_last_r |=> !o_lock);
 
   a_bits_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) bits_r <= last || $changed(

@@ -60,10 +60,6 @@ SEGMENTS = [
     # hold strength. A detector that holds on the phase test alone keeps it.
     dict(up=3000, low=3000, up_phase=0.2, low_phase=0.2, burst=(0, SEGMENT_LEN, 20000), gaps=10,
          **NOMINAL),
-    # After a clear, the lines pass for 54 samples and then turn the phase test to -150. Whatever
-    # the placement, one window passes, so a detector that sets on one window locks here.
-    dict(up=6000, low=6000, up_phase=0.5, low_phase=0.5, flip=54, dphi=2.2, gaps=10, event="clear", at=0,
-         never=1, **NOMINAL),
 ]
 NOISE_SEED = 11
 
@@ -83,11 +79,8 @@ def samples(seg, start, rng):
     n = np.arange(start, start + SEGMENT_LEN)
     r = np.zeros(SEGMENT_LEN, dtype=complex)
     if "up" in seg:
-        low_phase = np.full(SEGMENT_LEN, seg["low_phase"])
-        if "flip" in seg:
-            low_phase[seg["at"] + seg["flip"]:] += seg.get("dphi", np.pi)
         r += seg["up"] * np.exp(1j * (np.pi * n / 4 + seg["up_phase"]))
-        r += seg["low"] * np.exp(1j * (-np.pi * n / 4 + low_phase))
+        r += seg["low"] * np.exp(1j * (-np.pi * n / 4 + seg["low_phase"]))
     if "noise" in seg:
         r += squared_noise(rng, seg["noise"], SEGMENT_LEN)
     if "burst" in seg:
@@ -120,7 +113,6 @@ def expected_states(re, im, mag, restarts, ends, cfg_of, pure):
     results = []
     for offset in range(4, WINDOW_LEN + 1, 4):
         lock = 0
-        set_pass = 0
         weak_last = 0
         weak_unsure = 0
         states = []
@@ -142,7 +134,6 @@ def expected_states(re, im, mag, restarts, ends, cfg_of, pure):
                 at, first = boundaries[k]
                 if first is None:
                     lock = 0
-                    set_pass = 0
                     weak_last = 0
                     weak_unsure = 0
                 else:
@@ -151,11 +142,11 @@ def expected_states(re, im, mag, restarts, ends, cfg_of, pure):
                     seg = (at - 1) // SEGMENT_LEN
                     inside = first // SEGMENT_LEN == seg and at - first == WINDOW_LEN
                     used = off if lock else on
-                    # Two windows in a row that pass both tests set lock. A window that fails the
-                    # phase test drops it, and so does the second window in a row below the hold
+                    # A window that passes both tests sets lock. A window that fails the phase
+                    # test drops it, and so does the second window in a row at or below the hold
                     # strength.
-                    strong = lock or strength >= STRENGTH_ON
-                    weak = strength < STRENGTH_HOLD
+                    strong = lock or strength > STRENGTH_ON
+                    weak = strength <= STRENGTH_HOLD
                     # The hold strength decides only on the second weak window in a row, so a
                     # window near its level is ambiguous only next to a weak one, and only where
                     # the bench looks: a segment that keeps the lock, or the last two windows
@@ -178,14 +169,11 @@ def expected_states(re, im, mag, restarts, ends, cfg_of, pure):
                     if strong and off <= pure[seg][0] < on and abs(m - used) < EDGE_MARGIN:
                         raise Ambiguous(f"window ending at {at}: m = {m:.1f} too close to a threshold")
                     if lock:
-                        set_pass = 0
                         lock = int(m >= off and not (weak and weak_last))
                         if not lock:
                             falls.add(seg)
                     else:
-                        passed = int(m >= on and strong)
-                        lock = int(passed and set_pass)
-                        set_pass = passed
+                        lock = int(m >= on and strong)
                         if lock:
                             set_in.add(seg)
                     weak_last = int(weak)
@@ -272,18 +260,6 @@ def build(seed):
                              if end - WINDOW_LEN >= k * SEGMENT_LEN)
                 if lowest > STRENGTH_LOW * (1 - STRENGTH_MARGIN):
                     raise Ambiguous(f"segment {k}: strength {lowest:.2f} never below the low level")
-    # For every window placement, a segment with a flip holds one window that passes both tests.
-    for k, seg in enumerate(SEGMENTS):
-        if "flip" in seg:
-            start = k * SEGMENT_LEN + seg["at"]
-            for offset in range(4, WINDOW_LEN + 1, 4):
-                ends = [start + offset] + list(range(start + offset + WINDOW_LEN, (k + 1) * SEGMENT_LEN + 1, WINDOW_LEN))
-                passed = 0
-                for index, end in enumerate(ends):
-                    m, strength = metric(re, im, mag, start if index == 0 else end - WINDOW_LEN, end)
-                    passed += m >= seg["on"] + MARGIN and strength >= STRENGTH_ON * (1 + STRENGTH_MARGIN)
-                if passed == 0:
-                    raise Ambiguous(f"segment {k}: no window passes both tests at offset {offset}")
     # For every window placement, the noise segments must contain windows that pass the phase
     # test on their own, so that only the strength test keeps the lock clear.
     phase_only = []
