@@ -11,7 +11,8 @@ read only the requirements and the specification: the fallback from VERIFY to RE
 hold before the presence decision point, the active-arm timing detector with the lock strength test
 and the narrow loop delays, and the rescaled verify reference with one shared multiplier. Its cases
 are C1 to C7. A row whose fix is built names it and the test that covers it. The other rows give the
-fix proposed, and the README lists them as known issues.
+fix proposed, and the README lists them as known issues. Rows L1 and L2 record later changes to the
+timing lock detector that came from measurements rather than from a review.
 
 .. list-table::
    :header-rows: 1
@@ -143,11 +144,13 @@ fix proposed, and the README lists them as known issues.
    * - C3
      - The strength levels (6 to set, 3 to hold) are fixed while lambda on a signal grows with the lock window. At 8 samples per bit and 5 dB about 1 % of windows fall below the hold level, so a locked loop drops to HOLD hundreds of times a second, and with ``TIM_LOCK_CFG.WINDOW`` of 6 a clean signal never sets lock.
      - medium
-     - Not fixed. The hold no longer uses the strength (see C2), so only setting is affected. Scaling the
-       set level with the window is unsafe, because on noise lambda does not depend on the window (a
-       level of 1.5 at window 6 passes noise in about 43 % of windows). Proposed: restrict
-       ``TIM_LOCK_CFG.WINDOW`` to 8 to 15.
-     - None yet.
+     - ``TIM_LOCK_CFG.WINDOW`` is restricted to 8 to 15. A write that sets it to 0 to 7 is refused with
+       ``PSLVERR`` and changes nothing, ``ON`` and ``OFF`` included. Scaling the set level with the
+       window was not done, because on noise lambda does not depend on the window. The hold needs two
+       weak windows in a row (row L1), which at 8 samples per bit and 5 dB happens in about one window
+       in 10^4 rather than one in 100.
+     - ``make unit-regs`` (every ``WINDOW`` value, byte 2 written alone and left out, random traffic
+       against the model with the rule)
    * - C4
      - A presence rise in REACQUIRE, which the VERIFY fallback now puts on the first acquisition path, moves a valid mark past a fade, so the bits before the fade are never delivered although the ring still holds them.
      - medium
@@ -178,3 +181,21 @@ fix proposed, and the README lists them as known issues.
        (bits 39 to 16 of the write index less those of the point). The ring's clamp keeps every
        rewind target above that, so the drop never removes a hold a replay could use.
      - ``make unit-acq_ctrl`` (a point 2^39 samples old holds no replay, one a ring length old still does)
+   * - L1
+     - Since the fix of C2 timing lock is held on the phase test alone, so on noise a window keeps lock with probability 0.25 and a lock-loss event can come several windows after the signal has gone.
+     - medium
+     - Lock falls on a window that fails the phase test or on the second window in a row with
+       lambda at or below 3. One weak window is let through, which keeps the C2 dropout from
+       dropping lock. On noise lock is still held after four windows with probability 1.2e-4, and the
+       timing section states the bounds per rate.
+     - ``make unit-timing_lock`` (lines under energy off the lines in every window must lose lock, a
+       40-sample burst that weakens one window must not)
+   * - L2
+     - Seed 8 of ``make top-acq`` sets timing lock in PULLIN before the timing loop has settled.
+     - medium
+     - Not fixed. Setting lock on the second passing window in a row was built and run, and
+       ``make top-acq`` fell to 13 of 16: in PULLIN at 5 dB the windows pass and fail in turn for a
+       whole millisecond in seed 10, and the strobe error at a window end still reached 0.14 bit after
+       two passing windows in seed 8. The rule was taken out again. ``probe_tim_index`` and
+       ``probe_tim_frac`` give the strobe instant for a check against the model.
+     - None yet.

@@ -477,7 +477,14 @@ Measured at the top level with the defaults, 256·C/L read every 64 bits:
      - −23 to +21
 
 On 32 and off 16 therefore hold lock at 5 dB and keep noise out. Carrier lock is the detector that
-rejects noise. The timing metric on noise is spread over nearly its whole range (we saw −250 to +241),
+rejects noise. After the phase error starts to turn faster than the average follows, C falls by
+1/64 per bit, so a clean contrast of 71/256 reaches the off level after 64·ln(71/16) = 95 bits. The
+timing section (Lock-loss timing) states the bounds from a loss to the lock-loss event that follow
+from this and from the timing lock detector. On noise the readings reach +21 against the off level,
+so the fall after a loss of signal is not bounded by this detector alone. A run of exact zeros at
+``o_c0`` lets both averages decay only until they are below 2^window, where the shifted decrement
+rounds to zero, so the lock level can stay. Real input always carries noise, and this was not
+changed. The timing metric on noise is spread over nearly its whole range (we saw −250 to +241),
 since the two spectral lines are then independent, and a longer window does not narrow it.
 
 Phase excursion

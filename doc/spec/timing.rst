@@ -370,20 +370,31 @@ The detector therefore also sums A = Σ abs(r[n]) over the window (abs(r) = abs(
    λ = N·((abs(U)² + abs(L)²)/2) / A²
 
 with N = 4·2^window samples. On noise λ does not depend on the window. The share of the lines in a
-signal's squared power is fixed, so on a signal λ grows in proportion to N. Lock is set when m ≥ on
-and λ ≥ 6, and it is held while m ≥ off. The set level is the parameter ``STRENGTH_ON``. The sums
-are shifted down by window + 2 bits before the products, and the strength test is made as
-(abs(U)² + abs(L)²) ≥ 2·STRENGTH_ON·A²/N on the reduced sums. The RTL squares S = U + L and D = U − L of the reduced sums, since
-abs(S)² + abs(D)² = 2·(abs(U)² + abs(L)²) and abs(S)² − abs(D)² = 4·Re{U·conj(L)} hold exactly,
-and it forms only the levels of the test that the current lock state makes.
+signal's squared power is fixed, so on a signal λ grows in proportion to N. The decision at the end of
+each window is:
 
-The strength test is left out of the hold because a dropout fails it while the lines keep their
+- Unlocked, lock is set when m ≥ on and λ > 6.
+- Locked, lock is dropped when m < off, or when λ ≤ 3 in this window and in the window before it.
+
+The levels are the parameters ``STRENGTH_ON`` (6) and ``STRENGTH_HOLD`` (3). The sums are shifted down
+by window + 2 bits before the products, and the strength tests are made as
+(abs(U)² + abs(L)²) > 2·STRENGTH_ON·A²/N and (abs(U)² + abs(L)²) ≤ 2·STRENGTH_HOLD·A²/N on the reduced
+sums. The RTL squares S = U + L and D = U − L of the reduced sums, since
+abs(S)² + abs(D)² = 2·(abs(U)² + abs(L)²) and abs(S)² − abs(D)² = 4·Re{U·conj(L)} hold exactly,
+and it forms only the phase level of the test that the current lock state makes. A window of zeros
+passes the phase test, which is why the set level is strict and the hold level is not: such a window
+never sets lock and counts as weak.
+
+One weak window is let through because a dropout fails the strength test while the lines keep their
 phase. The noise of the dropout adds to A, while U and L keep the lines of the rest of the window.
-With a hold level of 3 on λ, a 100 µs dropout at 1 Mbps dropped timing lock, the next window that
-could set it ended after ``TO_HOLD``, and HOLD went to REACQUIRE. The cost is a slower drop on
-noise. After the signal ends, a window on noise holds lock with probability 0.25 (0.026 with the
-hold level on λ), so lock stays on for a third of a window on average. The lock of the controller
-also needs carrier lock.
+With a drop on the first window at or below 3, a 100 µs dropout at 1 Mbps dropped timing lock, the
+next window that could set it ended after ``TO_HOLD``, and HOLD went to REACQUIRE. Two weak windows in
+a row need a dropout that takes a large share of the signal out of both. A 100 µs dropout at 1 Mbps
+is 39 % of one window. The window that holds most of it can fall to λ ≤ 3, as above, while the other
+holds at most half of it and keeps at least 80 % of its signal, which puts λ near 9.5·0.8² = 6 at
+5 dB. No top-level case at 1 Mbps has been run for it. On noise alone a window keeps lock with probability 0.25 after
+a strong window and 0.026 after a weak one. The memory of the last window is dropped by
+a reset, a clear and a hold. The lock of the controller also needs carrier lock.
 
 A clean signal at the correct timing gives m = 250 and, at window 8, λ = 14.7. A strobe a quarter bit
 off gives m = 0 and half a bit off gives m = −250. We suggest window 8, on 192 and off 128.
@@ -443,6 +454,70 @@ clocks after the last strobe of a window enters ``i_c0``.
 While ``i_replay_hold`` is high (``i_hold`` of ``bgm_timing_lock``) the sums are set to zero and no
 window ends, so ``o_lock`` keeps its level. The first window after the hold starts with the first
 sample that enters ``i_c0`` after it.
+
+Lock-loss timing
+""""""""""""""""
+
+We bound the time from a loss to three events, at the default and documented configuration
+(``TIM_LOCK_CFG`` window 8, on 192, off 128, ``CAR_LOCK_CFG`` window 6, on 32, off 16, ``TO_HOLD``
+300 µs, detector defaults). Times count from the first input sample of the loss at ``i_smp``, and a
+timing window is 256 bits. The events are observed as follows:
+
+- Lock-loss event: ``CNT_LOCK_LOSS`` counts and ``IRQ_STATUS.LOCK_LOSS`` is set, in the same clock as
+  ``STATUS.STATE`` goes from TRACK (5) to HOLD (6).
+- HOLD entry: the same clock. The controller leaves TRACK one clock after the first of carrier lock
+  and ``probe_tim_lock`` falls, except while the reader replays after a rewind, when it waits for
+  the live point.
+- First flagged bit: the first delivered bit after the loss whose flags hold ``lowq`` or
+  ``notrack`` (the LOWQ or NOTRACK bit of its frame status, and in raw mode of its beat).
+
+The lock-loss event and the HOLD entry are bounded by the timing detector alone, because its
+statistics on noise do not depend on the level. The window that holds the start of the loss may keep
+lock. Each later window holds noise alone, and lock is still held after n such windows with
+probability 0.25, 1.2e-2, 1.8e-3, 1.2e-4, 1.3e-5 and 1.0e-6 for n = 1 to 6 (``make unit-timing_lock``
+prints them). The bound takes that window, four windows of noise and one more window for the path
+from ``i_smp`` to the detector and its ten clocks of decision, six windows in all. A loss exceeds it
+with probability 1.2e-4. Carrier lock, a 64-bit average, usually falls sooner.
+
+.. list-table:: Bounds from a loss of signal (a dropout longer than the bound)
+   :header-rows: 1
+
+   * - rate
+     - timing window
+     - lock-loss event and HOLD entry, at most
+     - first flagged bit
+   * - 1 Mbps
+     - 256 µs
+     - 1,536 µs
+     - at or before the first bit of the loss
+   * - 10 Mbps
+     - 25.6 µs
+     - 153.6 µs
+     - at or before the first bit of the loss
+   * - 90 Mbps
+     - 2.84 µs
+     - 17.1 µs
+     - at or before the first bit of the loss
+
+The first flagged bit comes from the detector's ``lowq``. A dropout is judged low quality within
+about 10 bits and the flag reaches 16 bits back, so the flag starts before the first wrong bit. It
+stays while the detector holds its long-term mean, for up to 2^8 bits, and ``notrack`` takes over from
+the lock-loss event. Where carrier lock holds on noise for longer than that, bits between the two can
+go out with neither flag. The six-window bound does not exclude this. It needs carrier lock held on
+noise for over 256 bits, which the noise readings of the carrier section (−23 to +21 against an off
+level of 16) make rare but possible.
+
+A broken carrier (a frequency step the carrier loop cannot follow) leaves the lines of the squared
+signal in place while the step is well below 1/512 of the bit rate, so timing lock can stay. The
+carrier detector then decides. Once the phase error turns faster than its 64-bit average follows, the
+contrast falls from at most 71/256 of the level by 1/64 per bit and crosses the off level of 16/256
+after 64·ln(71/16) = 95 bits. We bound the lock-loss event and the HOLD entry at 128 bits from the
+first bit at which the carrier phase error passes 45° (128 µs at 1 Mbps, 12.8 µs at 10 Mbps and
+1.42 µs at 90 Mbps), assuming the error keeps turning. The first flagged bit is the first bit read
+after that event (``notrack``) unless ``excursion`` or ``parity`` comes sooner. The bits in between
+can be wrong and unflagged, since the detector's amplitude test does not see a turning phase. Framed
+output still marks their frame, because its status reaches ``FLAG_LAG`` = 256 bits beyond it. These
+bounds are derived and were not measured.
 
 Rewind
 ^^^^^^
@@ -593,16 +668,20 @@ the active-arm detector has no pattern noise at its zero on a clean signal. Rese
 applied while the ring presents samples, between the interpolation cases.
 
 ``make unit-timing_lock`` runs ``dv/unit/timing_lock``. Its segments hold pure lines of set amplitude
-and phase, with gaps, a reset and a clear, a burst of energy off the lines, and four segments of
-squared noise through the C0 taps.
+and phase, with gaps, a reset and a clear, a short burst of energy off the lines, four segments of
+squared noise through the C0 taps, and lines under energy off the lines in every window.
 ``gen.py`` finds the lock state at every segment end with the model of this section for every window
 placement, and redraws the noise (in a fixed order of seeds) until no window lies within 12 of an m
-threshold or 10 % of a strength level. In every placement at least one noise window passes the phase
-test alone, so the bench, which fails on any rise of the lock inside a noise segment, fails on a
-detector without the strength test. In every placement the burst takes λ of a window below 2.7
-while m stays above off, and the bench fails on any fall of the lock in that segment, so it fails on
-a detector that holds on the strength. It passes with the end states of all 20 segments as expected,
-no set on noise and no fall in the burst.
+threshold or 10 % of a strength level where that level decides. In every placement at least one
+noise window passes the phase test alone, so the bench, which fails on any rise of the lock inside a
+noise segment, fails on a detector without the strength test. In every placement the 40-sample burst
+takes λ of one window below 2.7 and never takes two windows in a row to 3 or below (with a 10 %
+margin), while m stays above off. The bench fails on any fall of the lock in that segment, so it fails on a detector that drops
+on one weak window. In the last segment every window has λ near 1.4 with m above off, and the lock
+must have fallen by its end, so the bench fails on a detector that holds on the phase test alone.
+It passes with the end states of all 21 segments as expected, no set on noise and no fall in the
+burst. A copy of the RTL that drops on one weak window and one that holds on the phase test alone
+both made the bench fail.
 
 Receiver results
 """"""""""""""""

@@ -331,7 +331,7 @@ def main():
         m, strength = signal_windows(rng, 5.0, sps_in)
         print(f"signal at 5 dB, {sps_in:g} samples per bit in: strength mean {strength.mean():.1f}, "
               f"below {STRENGTH_ON:g} {np.mean(strength < STRENGTH_ON):.3f}, below 4 {np.mean(strength < 4):.3f}, "
-              f"below {STRENGTH_LOW:g} {np.mean(strength < STRENGTH_LOW):.3f}, m below 192 {np.mean(m < 192):.3f}, "
+              f"at or below {STRENGTH_HOLD:g} {np.mean(strength <= STRENGTH_HOLD):.3f}, m below 192 {np.mean(m < 192):.3f}, "
               f"m below 128 {np.mean(m < 128):.3f}")
 
 
