@@ -29,6 +29,8 @@ module bgm_framesync
   localparam int FILL_W = 7;  // saturates at 64 bits
   localparam int LAG_W = $clog2(FLAG_LAG + 1);
   localparam int NIBBLE_W = $clog2(BITS_PER_BEAT);
+  localparam int AGE_W = 7;  // saturates at 64 bits, the longest marker
+  localparam int FAULT_FLAGS = USER_NOTRACK - USER_OVR + 1;
 
   typedef enum logic [1:0] {
     SYNC_SEARCH   = 2'd0,
@@ -171,19 +173,25 @@ module bgm_framesync
     pend_raw_keep = i_fcfg.raw_mode && cfg_r.raw_mode;
   end
 
+  // FLAG AGES
+  // Delivered bits since each fault flag was last seen
+  logic [FAULT_FLAGS-1:0][AGE_W-1:0] flag_age_r;
+  logic [FAULT_FLAGS-1:0][AGE_W-1:0] flag_age_nxt;
+
   // BIT PROCESSING
-  logic               locked;
-  logic               take;
-  logic               stop;
-  logic               early_switch;
-  logic               late_switch;
-  logic               payload;
-  logic               check;
-  logic               invert;
-  logic [ SOFT_W-1:0] soft_in;
-  logic [ SOFT_W-1:0] soft_out;
-  logic [AXIS_UW-1:0] bit_user;
-  logic               hold_started;
+  logic                              locked;
+  logic                              take;
+  logic                              stop;
+  logic                              early_switch;
+  logic                              late_switch;
+  logic                              payload;
+  logic                              check;
+  logic                              invert;
+  logic [     SOFT_W-1:0]            soft_in;
+  logic [     SOFT_W-1:0]            soft_out;
+  logic [    AXIS_UW-1:0]            bit_user;
+  logic [    AXIS_UW-1:0]            marker_user;  // flags on the marker that ends with this bit
+  logic                              hold_started;
 
   always_comb begin
     cfg_nxt          = cfg_r;
@@ -294,6 +302,15 @@ module bgm_framesync
       end
     end
 
+    // MARKER FLAGS
+    marker_user = bit_user;
+    for (int f = 0; f < FAULT_FLAGS; f++) begin
+      flag_age_nxt[f] = flag_age_r[f];
+      if (flag_age_r[f] < AGE_W'(cfg_r.marker_len) - AGE_W'(1)) begin
+        marker_user[USER_OVR+f] = 1'b1;
+      end
+    end
+
     // DELIVERED BIT
     late_switch = 1'b0;
     if (take && corr_bit.flags.dlv) begin
@@ -339,6 +356,7 @@ module bgm_framesync
           pos_nxt      = '0;
           hits_nxt     = '0;
           misses_nxt   = '0;
+          user_nxt     = marker_user;
           if (cfg_nxt.check_count == '0) begin
             state_nxt      = SYNC_LOCK;
             lock_event_nxt = 1'b1;
@@ -386,9 +404,11 @@ module bgm_framesync
           end
         end
 
+        // The marker bounds two frames, so its flags also start the status of the next one.
         if (check) begin
           pos_nxt      = '0;
           boundary_nxt = locked;
+          user_nxt     = marker_user;
           if (hold_r && !checked_r) begin
             checked_nxt = 1'b1;
           end
@@ -429,6 +449,15 @@ module bgm_framesync
       end
 
       fill_nxt = (fill_nxt == FILL_W'(64)) ? fill_nxt : fill_nxt + FILL_W'(!corr_bit.flags.gap);
+
+      // FLAG AGES
+      for (int f = 0; f < FAULT_FLAGS; f++) begin
+        if (bit_user[USER_OVR+f]) begin
+          flag_age_nxt[f] = '0;
+        end else if (flag_age_r[f] != AGE_W'(64)) begin
+          flag_age_nxt[f] = flag_age_r[f] + AGE_W'(1);
+        end
+      end
 
       // EPOCH WHILE LOCKED
       // A pending switch also happens when lock is lost before the next boundary.
@@ -539,6 +568,16 @@ module bgm_framesync
 
   always_ff @(posedge i_clk) begin
     hold_user_r <= hold_user_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int f = 0; f < FAULT_FLAGS; f++) begin
+      if (!i_rst_n || i_clear) begin
+        flag_age_r[f] <= AGE_W'(64);
+      end else begin
+        flag_age_r[f] <= flag_age_nxt[f];
+      end
+    end
   end
 
   // BEAT QUEUE

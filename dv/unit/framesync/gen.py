@@ -62,6 +62,7 @@ class Model:
         self.hits = 0
         self.misses = 0
         self.hist = []
+        self.fhist = []
         self.epoch_pend = False
         self.open = False
         self.nibbles = []
@@ -95,6 +96,13 @@ class Model:
     def break_stream(self):
         self.state = 'SEARCH'
         self.hist = []
+        self.fhist = []
+
+    def marker_user(self):
+        user = 0
+        for flags in self.fhist[-self.cfg.length:]:
+            user |= flags
+        return user
 
     def uncheck_missed(self):
         if self.held is not None and not self.held['checked']:
@@ -197,6 +205,8 @@ class Model:
         else:
             self.hist.append(1 if soft < 0 else 0)
             self.hist = self.hist[-64:]
+            self.fhist.append(user)
+            self.fhist = self.fhist[-64:]
             if self.state == 'SEARCH':
                 form = self.best_form()
                 if form is not None:
@@ -204,6 +214,7 @@ class Model:
                     self.pos = 0
                     self.hits = 0
                     self.misses = 0
+                    self.user = self.marker_user()
                     if cfg.check == 0:
                         self.state = 'LOCK'
                         self.events['lock'] += 1
@@ -254,6 +265,7 @@ class Model:
         first_check = held is not None and not held['checked']
         if first_check:
             held['checked'] = True
+        self.user = self.marker_user()
         form = self.best_form()
         if form is not None:
             if form != self.rot:
@@ -318,15 +330,18 @@ class Stream:
         for _ in range(count):
             self.send(int(self.rng.integers(0, 2)), flags)
 
-    def frame(self, cfg, marker_errors=(), flags_at=None, rot_at=None, no_dlv=(), lost=()):
+    def frame(self, cfg, marker_errors=(), flags_at=None, rot_at=None, no_dlv=(), lost=(),
+              marker_flags=None):
         """Marker then random payload.
 
-        flags_at and rot_at map a payload bit to extra flags or a new rotation. Payload bits in
-        no_dlv are sent without dlv, and bits in lost are never sent.
+        flags_at and rot_at map a payload bit to extra flags or a new rotation, and marker_flags
+        maps a marker bit to extra flags. Payload bits in no_dlv are sent without dlv, and bits in
+        lost are never sent.
         """
         for i in range(cfg.length):
             hard = (cfg.marker >> (cfg.length - 1 - i)) & 1
-            self.send(hard ^ (1 if i in marker_errors else 0), marker=True)
+            flags = DLV | (marker_flags.get(i, 0) if marker_flags else 0)
+            self.send(hard ^ (1 if i in marker_errors else 0), flags, marker=True)
         for j in range(cfg.frame - cfg.length):
             if rot_at and j in rot_at:
                 self.rotation = rot_at[j]
@@ -380,6 +395,16 @@ def build(rng):
     s.frame(cfg1, rot_at={100: 3, 300: 2}, flags_at={100: PARITY, 300: PARITY})
     s.frame(cfg1)
 
+    # Flags on marker bits reach the frame the marker ends and the frame it starts. A flag on the
+    # last payload bit before a marker stays with the frame before it.
+    s.frame(cfg1, marker_flags={0: LOWQ})
+    s.frame(cfg1, marker_flags={31: NOTRACK})
+    s.frame(cfg1, marker_flags={5: PARITY, 6: OVR}, marker_errors=(9,))
+    s.frame(cfg1, flags_at={cfg1.frame - cfg1.length - 1: EXCURSION})
+    s.frame(cfg1)
+    s.frame(cfg1, marker_flags={0: LOWQ}, marker_errors=range(0, 32, 3))
+    s.frame(cfg1)
+
     # Three missed markers end the lock
     s.frame(cfg1, marker_errors=range(0, 32, 3))
     s.frame(cfg1, marker_errors=range(1, 32, 3))
@@ -416,9 +441,13 @@ def build(rng):
     s.control('P', cfg2.packed())
     s.frame(cfg1c, flags_at={60: EPOCH})
     s.frame(cfg1c)
-    s.noise(77)
+    s.noise(76)
+    s.noise(1, DLV | LOWQ)
     for errors in ((), (), (0, 1, 2, 63), (5, 6, 7, 8, 9), ()):
         s.frame(cfg2, marker_errors=errors)
+    s.frame(cfg2, marker_flags={0: EXCURSION})
+    s.frame(cfg2, marker_flags={63: OVR})
+    s.frame(cfg2)
 
     # Close request in the middle of a frame
     s.frame(cfg2)
@@ -450,7 +479,8 @@ def build(rng):
     s.noise(1, DLV | EPOCH)
     s.rotation = 3
     for k in range(8):
-        s.frame(cfg4, flags_at={255: LOWQ} if k == 3 else None)
+        marker_flags = {0: NOTRACK} if k == 0 else {15: OVR} if k == 5 else None
+        s.frame(cfg4, flags_at={255: LOWQ} if k == 3 else None, marker_flags=marker_flags)
     s.control('C')
 
     # Load at once, reset and clear in mid traffic
