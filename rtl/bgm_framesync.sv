@@ -25,6 +25,8 @@ module bgm_framesync
 );
 
   localparam int QUEUE_DEPTH = 32;
+  localparam int RAW_WAIT_BEATS = FLAG_LAG / BITS_PER_BEAT;
+  localparam int RAW_W = $clog2(RAW_WAIT_BEATS + 1);
   localparam int POS_W = 16;
   localparam int FILL_W = 7;  // saturates at 64 bits
   localparam int LAG_W = $clog2(FLAG_LAG + 1);
@@ -88,6 +90,7 @@ module bgm_framesync
   logic        [   LAG_W-1:0] lag_r;
   logic        [ AXIS_UW-1:0] hold_user_r;
   logic                       closed_r;
+  logic        [   RAW_W-1:0] raw_waiting_r;  // raw beats queued for their late flags
 
   sync_state_e                state_nxt;
   logic        [         1:0] rotation_nxt;
@@ -105,6 +108,7 @@ module bgm_framesync
   logic        [   LAG_W-1:0] lag_nxt;
   logic        [ AXIS_UW-1:0] hold_user_nxt;
   logic                       closed_nxt;
+  logic        [   RAW_W-1:0] raw_waiting_nxt;
 
   // EVENTS
   logic                       boundary_nxt;
@@ -120,6 +124,10 @@ module bgm_framesync
   logic                       release_hold;
   logic        [ AXIS_UW-1:0] release_user;
   logic                       queue_empty;
+  logic                       push_raw;
+  logic                       raw_release;
+  logic                       raw_flush;
+  logic        [ AXIS_UW-1:0] raw_flags;
 
   // HELPERS
   // Only the fault flags reach the frame status, so the other flag bits go unused here.
@@ -213,6 +221,7 @@ module bgm_framesync
     checked_nxt      = checked_r;
     lag_nxt          = lag_r;
     hold_user_nxt    = hold_user_r;
+    raw_waiting_nxt  = raw_waiting_r;
 
     boundary_nxt     = 1'b0;
     fcfg_done_nxt    = 1'b0;
@@ -225,6 +234,10 @@ module bgm_framesync
     push_hold        = 1'b0;
     release_hold     = 1'b0;
     release_user     = '0;
+    push_raw         = 1'b0;
+    raw_release      = 1'b0;
+    raw_flush        = 1'b0;
+    raw_flags        = '0;
     hold_started     = 1'b0;
 
     locked           = (state_r == SYNC_LOCK) || (state_r == SYNC_FLYWHEEL);
@@ -254,6 +267,8 @@ module bgm_framesync
         release_user = hold_user_r | one_hot(USER_ABORT);
         hold_nxt     = 1'b0;
       end
+      raw_flush       = raw_waiting_r != '0;
+      raw_waiting_nxt = '0;
       if (locked && !i_close_req) begin
         loss_event_nxt = 1'b1;
       end
@@ -294,11 +309,14 @@ module bgm_framesync
           release_user = hold_user_nxt | one_hot(USER_ABORT);
           hold_nxt     = 1'b0;
         end
-        state_nxt  = SYNC_SEARCH;
-        fill_nxt   = '0;
-        nibble_nxt = '0;
-        pack_nxt   = '0;
-        user_nxt   = '0;
+        state_nxt       = SYNC_SEARCH;
+        fill_nxt        = '0;
+        nibble_nxt      = '0;
+        pack_nxt        = '0;
+        user_nxt        = '0;
+
+        raw_flush       = raw_waiting_r != '0;
+        raw_waiting_nxt = '0;
       end
     end
 
@@ -316,16 +334,25 @@ module bgm_framesync
     if (take && corr_bit.flags.dlv) begin
       if (cfg_nxt.raw_mode) begin
         // RAW MODE
+        // A full beat waits in the queue for the flags of the next FLAG_LAG bits. The bit that
+        // ends a beat is the last of the window of the beat RAW_WAIT_BEATS before it.
         pack_nxt[SOFT_W*nibble_nxt+:SOFT_W] = soft_in;
         user_nxt = user_nxt | bit_user;
         open_nxt = 1'b1;
+        raw_flags = bit_user;
         if (nibble_nxt == NIBBLE_W'(BITS_PER_BEAT - 1)) begin
           push           = 1'b1;
+          push_raw       = 1'b1;
           push_beat.data = pack_nxt;
           push_beat.last = 1'b0;
           push_beat.user = user_nxt | one_hot(USER_RAW);
           pack_nxt       = '0;
           user_nxt       = '0;
+          if (raw_waiting_nxt == RAW_W'(RAW_WAIT_BEATS)) begin
+            raw_release = 1'b1;
+          end else begin
+            raw_waiting_nxt = raw_waiting_nxt + RAW_W'(1);
+          end
         end
         nibble_nxt = nibble_nxt + NIBBLE_W'(1);
       end else if (corr_bit.flags.gap) begin
@@ -515,43 +542,45 @@ module bgm_framesync
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      state_r      <= SYNC_SEARCH;
-      rotation_r   <= '0;
-      pos_r        <= '0;
-      hits_r       <= '0;
-      misses_r     <= '0;
-      fill_r       <= '0;
-      epoch_pend_r <= 1'b0;
-      open_r       <= 1'b0;
-      nibble_r     <= '0;
-      hold_r       <= 1'b0;
-      checked_r    <= 1'b0;
-      lag_r        <= '0;
-      closed_r     <= 1'b0;
-      o_boundary   <= 1'b0;
-      o_fcfg_done  <= 1'b0;
-      o_slip       <= 1'b0;
-      o_lock_event <= 1'b0;
-      o_loss_event <= 1'b0;
+      state_r       <= SYNC_SEARCH;
+      rotation_r    <= '0;
+      pos_r         <= '0;
+      hits_r        <= '0;
+      misses_r      <= '0;
+      fill_r        <= '0;
+      epoch_pend_r  <= 1'b0;
+      open_r        <= 1'b0;
+      nibble_r      <= '0;
+      hold_r        <= 1'b0;
+      checked_r     <= 1'b0;
+      lag_r         <= '0;
+      closed_r      <= 1'b0;
+      raw_waiting_r <= '0;
+      o_boundary    <= 1'b0;
+      o_fcfg_done   <= 1'b0;
+      o_slip        <= 1'b0;
+      o_lock_event  <= 1'b0;
+      o_loss_event  <= 1'b0;
     end else begin
-      state_r      <= state_nxt;
-      rotation_r   <= rotation_nxt;
-      pos_r        <= pos_nxt;
-      hits_r       <= hits_nxt;
-      misses_r     <= misses_nxt;
-      fill_r       <= fill_nxt;
-      epoch_pend_r <= epoch_pend_nxt;
-      open_r       <= open_nxt;
-      nibble_r     <= nibble_nxt;
-      hold_r       <= hold_nxt;
-      checked_r    <= checked_nxt;
-      lag_r        <= lag_nxt;
-      closed_r     <= closed_nxt;
-      o_boundary   <= boundary_nxt;
-      o_fcfg_done  <= fcfg_done_nxt;
-      o_slip       <= slip_nxt;
-      o_lock_event <= lock_event_nxt;
-      o_loss_event <= loss_event_nxt;
+      state_r       <= state_nxt;
+      rotation_r    <= rotation_nxt;
+      pos_r         <= pos_nxt;
+      hits_r        <= hits_nxt;
+      misses_r      <= misses_nxt;
+      fill_r        <= fill_nxt;
+      epoch_pend_r  <= epoch_pend_nxt;
+      open_r        <= open_nxt;
+      nibble_r      <= nibble_nxt;
+      hold_r        <= hold_nxt;
+      checked_r     <= checked_nxt;
+      lag_r         <= lag_nxt;
+      closed_r      <= closed_nxt;
+      raw_waiting_r <= raw_waiting_nxt;
+      o_boundary    <= boundary_nxt;
+      o_fcfg_done   <= fcfg_done_nxt;
+      o_slip        <= slip_nxt;
+      o_lock_event  <= lock_event_nxt;
+      o_loss_event  <= loss_event_nxt;
     end
   end
 
@@ -592,6 +621,10 @@ module bgm_framesync
       .i_push_hold    (push_hold),
       .i_release      (release_hold),
       .i_release_user (release_user),
+      .i_push_raw     (push_raw),
+      .i_raw_release  (raw_release),
+      .i_raw_flush    (raw_flush),
+      .i_raw_flags    (raw_flags),
       .o_empty        (queue_empty),
       .o_beat_valid   (o_beat_valid),
       .o_beat         (o_beat),
@@ -612,6 +645,12 @@ module bgm_framesync
   a_lag_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     hold_r |-> lag_r < LAG_W'(FLAG_LAG));
+  a_raw_waiting_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    raw_waiting_r <= RAW_W'(RAW_WAIT_BEATS));
+  a_raw_waiting_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    (raw_waiting_r != '0) |-> cfg_r.raw_mode);
   a_locked_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) o_lock_event |-> o_locked);
   a_closed_quiet :
@@ -622,5 +661,9 @@ module bgm_framesync
     (state_r == SYNC_SEARCH && state_nxt != SYNC_SEARCH)
     |-> (cfg_r.frame_len - POS_W'(cfg_r.marker_len)) >= POS_W'(MIN_PAYLOAD_BITS));
 `endif
+
+  if (RAW_WAIT_BEATS > QUEUE_DEPTH) begin : g_raw_wait_fits
+    $error("raw beats waiting for FLAG_LAG do not fit the queue");
+  end
 
 endmodule

@@ -6,6 +6,7 @@ import numpy as np
 
 FLAG_LAG = 256
 BITS_PER_BEAT = 8
+RAW_WAIT_BEATS = FLAG_LAG // BITS_PER_BEAT
 
 # Flag bits of bgm_flags_t, LSB first
 OVR, GAP, EPOCH, DLV, NOTRACK, SETTLE, REWIND, STROBE, ARM, LOWQ, PARITY, EXCURSION = (
@@ -68,6 +69,7 @@ class Model:
         self.nibbles = []
         self.user = 0
         self.held = None
+        self.waiting = []  # raw beats still taking the flags of later bits
 
     # Output helpers
     def push(self, nibbles, last, user):
@@ -115,6 +117,7 @@ class Model:
         self.epoch_pend = False
         keep_raw = self.cfg.raw and self.pend.raw
         if not keep_raw:
+            self.waiting = []
             self.close_open()
             self.uncheck_missed()
             if self.pend.raw and self.held is not None:
@@ -127,6 +130,7 @@ class Model:
 
     # Stream stop (close request or a bit that may not be delivered)
     def stop(self, loss):
+        self.waiting = []
         self.close_open()
         if self.held is not None:
             self.release(U_ABORT)
@@ -140,8 +144,10 @@ class Model:
             self.switch_now()
 
     def drop_blocked(self):
-        if self.held is not None:
-            del self.out[self.held['index']:]
+        blocked = [self.held['index']] if self.held is not None else []
+        blocked += self.waiting[:1]
+        if blocked:
+            del self.out[min(blocked):]
 
     def clear(self):
         self.drop_blocked()
@@ -184,11 +190,15 @@ class Model:
         check = False
         cfg = self.cfg
         if cfg.raw:
+            for index in self.waiting:
+                self.out[index][2] |= user
             self.nibbles.append(soft)
             self.user |= user
             self.open = True
             if len(self.nibbles) == BITS_PER_BEAT:
-                self.push(self.nibbles, 0, self.user | U_RAW)
+                if len(self.waiting) == RAW_WAIT_BEATS:
+                    self.waiting.pop(0)
+                self.waiting.append(self.push(self.nibbles, 0, self.user | U_RAW))
                 self.nibbles = []
                 self.user = 0
         elif flags & GAP:
@@ -472,6 +482,19 @@ def build(rng):
     s.noise(300)
     s.noise(6, 0)
     s.noise(91)
+
+    # Raw beats take the flags of the 256 bits after them. The flag on bit 96 + 256 reaches the beat
+    # that ends with bit 96 and not the one before it. A close delivers the waiting beats first.
+    s.noise(5)
+    s.noise(255)
+    s.noise(1, DLV | PARITY)
+    s.noise(40)
+    s.noise(1, DLV | EXCURSION)
+    s.noise(100)
+    s.noise(3, DLV | NOTRACK)
+    s.noise(20)
+    s.control('C')
+    s.noise(200)
 
     # Epoch in raw mode to a 16-bit marker with the shortest payload
     s.control('P', cfg4.packed())
