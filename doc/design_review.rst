@@ -178,3 +178,34 @@ fix proposed, and the README lists them as known issues.
        (bits 39 to 16 of the write index less those of the point). The ring's clamp keeps every
        rewind target above that, so the drop never removes a hold a replay could use.
      - ``make unit-acq_ctrl`` (a point 2^39 samples old holds no replay, one a ring length old still does)
+
+Two later cases came from top-level runs, one from the 1 Mbps seeds of the recovery target and one from
+a raw-mode random draw. Their rows are FS1 and FS2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FS1
+     - At 1 Mbps the marker of frame 7 starts 1.9 us before the end of a 100 us dropout. LOWQ ends on
+       bit 18 of that 32-bit marker and NOTRACK covers bits 2 to 14, so frame 6 was flagged and frame 7
+       went out good. Its bits happened to be correct.
+     - high
+     - Flags raised on a marker's bits now reach both frames that the marker bounds. The frame
+       synchronizer counts the bits since each fault flag was last seen, and a marker found in SEARCH
+       or checked in the frame timing starts the next frame's status with the flags on its bits.
+     - ``make unit-framesync`` (flags on the first and last bits of 16, 32 and 64-bit markers, in LOCK, on a missed marker and in SEARCH, and on the bit before a marker), seed 15 at 1 Mbps of ``make top-recovery`` run alone
+   * - FS2
+     - In raw mode a beat carried only its own bits' flags, so a flag raised up to ``FLAG_LAG`` bits late
+       could not reach it. A random draw delivered 3 wrong bits after a -90 degree jump with no flag.
+     - high
+     - Raw beats wait in the frame synchronizer's queue until the 256 bits after them have arrived, and
+       each takes the flags of those bits. The oldest leaves as the newest enters, so a beat still
+       leaves for every 8 bits. A stream stop or a switch to framed mode sends the waiting beats first
+       with the flags seen so far, then the close beat.
+     - ``make unit-framesync`` (late flags on bits 256 and 257 after a raw beat, a close, a ``dlv`` drop and a switch with beats waiting), ``make top-random-14`` and ``make top-random-16``

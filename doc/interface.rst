@@ -240,12 +240,17 @@ abort is shorter, and its last beat is padded with soft value 0.
 A frame is *flagged* when any of bits 8:0 is set, and *good* otherwise. A good frame holds exactly the
 transmitted payload. The status of a frame includes every flag raised on its bits and on the
 ``FLAG_LAG`` = 256 bits that follow it, because some detectors decide late. A frame's last beat is
-therefore held back until 256 bits after its end have been demodulated.
+therefore held back until 256 bits after its end have been demodulated. The bits of a frame here
+include its leading marker, so a flag raised on a marker bit marks both the frame that the marker ends
+and the frame that it starts.
 
 In raw mode (``OUT_CFG.RAW_MODE`` = 1) every delivered bit goes out, eight per beat, with no marker
 processing and no phase-ambiguity correction. ``o_tlast`` is set only on the beat that ends the stream at
 a soft reset, disable or loss of delivery, and that beat has ABORT set. ``o_tuser`` on every raw beat is
-the OR of its bits' flags with RAW set.
+the OR of the flags raised on its bits and on the 256 bits that follow it, with RAW set. Each raw beat is
+therefore held back until 256 bits after it have been demodulated, and beats still leave at one per 8
+bits. When the stream ends, the beats still held go out first with the flags known so far, followed by
+the beat with TLAST.
 
 Bits are delivered only while the controller is in TRACK or HOLD. When delivery stops with a frame open,
 the frame is ended at once with ABORT, in stream order, before any later frame starts.

@@ -8,7 +8,7 @@ the beats to the output. A frame's last beat waits until its trailing marker has
 late flags that may still arrive for its bits have been seen, and then carries the frame status.
 
 The unit is ``bgm_framesync``. It contains the marker correlator (``bgm_framesync_corr``) and the beat
-queue that holds a frame's last beat back (``bgm_framesync_queue``). Everything runs at one bit per
+queue that holds a frame's last beat, and in raw mode every beat, back (``bgm_framesync_queue``). Everything runs at one bit per
 clock, so a burst of bits at the full clock rate is taken without loss.
 
 Ports
@@ -59,7 +59,8 @@ Ports
      - pulse on entering LOCK, pulse on losing it to a stream fault or to missed markers
 
 Every pulse is registered. A beat leaves 8 cycles after its last bit enters when the queue is empty
-(6 cycles of correlator, one of frame logic, one of queue). The events follow their bit by 7 cycles.
+(6 cycles of correlator, one of frame logic, one of queue). A raw beat leaves 8 cycles after the bit
+that closes its flag window. The events follow their bit by 7 cycles.
 
 Bit stream
 ^^^^^^^^^^
@@ -187,11 +188,24 @@ Bits 8:0 decide between ``o_frame_good`` and ``o_frame_flagged``.
 Status window and the hold rule
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The status of a frame is the OR of the flags over its payload bits and the ``FLAG_LAG`` = 256 delivered
-bits that follow its last payload bit, because the detector and the carrier may raise a flag up to 256
-bits after the bit it describes. The first bit after the payload counts as 1, so a flag on bit 256 after
-the frame still flags it and a flag on bit 257 does not. The window overlaps the next frame, so one flag
-can mark two frames.
+The status of a frame is the OR of the flags over its leading marker, its payload bits and the
+``FLAG_LAG`` = 256 delivered bits that follow its last payload bit, because the detector and the carrier
+may raise a flag up to 256 bits after the bit it describes. The first bit after the payload counts as 1,
+so a flag on bit 256 after the frame still flags it and a flag on bit 257 does not. The window overlaps
+the next frame, so one flag can mark two frames.
+
+A flag raised on a marker bit reaches both frames that the marker bounds. The frame it ends sees it
+through its window, which always covers the trailing marker because ``marker_len`` is at most 64. The
+frame it starts sees it through its leading marker. This matters at the end of a dropout, where the
+detector's LOWQ and the controller's NOTRACK can stop on the bits of the next marker, so the frame after
+it would otherwise go out good.
+
+For the leading marker the unit keeps, for each of the six fault flags, the number of delivered bits
+since the flag was last seen, saturating at 64. When a marker is found in SEARCH, and at every check
+while the frame timing runs, each flag whose count is below ``marker_len - 1``, or that is set on the
+current bit, starts the status of the next frame. This holds for a check that misses too, because the
+next frame still starts at that position. A marker found in SEARCH lies wholly after the last stream
+break, so no flag from before a break reaches it.
 
 The last beat of a frame is queued with a hold mark. The queue stops at that entry until the window has
 closed and the trailing marker has been checked, and the entry then leaves with its final status. The
@@ -200,8 +214,8 @@ next frame queue up behind the held one in the meantime.
 
 We keep this bound on the queue: while a frame is held, at most 256 - ``marker_len`` of the bits in its
 window can be delivered, because the trailing marker or a new search takes the first ``marker_len``. With
-the 16-bit minimum that is 30 beats, and the queue holds 32 entries. Two events would break the bound
-and are handled apart:
+the 16-bit minimum that is 30 beats, and the queue holds 32 entries. Raw mode fills all 32 (see below).
+Two events would break the bound and are handled apart:
 
 - A switch into raw mode while not locked releases the held frame at once with ABORT (and MISSED when
   the trailing marker was not checked), because raw bits start immediately.
@@ -244,9 +258,23 @@ Raw mode
 ^^^^^^^^
 
 With ``raw_mode`` set, all delivered bits go out uncorrected, eight per beat, with no marker
-processing. TUSER on each beat is the OR of its bits' flags with RAW set. TLAST appears only on a close
-beat, which has ABORT and RAW set. A raw stream is closed by a stream stop and by a switch to framed
-mode. The state stays SEARCH, so ``o_locked`` is low.
+processing. Each beat waits in the queue until the ``FLAG_LAG`` = 256 delivered bits after its last bit
+have arrived, and its TUSER is the OR of the flags on its own bits and on those 256 bits, with RAW set.
+As in framed mode, a flag on bit 256 after the beat still reaches it and a flag on bit 257 does not.
+
+The bit that closes the window of one beat also completes the beat 32 beats later. In steady state the
+queue therefore holds 32 waiting beats, and the oldest leaves in the same cycle as the new one enters,
+so the queue never needs a 33rd entry. A beat still leaves for every 8 bits, and raw mode gains 256 bits
+of latency. Each queue entry has its own copy of the six fault flags, into which the flags of every later
+raw bit are ORed while the entry waits.
+
+TLAST appears only on a close beat, which has ABORT and RAW set. A raw stream is closed by a stream stop
+and by a switch to framed mode. The close lets every waiting beat go with the flags seen so far, and they
+leave ahead of the close beat, one per clock. The oldest leaves in the cycle of the close, which keeps a
+full queue within its 32 entries. The waiting beats keep ABORT clear, because in raw mode ABORT goes
+with TLAST only, so the close beat also tells the consumer that the 32 beats before it may lack late
+flags. ``i_clear`` drops waiting beats like held ones, so the register file
+must see ``o_closed`` first. The state stays SEARCH, so ``o_locked`` is low.
 
 Configuration switch
 ^^^^^^^^^^^^^^^^^^^^
@@ -279,23 +307,31 @@ Limits
 Verification
 ^^^^^^^^^^^^
 
-``make unit-framesync`` runs a bit-serial Python model (``gen.py``) over one stream of about 107,000
+``make unit-framesync`` runs a bit-serial Python model (``gen.py``) over one stream of about 114,000
 bits, sent with gaps of 2 to 6 clocks and in bursts at one bit per clock, and compares each beat, its
 TLAST and TUSER, and the counts of all event pulses. The stream covers all four forms, markers at exactly
 the tolerance and one bit beyond it for two tolerances, slips and a slip pair flagged by PARITY, check
-and flywheel thresholds with a loss of lock, late flags on bits 200, 256, 257 and 300 after a frame, a
+and flywheel thresholds with a loss of lock, late flags on bits 200, 256, 257 and 300 after a frame,
+flags on the first and last bits of leading and trailing markers of 16, 32 and 64 bits (in LOCK, on a
+missed marker and on a marker found in SEARCH), a flag on the bit just before a marker, a
 ``dlv`` drop and a gap in mid-frame, a marker split by a ``dlv`` drop, raw mode with a ``dlv`` drop,
+raw beats with late flags on bits 256 and 257 after them and a close with raw beats waiting,
 switches while locked (marker change and threshold change), in CHECK, at a gap with an epoch pending and
 from and to raw mode, an immediate load, close requests in mid-frame and with a frame held, ``i_clear``
 and hardware reset in mid-traffic. It ends with 120 frames of random marker errors, rotation changes,
-flags, ``dlv`` drops, gaps and configuration switches. Result: 11,185 beats and all event counts match.
-Eight other seeds, and six more with the random events several times as frequent, also pass. Injected
-faults in the saturation, the tolerance compare, the lag count, the alternate-form parity, the
-thresholds, the slip flag, the switch rules, the stream-break count, the hold gate, the release on a
-switch to raw mode, the abort status, the close handshake, the boundary pulse and the loss event were
-each caught.
+flags, ``dlv`` drops, gaps and configuration switches. Result: 11,811 beats and all event counts match.
+Seeds 1 to 8 of ``gen.py`` also pass (11,438 to 12,567 beats each). Injected faults in the saturation,
+the tolerance compare, the lag count, the alternate-form parity, the thresholds, the slip flag, the
+switch rules, the stream-break count, the hold gate, the release on a switch to raw mode, the abort
+status, the close handshake, the boundary pulse and the loss event were each caught before the marker
+and raw-mode changes. After them, faults in the marker flag compare (one bit long and one bit short),
+the marker flags on a search hit and on a check, the raw release count, the release bit's own flags, the
+late-flag OR and the raw release at a stream stop and at a switch were each caught. The runs with the
+random events several times as frequent were not repeated.
 
 A pre-placement timing run of the unit (Yosys mapping to ASAP7 RVT cells at the slow corner, OpenROAD
-fanout repair, ideal clock, no wire load) gives a worst register-to-register path of 0.94 ns against the
-2.78 ns period. Without the fanout repair the 32-entry queue read pointer dominates, so placement must
-buffer it. Not yet run: formal proofs and top-level tests with the demodulator.
+fanout repair, ideal clock, no wire load) gave a worst register-to-register path of 0.94 ns against the
+2.78 ns period, before the marker and raw-mode changes, and has not been repeated since. Without the
+fanout repair the 32-entry queue read pointer dominates, so placement must buffer it. The raw release
+now reaches the queue's pop in the same cycle, which lengthens the path from the frame logic to the
+read pointer. Not yet run: formal proofs and top-level tests with the demodulator.

@@ -40,8 +40,9 @@ Data path
 
 A beat goes into the staging buffer in the cycle it arrives. The RAM port serves one access per clock and
 gives a staged beat priority over a read, so the staging buffer never holds more than one beat at a clock
-edge. A flush of 30 beats from the frame synchronizer therefore holds off reads for 30 cycles, which the
-landing buffer and the average rate of one beat per 32 clocks easily absorb.
+edge. A flush from the frame synchronizer, at most 33 beats when a raw stream closes with 32 beats
+waiting, therefore holds off reads for up to 33 cycles, which the landing buffer and the average rate of
+one beat per 32 clocks easily absorb.
 
 A read is issued when the RAM holds a beat, no write wants the port, and the landing buffer has room for
 the data of this read and of the one still in flight. The RAM data is written straight into the landing
@@ -81,7 +82,8 @@ arrives with 256 beats stored is dropped, and an assertion fires.
 
 The credit margin of 48 beats covers what can still arrive after ``o_credit`` falls:
 
-- up to 32 beats from the frame synchronizer's queue, released in one burst when a held frame closes,
+- up to 32 beats from the frame synchronizer's queue, released in one burst when a held frame closes or
+  a raw stream ends (raw mode keeps the queue full),
 - one partial beat in its packer,
 - 15 beats (120 bits, 480 samples at four samples per bit) in flight between the ring read and the
   frame synchronizer.
