@@ -25,10 +25,14 @@ module bgm_framesync
 );
 
   localparam int QUEUE_DEPTH = 32;
+  localparam int RAW_WAIT_BEATS = FLAG_LAG / BITS_PER_BEAT;
+  localparam int RAW_W = $clog2(RAW_WAIT_BEATS + 1);
   localparam int POS_W = 16;
   localparam int FILL_W = 7;  // saturates at 64 bits
   localparam int LAG_W = $clog2(FLAG_LAG + 1);
   localparam int NIBBLE_W = $clog2(BITS_PER_BEAT);
+  localparam int AGE_W = 7;  // saturates at 64 bits, the longest marker
+  localparam int FAULT_FLAGS = USER_NOTRACK - USER_OVR + 1;
 
   typedef enum logic [1:0] {
     SYNC_SEARCH   = 2'd0,
@@ -86,6 +90,7 @@ module bgm_framesync
   logic        [   LAG_W-1:0] lag_r;
   logic        [ AXIS_UW-1:0] hold_user_r;
   logic                       closed_r;
+  logic        [   RAW_W-1:0] raw_waiting_r;  // raw beats queued for their late flags
 
   sync_state_e                state_nxt;
   logic        [         1:0] rotation_nxt;
@@ -103,6 +108,7 @@ module bgm_framesync
   logic        [   LAG_W-1:0] lag_nxt;
   logic        [ AXIS_UW-1:0] hold_user_nxt;
   logic                       closed_nxt;
+  logic        [   RAW_W-1:0] raw_waiting_nxt;
 
   // EVENTS
   logic                       boundary_nxt;
@@ -118,6 +124,10 @@ module bgm_framesync
   logic                       release_hold;
   logic        [ AXIS_UW-1:0] release_user;
   logic                       queue_empty;
+  logic                       push_raw;
+  logic                       raw_release;
+  logic                       raw_flush;
+  logic        [ AXIS_UW-1:0] raw_flags;
 
   // HELPERS
   // Only the fault flags reach the frame status, so the other flag bits go unused here.
@@ -171,19 +181,25 @@ module bgm_framesync
     pend_raw_keep = i_fcfg.raw_mode && cfg_r.raw_mode;
   end
 
+  // FLAG AGES
+  // Delivered bits since each fault flag was last seen
+  logic [FAULT_FLAGS-1:0][AGE_W-1:0] flag_age_r;
+  logic [FAULT_FLAGS-1:0][AGE_W-1:0] flag_age_nxt;
+
   // BIT PROCESSING
-  logic               locked;
-  logic               take;
-  logic               stop;
-  logic               early_switch;
-  logic               late_switch;
-  logic               payload;
-  logic               check;
-  logic               invert;
-  logic [ SOFT_W-1:0] soft_in;
-  logic [ SOFT_W-1:0] soft_out;
-  logic [AXIS_UW-1:0] bit_user;
-  logic               hold_started;
+  logic                              locked;
+  logic                              take;
+  logic                              stop;
+  logic                              early_switch;
+  logic                              late_switch;
+  logic                              payload;
+  logic                              check;
+  logic                              invert;
+  logic [     SOFT_W-1:0]            soft_in;
+  logic [     SOFT_W-1:0]            soft_out;
+  logic [    AXIS_UW-1:0]            bit_user;
+  logic [    AXIS_UW-1:0]            marker_user;  // flags on the marker that ends with this bit
+  logic                              hold_started;
 
   always_comb begin
     cfg_nxt          = cfg_r;
@@ -205,6 +221,7 @@ module bgm_framesync
     checked_nxt      = checked_r;
     lag_nxt          = lag_r;
     hold_user_nxt    = hold_user_r;
+    raw_waiting_nxt  = raw_waiting_r;
 
     boundary_nxt     = 1'b0;
     fcfg_done_nxt    = 1'b0;
@@ -217,6 +234,10 @@ module bgm_framesync
     push_hold        = 1'b0;
     release_hold     = 1'b0;
     release_user     = '0;
+    push_raw         = 1'b0;
+    raw_release      = 1'b0;
+    raw_flush        = 1'b0;
+    raw_flags        = '0;
     hold_started     = 1'b0;
 
     locked           = (state_r == SYNC_LOCK) || (state_r == SYNC_FLYWHEEL);
@@ -246,6 +267,8 @@ module bgm_framesync
         release_user = hold_user_r | one_hot(USER_ABORT);
         hold_nxt     = 1'b0;
       end
+      raw_flush       = raw_waiting_r != '0;
+      raw_waiting_nxt = '0;
       if (locked && !i_close_req) begin
         loss_event_nxt = 1'b1;
       end
@@ -286,11 +309,23 @@ module bgm_framesync
           release_user = hold_user_nxt | one_hot(USER_ABORT);
           hold_nxt     = 1'b0;
         end
-        state_nxt  = SYNC_SEARCH;
-        fill_nxt   = '0;
-        nibble_nxt = '0;
-        pack_nxt   = '0;
-        user_nxt   = '0;
+        state_nxt       = SYNC_SEARCH;
+        fill_nxt        = '0;
+        nibble_nxt      = '0;
+        pack_nxt        = '0;
+        user_nxt        = '0;
+
+        raw_flush       = raw_waiting_r != '0;
+        raw_waiting_nxt = '0;
+      end
+    end
+
+    // MARKER FLAGS
+    marker_user = bit_user;
+    for (int f = 0; f < FAULT_FLAGS; f++) begin
+      flag_age_nxt[f] = flag_age_r[f];
+      if (flag_age_r[f] < AGE_W'(cfg_r.marker_len) - AGE_W'(1)) begin
+        marker_user[USER_OVR+f] = 1'b1;
       end
     end
 
@@ -299,16 +334,25 @@ module bgm_framesync
     if (take && corr_bit.flags.dlv) begin
       if (cfg_nxt.raw_mode) begin
         // RAW MODE
+        // A full beat waits in the queue for the flags of the next FLAG_LAG bits. The bit that
+        // ends a beat is the last of the window of the beat RAW_WAIT_BEATS before it.
         pack_nxt[SOFT_W*nibble_nxt+:SOFT_W] = soft_in;
         user_nxt = user_nxt | bit_user;
         open_nxt = 1'b1;
+        raw_flags = bit_user;
         if (nibble_nxt == NIBBLE_W'(BITS_PER_BEAT - 1)) begin
           push           = 1'b1;
+          push_raw       = 1'b1;
           push_beat.data = pack_nxt;
           push_beat.last = 1'b0;
           push_beat.user = user_nxt | one_hot(USER_RAW);
           pack_nxt       = '0;
           user_nxt       = '0;
+          if (raw_waiting_nxt == RAW_W'(RAW_WAIT_BEATS)) begin
+            raw_release = 1'b1;
+          end else begin
+            raw_waiting_nxt = raw_waiting_nxt + RAW_W'(1);
+          end
         end
         nibble_nxt = nibble_nxt + NIBBLE_W'(1);
       end else if (corr_bit.flags.gap) begin
@@ -339,6 +383,7 @@ module bgm_framesync
           pos_nxt      = '0;
           hits_nxt     = '0;
           misses_nxt   = '0;
+          user_nxt     = marker_user;
           if (cfg_nxt.check_count == '0) begin
             state_nxt      = SYNC_LOCK;
             lock_event_nxt = 1'b1;
@@ -386,9 +431,11 @@ module bgm_framesync
           end
         end
 
+        // The marker bounds two frames, so its flags also start the status of the next one.
         if (check) begin
           pos_nxt      = '0;
           boundary_nxt = locked;
+          user_nxt     = marker_user;
           if (hold_r && !checked_r) begin
             checked_nxt = 1'b1;
           end
@@ -429,6 +476,15 @@ module bgm_framesync
       end
 
       fill_nxt = (fill_nxt == FILL_W'(64)) ? fill_nxt : fill_nxt + FILL_W'(!corr_bit.flags.gap);
+
+      // FLAG AGES
+      for (int f = 0; f < FAULT_FLAGS; f++) begin
+        if (bit_user[USER_OVR+f]) begin
+          flag_age_nxt[f] = '0;
+        end else if (flag_age_r[f] != AGE_W'(64)) begin
+          flag_age_nxt[f] = flag_age_r[f] + AGE_W'(1);
+        end
+      end
 
       // EPOCH WHILE LOCKED
       // A pending switch also happens when lock is lost before the next boundary.
@@ -486,43 +542,45 @@ module bgm_framesync
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      state_r      <= SYNC_SEARCH;
-      rotation_r   <= '0;
-      pos_r        <= '0;
-      hits_r       <= '0;
-      misses_r     <= '0;
-      fill_r       <= '0;
-      epoch_pend_r <= 1'b0;
-      open_r       <= 1'b0;
-      nibble_r     <= '0;
-      hold_r       <= 1'b0;
-      checked_r    <= 1'b0;
-      lag_r        <= '0;
-      closed_r     <= 1'b0;
-      o_boundary   <= 1'b0;
-      o_fcfg_done  <= 1'b0;
-      o_slip       <= 1'b0;
-      o_lock_event <= 1'b0;
-      o_loss_event <= 1'b0;
+      state_r       <= SYNC_SEARCH;
+      rotation_r    <= '0;
+      pos_r         <= '0;
+      hits_r        <= '0;
+      misses_r      <= '0;
+      fill_r        <= '0;
+      epoch_pend_r  <= 1'b0;
+      open_r        <= 1'b0;
+      nibble_r      <= '0;
+      hold_r        <= 1'b0;
+      checked_r     <= 1'b0;
+      lag_r         <= '0;
+      closed_r      <= 1'b0;
+      raw_waiting_r <= '0;
+      o_boundary    <= 1'b0;
+      o_fcfg_done   <= 1'b0;
+      o_slip        <= 1'b0;
+      o_lock_event  <= 1'b0;
+      o_loss_event  <= 1'b0;
     end else begin
-      state_r      <= state_nxt;
-      rotation_r   <= rotation_nxt;
-      pos_r        <= pos_nxt;
-      hits_r       <= hits_nxt;
-      misses_r     <= misses_nxt;
-      fill_r       <= fill_nxt;
-      epoch_pend_r <= epoch_pend_nxt;
-      open_r       <= open_nxt;
-      nibble_r     <= nibble_nxt;
-      hold_r       <= hold_nxt;
-      checked_r    <= checked_nxt;
-      lag_r        <= lag_nxt;
-      closed_r     <= closed_nxt;
-      o_boundary   <= boundary_nxt;
-      o_fcfg_done  <= fcfg_done_nxt;
-      o_slip       <= slip_nxt;
-      o_lock_event <= lock_event_nxt;
-      o_loss_event <= loss_event_nxt;
+      state_r       <= state_nxt;
+      rotation_r    <= rotation_nxt;
+      pos_r         <= pos_nxt;
+      hits_r        <= hits_nxt;
+      misses_r      <= misses_nxt;
+      fill_r        <= fill_nxt;
+      epoch_pend_r  <= epoch_pend_nxt;
+      open_r        <= open_nxt;
+      nibble_r      <= nibble_nxt;
+      hold_r        <= hold_nxt;
+      checked_r     <= checked_nxt;
+      lag_r         <= lag_nxt;
+      closed_r      <= closed_nxt;
+      raw_waiting_r <= raw_waiting_nxt;
+      o_boundary    <= boundary_nxt;
+      o_fcfg_done   <= fcfg_done_nxt;
+      o_slip        <= slip_nxt;
+      o_lock_event  <= lock_event_nxt;
+      o_loss_event  <= loss_event_nxt;
     end
   end
 
@@ -541,6 +599,16 @@ module bgm_framesync
     hold_user_r <= hold_user_nxt;
   end
 
+  always_ff @(posedge i_clk) begin
+    for (int f = 0; f < FAULT_FLAGS; f++) begin
+      if (!i_rst_n || i_clear) begin
+        flag_age_r[f] <= AGE_W'(64);
+      end else begin
+        flag_age_r[f] <= flag_age_nxt[f];
+      end
+    end
+  end
+
   // BEAT QUEUE
   bgm_framesync_queue #(
       .DEPTH(QUEUE_DEPTH)
@@ -553,6 +621,10 @@ module bgm_framesync
       .i_push_hold    (push_hold),
       .i_release      (release_hold),
       .i_release_user (release_user),
+      .i_push_raw     (push_raw),
+      .i_raw_release  (raw_release),
+      .i_raw_flush    (raw_flush),
+      .i_raw_flags    (raw_flags),
       .o_empty        (queue_empty),
       .o_beat_valid   (o_beat_valid),
       .o_beat         (o_beat),
@@ -573,6 +645,12 @@ module bgm_framesync
   a_lag_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     hold_r |-> lag_r < LAG_W'(FLAG_LAG));
+  a_raw_waiting_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    raw_waiting_r <= RAW_W'(RAW_WAIT_BEATS));
+  a_raw_waiting_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    (raw_waiting_r != '0) |-> cfg_r.raw_mode);
   a_locked_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) o_lock_event |-> o_locked);
   a_closed_quiet :
@@ -583,5 +661,9 @@ module bgm_framesync
     (state_r == SYNC_SEARCH && state_nxt != SYNC_SEARCH)
     |-> (cfg_r.frame_len - POS_W'(cfg_r.marker_len)) >= POS_W'(MIN_PAYLOAD_BITS));
 `endif
+
+  if (RAW_WAIT_BEATS > QUEUE_DEPTH) begin : g_raw_wait_fits
+    $error("raw beats waiting for FLAG_LAG do not fit the queue");
+  end
 
 endmodule
