@@ -200,7 +200,7 @@ package bgm_tb_pkg;
       $fclose(fd);
 
       // Transmitted bit stream, which raw mode is checked against
-      if (random_mode) begin
+      if (random_mode || raw) begin
         longint total = 0;
         fd = open_file("stream.txt", "r");
         while ($fscanf(
@@ -557,11 +557,13 @@ package bgm_tb_pkg;
   endclass
 
   typedef class bgm_scoreboard;
+  typedef class bgm_event_board;
 
   class bgm_axis_sink;
     virtual bgm_tb_if vif;
     bgm_scoreboard    sb;
     bgm_raw_board     raw;
+    bgm_event_board   events;
     bgm_smp_driver    clock;
     int               ready_percent;
     longint           stall_left;
@@ -599,6 +601,7 @@ package bgm_tb_pkg;
       end
       if (ready_now && vif.cb.tvalid === 1'b1 && raw != null) begin
         raw.beat(vif.cb.tdata, vif.cb.tlast, vif.cb.tuser, clock.index);
+        if (events != null) events.raw_beat(vif.cb.tdata, vif.cb.tlast, vif.cb.tuser, clock.index);
         beats++;
       end else if (ready_now && vif.cb.tvalid === 1'b1) begin
         if (open_frame == null) open_frame = new;
@@ -609,6 +612,7 @@ package bgm_tb_pkg;
         if (vif.cb.tlast) begin
           open_frame.user = vif.cb.tuser;
           open_frame.at   = clock.index;
+          if (events != null) events.packet(open_frame);
           sb.received(open_frame);
           open_frame = null;
         end
@@ -677,6 +681,8 @@ package bgm_tb_pkg;
       return 0;
     endfunction
   endclass
+
+  `include "bgm_tb_events.sv"
 
   // SCOREBOARD
   class bgm_scoreboard;
@@ -885,6 +891,7 @@ package bgm_tb_pkg;
     bgm_axis_sink            sink;
     bgm_scoreboard           sb;
     bgm_status_poll          poll;
+    bgm_event_board          events;
     virtual bgm_tb_if        apb_vif;
     logic             [31:0] irq_seen;
     bit                      streaming;
@@ -916,6 +923,8 @@ package bgm_tb_pkg;
         sink.raw = raw;
       end
       poll = new;
+      events = new(tc);
+      sink.events = events;
       irq_seen = '0;
       void'($urandom(tc.seed));
     endfunction
@@ -1749,6 +1758,7 @@ package bgm_tb_pkg;
                  value,
                  sb.flagged_since_reset
                  ));
+      events.final_checks(poll);
     endtask
 
     task run();
@@ -1773,6 +1783,7 @@ package bgm_tb_pkg;
       fork
         run_poll();
         run_actions();
+        events.run(apb, smp);
       join_none
       if (tc.random_mode) begin
         fork
