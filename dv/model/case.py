@@ -109,6 +109,7 @@ def main(case_path, folder):
     total, ovr_count = write_stimulus(os.path.join(folder, "stim.bin"), case, segments, chan)
     rows = write_frames(folder, segments, total)
     write_stream(folder, segments, total)
+    scenario.write_event_checks(folder, case, segments, rows)
 
     # REGISTER PROGRAMMING
     with open(os.path.join(folder, "writes.txt"), "w") as out:
@@ -271,9 +272,9 @@ def main(case_path, folder):
         out.write("seed %d\n" % bench.get("seed", case["seed"]))
         out.write("drain %d\n" % int(round(bench.get("drain_us", 50) * US)))
         out.write("poll %d\n" % int(round(bench.get("poll_us", 5) * US)))
+        out.write("raw %d\n" % case.get("raw_mode", 0))
         if bench.get("random", 0):
             out.write("random 1\n")
-            out.write("raw %d\n" % case.get("raw_mode", 0))
             out.write("quiet %d\n" % int(round(bench["quiet_us"] * US)))
             out.write("window %d\n" % bench.get("match_window", 64))
             out.write("rate %d\n" % case["rate_bps"])

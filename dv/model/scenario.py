@@ -1,7 +1,10 @@
+import os
+
 import numpy as np
 
 import channel
 import gmsk
+import program
 
 DEFAULT_MARKER = 0x1ACFFC1D
 DEFAULT_MARKER_LEN = 32
@@ -66,8 +69,35 @@ def build(case):
                           start_bit, rng, case.get("timing_offset", 0.0), case.get("rate_ppm", 0.0))
             segments.append(seg)
             first += len(seg.payload)
+    place_on_markers(case, segments)
     chan = channel.Channel(case, case["rate_bps"], rng)
     return segments, chan
+
+
+# MARKER-ANCHORED EVENTS
+
+def marker_time(segments, frame, bit):
+    """Middle of bit `bit` of the leading marker of frame `frame` (frame index over all segments), in s."""
+    for seg in segments:
+        if seg.first_frame <= frame < seg.first_frame + len(seg.payload):
+            start = seg.frame_start[frame - seg.first_frame]
+            return start + (bit + 0.5) * seg.bit_period
+    raise ValueError("frame %d is not sent" % frame)
+
+
+def place_on_markers(case, segments):
+    """Give at_us to dropouts and fades placed by a marker bit.
+
+    "end_in_marker": [frame, bit] ends the event inside the leading marker of that frame, and
+    "start_in_marker": [frame, bit] starts it inside the trailing marker of the frame before.
+    """
+    for event in case.get("dropouts", []) + case.get("fades", []):
+        ramp = event.get("ramp_us", 10.0) if event in case.get("fades", []) else 0.0
+        if "end_in_marker" in event:
+            end = marker_time(segments, *event["end_in_marker"]) * 1e6
+            event["at_us"] = end - ramp - event["length_us"]
+        elif "start_in_marker" in event:
+            event["at_us"] = marker_time(segments, *event["start_in_marker"]) * 1e6 + ramp
 
 
 def samples(case, segments, chan, chunk=channel.CHUNK):
@@ -86,3 +116,71 @@ def samples(case, segments, chan, chunk=channel.CHUNK):
         x = chan.apply(base, t, present)
         i, q, ovr = channel.quantize(x)
         yield n, i, q, ovr
+
+
+# EVENT CHECKS
+# Checks of the event bench (dv/tb/bgm_tb_events.sv), from the case's "event_checks", in samples.
+
+def _fade_depth_db(case, t):
+    """Attenuation of the fades alone, in dB, at times t in seconds."""
+    chan = channel.Channel(dict(case, dropouts=[]), case["rate_bps"], np.random.default_rng(0))
+    return -20.0 * np.log10(np.maximum(chan.gain(t), 1e-6))
+
+
+def _frames_over(rows, start, end, tail=0):
+    """Frames whose samples, with `tail` samples after their end, meet [start, end)."""
+    return [r[0] for r in rows if r[1] < end and r[2] + tail > start]
+
+
+def write_event_checks(folder, case, segments, rows):
+    spec = case.get("event_checks", {})
+    lines = []
+    to_sample = lambda seconds: int(round(seconds * gmsk.F_CLK))
+    marker = segments[0].marker_len * segments[0].bit_period * gmsk.F_CLK if segments else 0
+    must_flag = set()
+    must_good = set()
+
+    # Dropouts: the spanning frames and those with a marker bit inside
+    if spec.get("flag_dropout_markers", False):
+        for d in case.get("dropouts", []):
+            start = to_sample(d["at_us"] * 1e-6)
+            end = to_sample((d["at_us"] + d["length_us"]) * 1e-6)
+            must_flag.update(_frames_over(rows, start, end, int(round(marker))))
+
+    # Fades: frames over the stretch below the floor must be flagged, the others over a fade good
+    floor = spec.get("flag_below_db")
+    for fade in case.get("fades", []):
+        ramp = fade.get("ramp_us", 10.0)
+        t = np.arange(fade["at_us"] - ramp, fade["at_us"] + fade["length_us"] + ramp, 0.1) * 1e-6
+        left = case["ebn0_db"] - _fade_depth_db(case, t)
+        if floor is not None and np.any(left < floor):
+            low = t[left < floor]
+            must_flag.update(_frames_over(rows, to_sample(low[0]), to_sample(low[-1]) + 1))
+        if spec.get("good_over_fades", False):
+            must_good.update(_frames_over(rows, to_sample(t[0]), to_sample(t[-1]) + 1))
+    for index in sorted(must_flag):
+        lines.append("must_flag %d" % index)
+    for index in sorted(must_good - must_flag):
+        lines.append("must_good %d" % index)
+
+    if "no_skip_us" in spec:
+        begin, until = (to_sample(x * 1e-6) for x in spec["no_skip_us"])
+        inside = [r[0] for r in rows if begin <= r[1] < until and r[4]]
+        if inside:
+            lines.append("no_skip %d %d" % (inside[0], inside[-1]))
+    if "recover_within_us" in spec:
+        edges = sorted((d["at_us"], d["at_us"] + d["length_us"]) for d in case.get("dropouts", []))
+        for k, (_, back) in enumerate(edges):
+            until = edges[k + 1][0] if k + 1 < len(edges) else case["duration_us"]
+            lines.append("recover %d %d %d" % (to_sample(back * 1e-6), to_sample(until * 1e-6),
+                                               to_sample(spec["recover_within_us"] * 1e-6)))
+    if spec.get("strict_raw", False):
+        lines.append("raw_strict 1")
+    for name, at_us, bound_lock_us, bound_hold_us, bound_flag_us in spec.get("detect", []):
+        lines.append("detect %s %d %d %d %d" % (name, to_sample(at_us * 1e-6), to_sample(bound_lock_us * 1e-6),
+                                                to_sample(bound_hold_us * 1e-6), to_sample(bound_flag_us * 1e-6)))
+    for at_us, reg, value in spec.get("readback", []):
+        lines.append("readback %d %03x %08x" % (to_sample(at_us * 1e-6), program.REG[reg], value))
+    with open(os.path.join(folder, "event_checks.txt"), "w") as out:
+        out.write("".join(line + "\n" for line in lines))
+    return lines
