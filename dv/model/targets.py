@@ -30,6 +30,13 @@ RECOVERY_RATES = (1e6, 4e6, 10e6, 90e6)
 RECOVERY_US = 500.0
 DROPOUT_US = 100.0
 
+# Timing error at the first timing lock of each acquisition seed, from the strobe record of
+# dv/tb/bgm_tb_timlock.sv. The probe phase is taken as a fraction of a ring sample in units of 2^-32.
+# The settled band, in bits either side of the settled timing, is the specification's, and it is not
+# stated yet, so every seed fails until it is filled in here.
+TIM_LOCK_BAND_BITS = None
+TIM_SETTLED_STROBES = 2000  # strobes at the end of the run that give the settled timing
+
 # Per rate: onset, frame length, estimate size, and the dropout start, which leaves room for a
 # slow acquisition before it. The estimate is 2,048 points at 1 Mbps, where 1,024 has no margin.
 # Recovery runs at 10 dB, where a long frame can carry a bit error, so a good frame only has to
@@ -51,7 +58,7 @@ def acq_cases():
             "seed": 1000 + seed, "rate_bps": 4e6, "duration_us": 3600, "onset_us": 430 + 10 * seed,
             "ebn0_db": 5.0, "freq_hz": float(rng.uniform(-200e3, 200e3)), "ramp_hz_s": float(rng.uniform(-3e3, 3e3)),
             "phase_deg": float(rng.uniform(0, 360)), "timing_offset": float(rng.uniform(0, 1)),
-            "frame_len": 1024, "est_points": 2048,
+            "frame_len": 1024, "est_points": 2048, "bench": {"poll_us": 1},
             "expect": {"exact_bits": 0, "first_frame_after_onset": True, "lock_within_us": 2500,
                        "min_good_frames": 1, "max_ber": 0.05}}
 
@@ -141,6 +148,52 @@ def judge_count(folder, need):
         print("%s %s" % (os.path.basename(s), "pass" if os.path.basename(s) in passed else "FAIL"))
     print("%d of %d seeds passed, %d needed" % (len(passed), len(subs), need))
     return len(passed) >= need and len(subs) == len(SEEDS)
+
+
+def timing_at_lock(sub, case):
+    """Strobe timing error in bits at the first poll that shows timing lock, against the settled
+    timing at the end of the run. The transmitter clock has no offset in these cases, so the true
+    bit centres keep one phase against the ring samples and the settled timing stands for it."""
+    path = os.path.join(sub, "run.log")
+    text = open(path).read() if os.path.exists(path) else ""
+    seen = re.search(r"timing lock first seen at sample (\d+)", text)
+    record = os.path.join(sub, "tim_phase.bin")
+    if not seen:
+        return None, "timing lock never seen"
+    if not os.path.exists(record) or os.path.getsize(record) < 12 * TIM_SETTLED_STROBES:
+        return None, "no strobe record from the timing probe"
+    rec = np.fromfile(record, dtype="<u4").reshape(-1, 3).astype(np.float64)
+    d = program.rate_plan(case["rate_bps"])["d"]
+    per_bit = program.F_CLK / (d * case["rate_bps"])
+    turn = np.exp(2j * np.pi * (rec[:, 1] + rec[:, 2] / 2.0 ** 32) / per_bit)
+    settled = np.angle(np.mean(turn[-TIM_SETTLED_STROBES:]))
+    at = int(np.searchsorted(rec[:, 0], int(seen.group(1))))
+    if at >= rec.shape[0]:
+        return None, "no strobe after the timing lock"
+    return float(np.angle(turn[at] * np.exp(-1j * settled)) / (2.0 * np.pi)), "ok"
+
+
+def judge_acq(folder):
+    ok = judge_count(folder, 15)
+    cases = dict(acq_cases())
+    worst = 0.0
+    for name in sorted(cases):
+        error, note = timing_at_lock(os.path.join(folder, name), cases[name])
+        if error is None:
+            print("%s: timing error at lock: %s: FAIL" % (name, note))
+            ok = False
+            continue
+        worst = max(worst, abs(error))
+        if TIM_LOCK_BAND_BITS is None:
+            print("%s: timing error at lock %+.3f bit, no settled band stated: FAIL" % (name, error))
+            ok = False
+        else:
+            good = abs(error) <= TIM_LOCK_BAND_BITS
+            print("%s: timing error at lock %+.3f bit, band %.3f: %s" % (
+                name, error, TIM_LOCK_BAND_BITS, "pass" if good else "FAIL"))
+            ok = ok and good
+    print("timing error at lock: worst %.3f bit over the measured seeds" % worst)
+    return ok
 
 
 def judge_ber(folder):
@@ -260,7 +313,7 @@ def judge_recovery(folder):
 
 def judge(kind, folder):
     if kind == "acq":
-        return judge_count(folder, 15)
+        return judge_acq(folder)
     if kind == "falselock":
         return judge_count(folder, 16)
     if kind == "ber":
