@@ -121,6 +121,27 @@ the run a fixed number of cycles after the stimulus and drain time. The sink als
 ``TUSER`` is zero on every beat that is not last. The bench ends with ``TEST
 PASSED`` or ``$fatal``.
 
+The event bench (``dv/tb/bgm_tb_events.sv``, included in the package) reads ``event_checks.txt``,
+which ``scenario.py`` writes from a case's ``event_checks``. It keeps every packet with the
+transmitted frame it matches best (within a fifth of its bits) and every raw beat, and checks at the
+end:
+
+- A frame listed to be flagged must not come out good. A dropout lists every frame it overlaps and
+  the frame whose trailing marker it touches.
+- Every complete frame in a stretch must come out as a packet. Between two packets that match frames
+  m1 and m2 there must be at least m2 − m1 − 1 packets that match nothing.
+- After each dropout, TRACK with carrier, timing and frame lock must return within the bound and hold
+  up to the next dropout or the end of the run.
+- Timed reads must return the value given.
+- Detection times: from an event to the first poll that shows carrier or timing lock low, to the
+  first poll in HOLD and to the first flagged beat or packet. A poll every microsecond gives their
+  resolution.
+- The strict raw check places each run of unflagged beats on the transmitted bits in one of the four
+  forms, carrying the bit position across flagged beats with a slip of up to 16 bits. A run of six or
+  more beats may change form, a shorter one keeps the last. A beat of a run that does not fit is a
+  wrong bit without a flag. Unlike the alignment above, it does not forgive wrong beats that follow a
+  flagged one.
+
 With ``+phase_dump=FILE`` the bench writes the ring read index and NCO phase of every sample that
 carries ``probe_nco_phase_valid``. The jitter target compares this phase with the true carrier phase of
 the channel at the same ring index.
@@ -431,12 +452,98 @@ Test plan
      - The link of seed 15 of the 1 Mbps recovery set without its dropout: 151 kHz, -1.1 kHz/s,
        2,048-point estimate. TRACK within 2.5 ms of the onset, the first frame after the onset
        delivered, good frames, every timed state within its bound.
+   * - Dropouts against marker positions
+     - ``dropout_markers_1m``, ``dropout_markers_10m``
+     - 12 dB, two 100 µs dropouts in TRACK, 0.8 to 1 ms apart. The first ends at bit 16 of a frame's
+       leading marker and the second starts at bit 16 of a frame's trailing marker. Every frame that
+       spans a dropout or has a marker bit in it is flagged, every frame of the stretch comes out as a
+       packet, locks and frame sync return within 0.5 ms and hold, no REACQUIRE or ESTIMATE after the
+       first dropout, good frames exact. At 1 Mbps this is the top-level case of review case C2.
+   * - Slow fades at 10 Mbps
+     - ``fade_deep_10m``, ``fade_shallow_10m``
+     - Fades of 30 µs down, 40 µs at the bottom and 30 µs up, ``QUAL_CFG`` at its default. 20 dB from
+       12 dB: every frame over the stretch below 5 dB, the lowest Eb/N0 of the link, is flagged. 6 dB
+       from 15 dB: every frame over the fade is good, BER at most 1e-3.
+   * - Raw mode across a phase jump and a dropout
+     - ``raw_jump_dropout_10m``
+     - ``OUT_CFG.RAW_MODE`` = 1, 15 dB, a 90° jump in TRACK and a 100 µs dropout 490 µs later. The
+       strict raw check over the whole run, and at least 100 beats matched before the jump, between
+       the events and after the dropout.
+   * - Lock-loss detection time
+     - ``detect_los_1m``, ``detect_los_10m``, ``detect_los_90m``, ``detect_carrier_1m``,
+       ``detect_carrier_10m``, ``detect_carrier_90m``
+     - Raw mode, 12 dB, ``STATUS`` polled every microsecond. A 400 µs dropout (longer than
+       ``TO_HOLD``), or a carrier step of 5 % of the bit rate, ten times the track loop's B_L. Time to
+       the lock loss, to HOLD and to the first flagged beat, and no wrong beat without a flag. The
+       specification gives no bound yet, so each case carries its own: 256 bits plus 10 µs for lock
+       loss and HOLD, 128 bits plus 10 µs for the flag.
+   * - ``TIM_LOCK_CFG.WINDOW`` below its range
+     - ``tim_lock_window_10m``
+     - In TRACK, writes of ``WINDOW`` 7 and 0 must get ``PSLVERR`` and read back unchanged, a write of
+       9 must be taken and read back, and a commit of it keeps good frames coming.
    * - Random scenarios, bench-drawn accesses, resets, commits and backpressure
      - ``random-1`` to ``random-12``
      - The random checks above, with the checks of the directed cases
 
-Of these, ``loop_residual_1m`` and ``acq_pullin_1m`` fail on the RTL as committed and are listed
-with their reasons in ``dv/known_issues.txt``.
+Of these, ``loop_residual_1m``, ``acq_pullin_1m``, the three ``detect_carrier`` cases and
+``tim_lock_window_10m`` fail on the RTL as committed and are listed with their reasons in
+``dv/known_issues.txt``.
+
+Event case results
+~~~~~~~~~~~~~~~~~~
+
+Each case was run alone on the RTL of commit 8c5d0f6, with ``STATUS`` polled every 5 µs in the
+dropout and fade cases and every microsecond in the detection cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Case
+     - Result
+     - Seen
+   * - ``dropout_markers_1m``
+     - pass
+     - Frames 8 to 11 flagged, 8 to 12 each a packet. Locks and frame sync back 18.7 and 4.0 µs after
+       the signal returns, no REACQUIRE
+   * - ``dropout_markers_10m``
+     - pass
+     - Frames 9, 10, 13 and 14 flagged, 9 to 16 each a packet. Back after 200.0 and 33.7 µs
+   * - ``fade_deep_10m``
+     - pass
+     - Frames 10 and 11 over the stretch below 5 dB flagged, the controller in HOLD for about 65 µs
+   * - ``fade_shallow_10m``
+     - pass
+     - Frame 10 over the fade good, no bit error in 24,192 bits
+   * - ``raw_jump_dropout_10m``
+     - pass
+     - 3,739 beats, 434 flagged, no wrong beat without a flag, three alignments (forms 3, 1, 3)
+   * - ``detect_los_1m``
+     - pass
+     - Lock loss and HOLD 117.6 µs after the dropout starts, first flagged beat 15.7 µs
+   * - ``detect_los_10m``
+     - pass
+     - Lock loss and HOLD 15.4 µs, first flagged beat 1.8 µs
+   * - ``detect_los_90m``
+     - pass
+     - Lock loss and HOLD 2.4 µs, first flagged beat 0.3 µs
+   * - ``detect_carrier_1m``
+     - fail
+     - Lock loss and HOLD 100.3 µs, first flagged beat 143.7 µs (bound 138 µs), 12 wrong beats
+       without a flag before it
+   * - ``detect_carrier_10m``
+     - fail
+     - Lock loss and HOLD 8.3 µs, first flagged beat 6.7 µs, 2 wrong beats without a flag before it
+   * - ``detect_carrier_90m``
+     - fail
+     - Lock loss and HOLD 1.4 µs, first flagged beat 1.6 µs, 9 wrong beats without a flag before it
+   * - ``tim_lock_window_10m``
+     - fail
+     - ``WINDOW`` 7 and 0 taken without ``PSLVERR``. The commit of 0 trips ``a_bits_in_window``
+
+The detection times are poll times, so they are late by up to one poll. The flag of a raw beat is
+the flag of its own bits, which is why the carrier cases fail. ``make top-acq`` was not run with its
+new check, because the timing probe does not exist yet.
 
 Cover points
 ------------
@@ -597,7 +704,11 @@ them in parallel and judges the logs.
    * - ``make top-acq``
      - 16 seeds at 4 Mbps and 5 dB, offsets uniform in ±200 kHz and ramps in ±3 kHz/s, 2,048-point
        estimate. A seed passes with TRACK within 2.5 ms of the true onset and the first frame after the
-       onset delivered. 15 of 16 must pass.
+       onset delivered. 15 of 16 must pass. In every seed the strobe timing at the first poll that
+       shows timing lock must also lie within the settled band, taken against the timing the loop holds
+       over the last 2,000 strobes of the run (the transmitter clock has no offset). The band is the
+       specification's and is not stated yet, and the record needs the timing probe, so every seed
+       fails this check for now.
    * - ``make top-jitter``
      - 1, 10 and 90 Mbps at 5, 7 and 10 dB, 60,000 bits per point. The phase-error variance in track
        must be within 2 times B_L·T/(Eb/N0), with B_L·T = 0.005 as programmed.
