@@ -376,6 +376,11 @@ top-level bench:
        ``make top-loop_fade_replay_4m``, ``make top-corner_bin_edge_4m``
      - pass. At 5 dB (``corner_bin_edge_4m``) the test adds ``lowq`` only to the first frame after
        lock, which is flagged already.
+   * - ``make top-random-2``, ``make top-random-4`` (fades leaving 11.7 dB and 7.1 dB)
+     - pass
+   * - ``make top-random-6`` (fade leaving 9.4 dB)
+     - fails as before. Frame 33 spans the fade onset and is good with every bit right, which this
+       section allows and the bench does not.
 
 Not run yet: a fade at the top level that leaves between −3 dB and 1 dB while the loops hold lock,
-the other random seeds, and a gate-level check.
+the random seeds other than 2, 4, 6 and 16, and a gate-level check.
