@@ -368,8 +368,8 @@ top-level bench:
      - passes. Frames 14 to 16 span the fade and are flagged, 19 good frames with no bit error. The
        carrier lock drops in the fade, so these frames are flagged with the test off as well.
    * - 15 dB fade of 100 µs with 40 µs ramps from 12 dB, 10 Mbps
-     - passes. Frames 13 to 16 are flagged, and again the carrier lock drops in the fade, so they are
-       flagged with the test off as well.
+     - passes. Four frames around the fade are flagged, and again the carrier lock drops in the fade,
+       so they are flagged with the test off as well.
    * - 6 dB fade of 100 µs with 30 µs ramps from 15 dB, 10 Mbps
      - passes. 25 good frames, none flagged.
    * - ``make top-random-16`` (raw, 16.4 Mbps, 18 dB fade from 19 dB)
