@@ -45,8 +45,8 @@ module bgm_replay
   localparam int SLACK_WORDS = (WORDS >= 64) ? WORDS / 16 : 1;  // room left after an overrun
   localparam int MARGIN_WORDS = 2;  // room left below a clamped rewind target
   localparam int LIFT_LIMIT = DEPTH / 2;  // longest settle pass kept above the floor
-  localparam int EPOCH_SLOTS = 2;
   localparam int LEVEL_LIMIT = DEPTH + (QUEUE_DEPTH + 2) * SAMPLES_PER_WORD;
+  localparam int EPOCH_AGE_LIMIT = LEVEL_LIMIT + SAMPLES_PER_WORD;  // past any dropped range
 
   localparam int RESTART_OFFSET = 1 + SLACK_WORDS - WORDS;
   localparam int FLOOR_OFFSET = MARGIN_WORDS - WORDS;
@@ -126,19 +126,13 @@ module bgm_replay
   logic overrun_r;
   logic head_lost_r;
   logic head_lost_nxt;
-
-  // EPOCH TRACKING STATE
-  logic [EPOCH_SLOTS-1:0][INDEX_W-1:0] epoch_index_r;
-  logic [EPOCH_SLOTS-1:0][INDEX_W-1:0] epoch_index_nxt;
-  logic [EPOCH_SLOTS-1:0] epoch_valid_r;
-  logic [EPOCH_SLOTS-1:0] epoch_valid_nxt;
-  logic check_r;
-  logic [INDEX_W-1:0] check_lo_r;
-  logic [INDEX_W-1:0] check_hi_r;
-  logic check2_r;
-  logic [EPOCH_SLOTS-1:0][INDEX_W-1:0] epoch_dist_r;
-  logic [EPOCH_SLOTS-1:0] epoch_dvalid_r;
-  logic [INDEX_W-1:0] span_r;
+  logic skip_valid_r;  // undelivered samples were passed over at an epoch sample
+  logic skip_valid_nxt;
+  logic [INDEX_W-1:0] skip_end_r;  // one past the epoch sample that passed them over
+  logic [INDEX_W-1:0] skip_end_nxt;
+  logic skip_lost_r;  // the rewind being formed starts past skipped samples
+  logic skip_lost_nxt;
+  logic clamp_lost;
 
   // COMBINATIONAL SIGNALS
   logic ram_ce;
@@ -168,6 +162,7 @@ module bgm_replay
   bgm_ring_slot_t slot1;
   logic epoch_hit;
   logic epoch_taken;
+  logic epoch_skip;
   logic settle_cut;
 
   // RING RAM
@@ -318,6 +313,8 @@ module bgm_replay
     settle_left_nxt = settle_left_r;
     lift_nxt = lift_r;
     lost_nxt = lost_r;
+    skip_lost_nxt = skip_lost_r;
+    clamp_lost = 1'b0;
     done_nxt = 1'b0;
     head_lost_nxt = 1'b0;
     jump = 1'b0;
@@ -346,15 +343,17 @@ module bgm_replay
 
       RW_MERGE: begin
         target_nxt = index_later(target_r, undel_r);
-        state_nxt  = RW_CLAMP;
+        skip_lost_nxt = skip_valid_r && index_before(target_r, skip_end_r);
+        state_nxt = RW_CLAMP;
       end
 
       // Retry when an overrun takes the reader this cycle
       RW_CLAMP: begin
         if (!overrun) begin
-          lost_nxt = index_before(target_r, floor_index);
+          clamp_lost = index_before(target_r, floor_index);
+          lost_nxt = clamp_lost || skip_lost_r;
           jump = 1'b1;
-          jump_index = lost_nxt ? floor_index : target_r;
+          jump_index = clamp_lost ? floor_index : target_r;
           target_nxt = jump_index;
           head_lost_nxt = lost_nxt;
           rewind_pend_nxt = 1'b1;
@@ -395,6 +394,20 @@ module bgm_replay
 
     if (index_before(mark_r, oldest_index)) begin
       mark_nxt = oldest_index;
+    end
+
+    // SKIPPED SAMPLES
+    // Samples passed over at an epoch sample are not replayed. A rewind from a mark before them
+    // reports a lost head, once. Below the oldest sample every mark lies past them.
+    epoch_skip = (take != 2'd0) && epoch_taken && !settle && !dlv;
+    skip_valid_nxt = skip_valid_r;
+    skip_end_nxt = skip_end_r;
+    if (index_before(skip_end_r, oldest_index) || skip_lost_nxt) begin
+      skip_valid_nxt = 1'b0;
+    end
+    if (epoch_skip) begin
+      skip_valid_nxt = 1'b1;
+      skip_end_nxt   = rd_adv;
     end
 
     // Later requests win: clear over set over oldest
@@ -466,26 +479,25 @@ module bgm_replay
   end
 
   // EPOCH CARRY
-  // The two newest epoch samples are remembered. When an overrun drops a range holding one of
-  // them, epoch goes onto the next sample read. The range test is spread over two cycles, which
-  // is safe because the first sample after a jump is presented three cycles later at the soonest.
-  always_comb begin
-    epoch_index_nxt = epoch_index_r;
-    epoch_valid_nxt = epoch_valid_r;
-    if (i_wr_valid && i_wr_smp.flags.epoch) begin
-      epoch_index_nxt = {epoch_index_r[0], wr_index_r};
-      epoch_valid_nxt = {epoch_valid_r[0], 1'b1};
-    end
+  // When an overrun drops a range holding one of the two newest epoch samples, epoch goes onto
+  // the next sample read.
+  bgm_replay_epoch #(
+      .INDEX_WIDTH(INDEX_W),
+      .AGE_LIMIT  (EPOCH_AGE_LIMIT)
+  ) u_epoch (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_clear   (i_clear),
+      .i_wr_valid(i_wr_valid),
+      .i_wr_epoch(i_wr_smp.flags.epoch),
+      .i_wr_index(wr_index_r),
+      .i_check   (overrun),
+      .i_check_lo(rd_adv),
+      .i_check_hi({restart_r, 2'b00}),
+      .o_hit     (epoch_hit)
+  );
 
-    epoch_hit = 1'b0;
-    for (int k = 0; k < EPOCH_SLOTS; k++) begin
-      if (epoch_dvalid_r[k] && (epoch_dist_r[k] < span_r)) begin
-        epoch_hit = 1'b1;
-      end
-    end
-    epoch_pend_nxt = (epoch_pend_r && (take == 2'd0)) ||
-      (check2_r && !span_r[INDEX_W-1] && epoch_hit);
-  end
+  assign epoch_pend_nxt = (epoch_pend_r && (take == 2'd0)) || epoch_hit;
 
   // CONTROL REGISTERS
   always_ff @(posedge i_clk) begin
@@ -520,10 +532,9 @@ module bgm_replay
       done_r <= 1'b0;
       overrun_r <= 1'b0;
       head_lost_r <= 1'b0;
-      epoch_index_r <= '0;
-      epoch_valid_r <= '0;
-      check_r <= 1'b0;
-      check2_r <= 1'b0;
+      skip_valid_r <= 1'b0;
+      skip_end_r <= '0;
+      skip_lost_r <= 1'b0;
     end else begin
       wr_index_r <= wr_index_nxt;
       wpend_r <= wpend_nxt;
@@ -555,10 +566,9 @@ module bgm_replay
       done_r <= done_nxt;
       overrun_r <= overrun;
       head_lost_r <= head_lost_nxt;
-      epoch_index_r <= epoch_index_nxt;
-      epoch_valid_r <= epoch_valid_nxt;
-      check_r <= overrun;
-      check2_r <= check_r;
+      skip_valid_r <= skip_valid_nxt;
+      skip_end_r <= skip_end_nxt;
+      skip_lost_r <= skip_lost_nxt;
     end
   end
 
@@ -567,15 +577,6 @@ module bgm_replay
     open_r  <= open_nxt;
     wword_r <= wword_nxt;
     queue_r <= queue_nxt;
-    if (overrun) begin
-      check_lo_r <= rd_adv;
-      check_hi_r <= {restart_r, 2'b00};
-    end
-    for (int k = 0; k < EPOCH_SLOTS; k++) begin
-      epoch_dist_r[k]   <= epoch_index_r[k] - check_lo_r;
-      epoch_dvalid_r[k] <= epoch_valid_r[k];
-    end
-    span_r <= check_hi_r - check_lo_r;
   end
 
   // OUTPUTS
@@ -681,7 +682,7 @@ module bgm_replay
 
   a_clamp_not_past_writer :
   assert property (@(posedge i_clk) !i_rst_n ||
-                   !((state_r == RW_CLAMP) && !overrun && lost_nxt) || !word_before(
+                   !((state_r == RW_CLAMP) && !overrun && clamp_lost) || !word_before(
       commit_r, clamp_r
   ));
 
@@ -770,6 +771,10 @@ module bgm_replay
 
   a_lift_bound :
   assert property (@(posedge i_clk) !i_rst_n || (32'(lift_r) <= LIFT_LIMIT / SAMPLES_PER_WORD));
+
+  a_skip_near_writer :
+  assert property (@(posedge i_clk) !i_rst_n || !skip_valid_r ||
+                   ((wr_index_r - skip_end_r) <= LEVEL_MAX));
 
   // DELIVERY INVARIANTS
   a_dlv_behind_writer :

@@ -44,6 +44,7 @@ rtl/bgm_presence.sv
 rtl/bgm_regs.sv
 rtl/bgm_regs_counters.sv
 rtl/bgm_replay.sv
+rtl/bgm_replay_epoch.sv
 rtl/bgm_sincos.sv
 rtl/bgm_sincos_table.sv
 rtl/bgm_spram.sv

@@ -4,6 +4,7 @@ rtl/bgm_pkg.sv
 rtl/bgm_replay_pkg.sv
 rtl/bgm_spram.sv
 rtl/bgm_replay.sv
+rtl/bgm_replay_epoch.sv
 formal/replay/fv_replay_check.sv
 dv/unit/replay/tb_replay_env.sv
 dv/unit/replay/tb_replay.sv

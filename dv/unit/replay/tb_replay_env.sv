@@ -135,6 +135,9 @@ module tb_replay_env
   longint r_mark;
   longint r_target;
   bit r_lost;
+  bit r_skip_valid;  // undelivered samples passed over at an epoch sample
+  longint r_skip_end;
+  bit r_skip_lost;
   int r_state;
   longint r_settle_len;
   longint r_settle_left;
@@ -187,6 +190,7 @@ module tb_replay_env
   int n_lost_clean;  // lost-head rewinds with a free-running reader
   int n_epoch_raise;  // first undelivered sample raised past an epoch sample read without dlv
   int n_settle_cut;  // settle passes ended before an epoch sample
+  int n_skip_lost;  // rewinds from a mark before samples passed over at an epoch sample
   longint n_unlocked;  // samples presented in TRACK with a lock detector low
 
   task automatic fail(input string msg);
@@ -206,6 +210,9 @@ module tb_replay_env
     r_mark = 0;
     r_target = 0;
     r_lost = 0;
+    r_skip_valid = 0;
+    r_skip_end = 0;
+    r_skip_lost = 0;
     r_state = M_IDLE;
     r_settle_len = 0;
     r_settle_left = 0;
@@ -240,6 +247,11 @@ module tb_replay_env
     bit may;
     bit epoch_taken;
     bit cut;
+    bit skip_valid0;
+    longint skip_end0;
+    bit skip_hit;
+    bit epoch_skip;
+    bit clamp_lost;
 
     exp_done = 0;
     exp_head_lost = 0;
@@ -254,6 +266,10 @@ module tb_replay_env
     undel0 = r_undel;
     wr0 = r_wr;
     settle_left0 = r_settle_left;
+    skip_valid0 = r_skip_valid;
+    skip_end0 = r_skip_end;
+    skip_hit = 0;
+    epoch_skip = 0;
 
     // Reads
     // Outside the settle pass an epoch sample moves the first undelivered sample past it.
@@ -262,6 +278,7 @@ module tb_replay_env
           ((c.take == 2) && store[20'((r_rd+1)%STORE)][1]);
       if (!c.dlv && epoch_taken && (r_state != M_SETTLE)) begin
         r_undel = r_rd + c.take;
+        epoch_skip = 1;
         n_epoch_raise++;
       end
       if (c.dlv) begin
@@ -311,6 +328,9 @@ module tb_replay_env
         end
       end
       M_MERGE: begin
+        skip_hit = skip_valid0 && (r_target < skip_end0);
+        r_skip_lost = skip_hit;
+        if (skip_hit) n_skip_lost++;
         r_target = later(r_target, undel0);
         r_state  = M_CLAMP;
       end
@@ -319,11 +339,10 @@ module tb_replay_env
           floor_word = commit0 - WORDS + MARGIN + ((r_settle_len < DEPTH / 2) ?
                                                     r_settle_len : DEPTH / 2) / 4;
           floor_index = (floor_word >= 0) ? floor_word * 4 : 0;
-          r_lost = r_target < floor_index;
-          if (r_lost) begin
-            r_target = floor_index;
-            n_head_lost++;
-          end
+          clamp_lost = r_target < floor_index;
+          r_lost = clamp_lost || r_skip_lost;
+          if (clamp_lost) r_target = floor_index;
+          if (r_lost) n_head_lost++;
           exp_head_lost = r_lost;
           r_rd = r_target;
           r_rew = 1;
@@ -377,6 +396,15 @@ module tb_replay_env
       r_gap = 1;
       r_rd  = hi;
       n_overrun++;
+    end
+
+    // Skipped samples: forgotten below the oldest sample or once reported
+    if (skip_hit || (skip_end0 < ((commit0 >= WORDS) ? (commit0 - WORDS) * 4 : 0))) begin
+      r_skip_valid = 0;
+    end
+    if (epoch_skip) begin
+      r_skip_valid = 1;
+      r_skip_end   = rd0 + c.take;
     end
 
     // Mark, later requests win
@@ -679,8 +707,9 @@ module tb_replay_env
       end
 
       // Epoch samples around a rewind. The first is read live before the rewind, so the rewind
-      // must start after it. The second is written while the settle pass waits for the writer,
-      // so pass 1 must end before it and pass 2 must take it.
+      // must start after it and report the samples between the mark and it as a lost head. The
+      // second is written while the settle pass waits for the writer, so pass 1 must end before
+      // it and pass 2 must take it.
       5: begin
         drive_reset(1'b1);
         spacing = 2;
@@ -696,6 +725,7 @@ module tb_replay_env
         raises = n_epoch_raise;
         cuts = n_settle_cut;
         passes = n_pass2;
+        lost = n_skip_lost;
         force_epoch = 1;
         repeat (60) drive_cycle(1'b0);
         settle_force = 64;
@@ -707,9 +737,15 @@ module tb_replay_env
         force_epoch = 1;
         deliver_request = 1;
         repeat (cycles) drive_cycle(1'b0);
-        if ((n_epoch_raise == raises) || (n_settle_cut != cuts + 1) || (n_pass2 != passes + 1)) begin
-          fail($sformatf("epochs around a rewind: raises %0d, settle cuts %0d, pass 2 %0d",
-                         n_epoch_raise - raises, n_settle_cut - cuts, n_pass2 - passes));
+        if ((n_epoch_raise == raises) || (n_settle_cut != cuts + 1) || (n_pass2 != passes + 1) ||
+            (n_skip_lost != lost + 1)) begin
+          fail($sformatf(
+               "epochs around a rewind: raises %0d, settle cuts %0d, pass 2 %0d, skipped heads %0d",
+               n_epoch_raise - raises,
+               n_settle_cut - cuts,
+               n_pass2 - passes,
+               n_skip_lost - lost
+               ));
         end
       end
 
@@ -782,9 +818,10 @@ module tb_replay_env
     $display("[replay %0d] presented in TRACK without lock %0d", DEPTH, n_unlocked);
     $display("[replay %0d] undelivered raised at an epoch %0d, settle passes cut at an epoch %0d",
              DEPTH, n_epoch_raise, n_settle_cut);
+    $display("[replay %0d] heads lost to samples skipped at an epoch %0d", DEPTH, n_skip_lost);
     if ((n_overrun == 0) || (n_pass2 == 0) || (n_head_lost == 0) || (n_drain == 0) ||
         (n_take2 == 0) || (n_lost_clean == 0) || (n_unlocked == 0) || (n_epoch_raise == 0) ||
-        (n_settle_cut == 0)) begin
+        (n_settle_cut == 0) || (n_skip_lost == 0)) begin
       fail("a required event was never reached");
     end
 
