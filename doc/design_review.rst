@@ -13,6 +13,8 @@ and the narrow loop delays, and the rescaled verify reference with one shared mu
 are C1 to C7. A row whose fix is built names it and the test that covers it. The other rows give the
 fix proposed, and the README lists them as known issues.
 
+Rows R1 to R3 record later changes to the replay ring. They were not part of a review.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 30 8 32 25
@@ -178,3 +180,34 @@ fix proposed, and the README lists them as known issues.
        (bits 39 to 16 of the write index less those of the point). The ring's clamp keeps every
        rewind target above that, so the drop never removes a hold a replay could use.
      - ``make unit-acq_ctrl`` (a point 2^39 samples old holds no replay, one a ring length old still does)
+   * - R1
+     - A commit applied between the presence decision and TRACK moves the rewind past the samples of
+       the old configuration after the mark (row C1). Their bits were lost without any report.
+     - medium
+     - The ring keeps the end of the newest stretch passed over at an epoch sample taken without
+       delivery. A rewind from a mark before that end reports a lost head: ``o_head_lost``, which
+       counts in ``CNT_HEAD_LOST`` and sets ``HEAD_LOST``, and gap on the first sample of pass 2.
+       The frame synchronizer is in SEARCH when the bits of that sample arrive and drops the flag,
+       so no frame carries GAP yet. Keeping a gap seen in SEARCH for the next frame would need a
+       change to the frame synchronizer.
+     - ``make unit-replay`` (a lost head required in the phase that reads an epoch sample before a
+       rewind, and checked in every random rewind), ``make top-review_commit_pullin_4m``
+   * - R2
+     - An epoch sample written exactly 2^40 samples before the start of a range dropped by an overrun
+       (51 minutes at D = 1) matched the modulo range test, and its epoch was carried onto the
+       sample after the overrun.
+     - low
+     - The epoch carry (``bgm_replay_epoch``) forgets an epoch sample once 65,564 samples have been
+       written after it, which is past every range start, so the compare never sees an age near
+       the wrap.
+     - Formal ``replay_epoch`` at reduced index width (without the age limit the bounded task fails
+       at step 21), ``make unit-replay``
+   * - R3
+     - At 1 Mbps with the onset near a quarter of the bit rate (``corner_quarter_rate_1m``) the first
+       two frames after the onset are flagged NOTRACK, which was put down to a mark at the oldest
+       sample getting no replay hold.
+     - low
+     - Not changed. Those frames follow the first lock, whose mark comes from the presence rise and
+       is held up to the decision point. A mark at the oldest sample has no decision point, and the
+       replay section states why it gets no hold.
+     - ``make top-corner_quarter_rate_1m``

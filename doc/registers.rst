@@ -229,7 +229,7 @@ the Farrow) and are explained after the tables.
      - Estimator done
    * - 11
      - ``HEAD_LOST``
-     - Mark overwritten before the rewind
+     - A rewind started past undelivered samples after its mark (see ``CNT_HEAD_LOST``)
    * - 12
      - ``COMMIT_DONE``
      - Commit completed
@@ -370,7 +370,9 @@ Different readbacks, for example ``FREQ`` and ``RAMP``, are sampled in their own
      - Ring overruns
    * - 0x094
      - ``CNT_HEAD_LOST``
-     - Replay heads lost to the writer
+     - Rewinds that lost their head. The mark had been overwritten by the writer, or a commit
+       applied between the presence decision and TRACK had skipped the samples of the old
+       configuration after the mark. Each loss counts once.
    * - 0x098
      - ``CNT_FALSE_LOCK``
      - False locks

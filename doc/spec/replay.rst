@@ -118,7 +118,8 @@ sample has been taken.
    * - epoch
      - As stored, or (first) an epoch sample was dropped by an overrun since the last sample read.
    * - gap
-     - (first) Samples were dropped by an overrun, or the head of a rewind was lost.
+     - (first) Samples were dropped by an overrun, or the head of a rewind was lost (to the
+       writer or to samples skipped at an epoch sample).
    * - dlv
      - ``i_deliver`` and not settle.
    * - notrack
@@ -139,6 +140,14 @@ never taken twice, which would make the controller rescale the NCO a second time
 the two samples of a clock are taken with the epoch on the first, the sample after it is skipped
 by a later rewind as well.
 
+A raise at an epoch sample taken without dlv passes over samples that were never delivered. This
+happens when a commit is applied between the presence decision and TRACK, and the samples of the
+old configuration after the mark are then lost. The ring reports the loss as a lost head. It
+keeps the end of the newest such raise (one past the samples taken in that clock) with a valid
+bit. A rewind whose mark lies before that end loses its head, with ``o_head_lost`` and gap as
+below, and uses up the valid bit, so one loss is reported once. The valid bit is also cleared
+once the end falls below the oldest sample in the RAM, because every mark then lies past it.
+
 The controller ignores a loss of lock while the reader replays after a rewind, and stays in TRACK
 until the reader is back at the live point. The ring therefore takes the two lock levels
 (``i_car_lock``, ``i_tim_lock``) directly into notrack. A bit read with either detector low
@@ -158,8 +167,17 @@ noise before the onset. The controller therefore holds both lock detectors, alon
 integrators, while the reader is before the presence decision point (the write index when the
 mark was set). The levels the ring takes into notrack are then those of the live lock until the
 reader passes that point, and the detectors judge every sample read after it. A bit read after the
-decision point with either detector low is flagged, as before. A rewind from a mark at the oldest
-sample has no decision point and no hold.
+decision point with either detector low is flagged, as before.
+
+A rewind from a mark at the oldest sample has no decision point and no hold. Such a mark is taken
+when an estimate starts without a presence rise, after a blind retry or when the controller returns
+to ESTIMATE with no mark, so no sample tells where the signal begins. The signal can fill the
+replayed stretch from its first sample, as after a reacquisition with presence held high. A hold up
+to the point where the mark was taken would then freeze both lock detectors and both integrators
+over signal that the loops can track, and a loss of lock in that stretch would go unflagged. The
+rewind after the reacquisition in ``corner_quarter_rate_1m`` is of this kind, and its frames are
+good without a hold. The two NOTRACK frames of that case follow the first lock, whose mark was set
+by the presence rise and which is held up to the decision point (see the top-level results below).
 
 Mark
 ----
@@ -202,8 +220,10 @@ With the request in clock *t*, the sequence is as follows:
    4(*c* − 16,384 + 2 + *L*), or 0 while that is negative, where *L* is ``i_settle_len``/4
    rounded down and limited to 8,192 words (half the ring). It lies two words plus the settle
    pass above the oldest word in the RAM. If the target is below the floor it is raised to the
-   floor, the head is lost, and ``o_head_lost`` pulses in clock *t*\ +3. The reader jumps to the
-   target. If an overrun moves the reader in this clock, the clamp is retried in the next clock.
+   floor and the head is lost. The head is also lost, with the target unchanged, when the mark
+   lay before samples skipped at an epoch sample (tested in clock *t*\ +1). A lost head pulses
+   ``o_head_lost`` in clock *t*\ +3. The reader jumps to the target. If an overrun moves the
+   reader in this clock, the clamp is retried in the next clock.
 #. Pass 1 (settle): the reader presents ``i_settle_len`` samples from the target, all with settle
    set and dlv clear, the first with rewind set. ``o_rd_count`` never runs past the end of the
    pass.
@@ -274,7 +294,13 @@ samples the room is one word.
 carries gap. If one of the dropped samples carried epoch, epoch is carried onto that sample.
 Dropped samples are those from the read index after the clock's take up to the restart point.
 The ring remembers the two newest epoch samples written, so the carry is exact while epoch
-samples lie more than half a ring apart, which holds for register commits.
+samples lie more than half a ring apart, which holds for register commits. Each of them is
+forgotten once 65,564 samples (the level bound plus one word) have been written after it. A
+dropped range never starts further behind the writer than the level bound, so a forgotten
+sample can no longer lie in one. The range test compares indices modulo 2^40, and without the
+age limit an epoch sample written exactly 2^40 samples before the range start (51 minutes at
+D = 1) would be carried again. The carry is a module of its own (``bgm_replay_epoch``), whose
+index width is a parameter so that the proof can run it at five bits.
 
 A consumer stall can hold the reader back by the whole ring plus the four queued words. The
 read index then trails the write index by at most 65,560 samples.
@@ -379,7 +405,8 @@ epoch sample is written in this phase, since one read after the mark would move 
 
 Another phase reads an epoch sample live before a rewind, and writes a second one while the settle
 pass waits for the writer. It fails unless the first undelivered sample is raised at the first
-epoch, pass 1 ends before the second and pass 2 is reached. Any settle sample presented with a
+epoch, the rewind reports the samples skipped there as a lost head, pass 1 ends before the second
+and pass 2 is reached. Any settle sample presented with a
 stored epoch fails the test at once. The ring without the raise and the cut fails at clock 14,520
 on the read index in a settle pass.
 
@@ -387,13 +414,13 @@ The port properties of the formal harness (``formal/replay/fv_replay_check.sv``)
 in the testbench, so each of them also runs in Verilator at both depths, next to the assertions
 in the RTL.
 
-.. list-table:: Unit test result (``make unit-replay``, seeds 11 and 5, 2.8 s of CPU time)
+.. list-table:: Unit test result (``make unit-replay``, seeds 11 and 5, 4.2 s of CPU time)
    :header-rows: 1
 
    * - Instance
      - Overruns
      - Rewinds
-     - Head lost
+     - Head lost (of them to skipped samples)
      - Settle aborted
      - Epoch carries
      - Raised at an epoch
@@ -402,7 +429,7 @@ in the RTL.
    * - 65,536 samples
      - 2
      - 54
-     - 2
+     - 4 (2)
      - 2
      - 0
      - 3
@@ -411,7 +438,7 @@ in the RTL.
    * - 256 samples
      - 1,263
      - 278
-     - 114
+     - 144 (33)
      - 83
      - 77
      - 118
@@ -420,8 +447,8 @@ in the RTL.
 
 The test fails unless every instance sees at least one overrun, lost head, pass-2 start, D = 1
 drain, two-sample take, lost-head rewind with a free reader, first undelivered sample raised at an
-epoch, settle pass cut at an epoch, and sample presented in TRACK with a lock level low (29,622 and
-11,696 in this run). Run against the ring without the lock terms in
+epoch, head lost to samples skipped at an epoch, settle pass cut at an epoch, and sample presented
+in TRACK with a lock level low (29,622 and 11,696 in this run). Run against the ring without the lock terms in
 notrack, it fails at clock 5,232 on the flags of a sample read with a lock level low.
 
 Top level
