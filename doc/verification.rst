@@ -659,6 +659,39 @@ it, twice the figure that the first gain design assumed, so pull-in gains design
 ran at about twice that and walked off on small residuals. ``program.py`` and the register reset values
 now design pull-in for B_L·T = 0.008 and ζ = 1 on the measured slope (carrier section).
 
+Formal proofs
+-------------
+
+``make formal`` runs every task of every setup in ``formal/``. A bmc task proves its properties
+only up to the depth it states, counted in clocks from reset. The replay setups at reduced size
+are the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setup, task
+     - Size
+     - Mode and depth
+   * - ``replay``, order
+     - ring of 16 samples
+     - bmc, 32
+   * - ``replay``, data
+     - ring of 16 samples
+     - bmc, 24
+   * - ``replay``, prove
+     - ring of 16 samples
+     - k-induction, 3
+   * - ``replay_epoch``, prove
+     - 4-bit indices
+     - abc pdr, unbounded
+   * - ``replay_epoch``, bmc
+     - 4-bit indices
+     - bmc, 24
+
+The 40-bit index of the ring is not reduced in the ``replay`` setup. Its wrap is covered by the
+induction of the prove task, and for the epoch carry by ``replay_epoch``, whose index width is a
+parameter of ``bgm_replay_epoch``. The results are in the replay section of the specification.
+
 Status
 ------
 

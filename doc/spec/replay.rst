@@ -522,6 +522,14 @@ checks the ring's own assertions.
 * cover: an overrun, a lost head, a delivered pass-2 start, a delivered pass-2 start after an
   overrun and a delivered sample in TRACK with carrier lock low are reached.
 
+``formal/replay/replay_epoch.sby`` checks the epoch carry on its own at 4-bit indices (a wrap
+every 16 samples), with dropped ranges that start and end up to 2 samples behind the writer and
+an age limit of 3. Writes, epoch samples, checks and clears are free. The harness keeps the true
+age of the two newest epoch samples, saturating above any range start, and requires the carry to
+match the range test on those ages for every check (``ap_carry_exact``). The prove task uses
+``abc pdr`` and therefore holds at any age. Without the age limit the bmc task fails at step 21,
+on a check whose range starts exactly 16 samples after an epoch sample.
+
 Strict increase is checked against the last delivered sample only while that sample is less
 than the level bound behind the writer. An older one is behind every sample the reader can
 reach, which the level bound covers, and a modulo compare over more than 2^39 samples would have
@@ -531,9 +539,10 @@ The prove task replaces the RAM wrapper by ``formal/replay/fv_spram_free.sv``, w
 are free, because none of the proved assertions reads sample data. It reads the RTL with
 ``--no-synthesis-define``, since the Yosys front end otherwise defines ``SYNTHESIS`` and drops
 the assertion block. Each task is run with
-``sby -f -d build/fv/<task> formal/replay/replay.sby <task>``.
+``sby -f -d build/fv/<task> formal/replay/replay.sby <task>``, and likewise with
+``replay_epoch.sby``.
 
-.. list-table:: Formal result (smtbmc with bitwuzla, ``sby`` per task, wall time with the four tasks and other jobs sharing the machine)
+.. list-table:: Formal result (smtbmc with bitwuzla unless stated, ``sby`` per task, wall time with other jobs sharing the machine)
    :header-rows: 1
 
    * - Task
@@ -561,6 +570,21 @@ the assertion block. Each task is run with
      - 40
      - all reached
      - 4.7 min
+   * - replay_epoch prove
+     - prove (abc pdr)
+     - unbounded
+     - pass, 5 assertions
+     - 1.2 min
+   * - replay_epoch bmc
+     - bmc
+     - 24
+     - pass
+     - 1.7 min
+   * - replay_epoch cover
+     - cover
+     - 24
+     - a check more than one index wrap after an epoch sample, reached at step 20
+     - 6 s
 
 The cover task reaches a lost head at step 8, a delivered pass-2 start and a delivered sample in
 TRACK with carrier lock low at step 9, an overrun at step 23 and a delivered pass-2 start after an

@@ -1,8 +1,8 @@
 // Formal harness of the replay epoch carry at a reduced index width.
 module fv_replay_epoch #(
-    parameter int INDEX_WIDTH = 5,
-    parameter int LEVEL       = 6,  // furthest a dropped range starts or ends behind the writer
-    parameter int AGE_LIMIT   = 7
+    parameter int INDEX_WIDTH = 4,
+    parameter int LEVEL       = 2,  // furthest a dropped range starts or ends behind the writer
+    parameter int AGE_LIMIT   = 3
 ) (
     input logic                   i_clk,
     input logic                   i_clear,

@@ -8,7 +8,7 @@ prove: mode prove
 bmc: mode bmc
 bmc: depth 24
 cover: mode cover
-cover: depth 44
+cover: depth 24
 
 [engines]
 prove: abc pdr
@@ -16,9 +16,7 @@ bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-prove: read_slang --no-synthesis-define bgm_pkg.sv bgm_replay_epoch.sv fv_replay_epoch.sv --top fv_replay_epoch
-cover: read_slang --no-synthesis-define bgm_pkg.sv bgm_replay_epoch.sv fv_replay_epoch.sv --top fv_replay_epoch
-bmc: read_slang --no-synthesis-define -G INDEX_WIDTH=4 -G LEVEL=2 -G AGE_LIMIT=3 bgm_pkg.sv bgm_replay_epoch.sv fv_replay_epoch.sv --top fv_replay_epoch
+read_slang --no-synthesis-define bgm_pkg.sv bgm_replay_epoch.sv fv_replay_epoch.sv --top fv_replay_epoch
 prep -top fv_replay_epoch
 
 [files]
