@@ -495,6 +495,59 @@ until the decision point, but the first full window after it fails, and lock ret
 later. The rewind after the reacquisition in that case starts from a mark at the oldest sample,
 which has no decision point, and its frames are good.
 
+With the lost head at a skipped stretch and the age limit of the epoch carry, we ran the cases
+below again. The other cases of the table above were not run on this ring.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Good, flagged frames
+     - ``CNT_HEAD_LOST``
+     - Result
+   * - ``clean_4m``
+     - 8, 1
+     - 0
+     - pass
+   * - ``dropout_4m``
+     - 6, 3
+     - 0
+     - pass
+   * - ``review_commit_pullin_4m``
+     - 7, 0
+     - 1
+     - pass
+   * - ``review_commit_verify_4m``
+     - 6, 1
+     - 1
+     - pass
+   * - ``review_reacquire_dropout_4m``
+     - 13, 5
+     - 0
+     - pass
+   * - ``corner_commit_rate_change_4m``
+     - 8, 3
+     - 0
+     - pass
+   * - ``loop_rate_change_verify_4m``
+     - 7, 3
+     - 0
+     - fail, first delivered frame matches no frame
+   * - ``corner_quarter_rate_1m``
+     - 4, 4
+     - 0
+     - pass
+
+The two commit cases count the samples of the old configuration as a lost head, and no frame of
+either carries GAP, because the frame synchronizer drops the flag while it searches.
+
+In ``loop_rate_change_verify_4m`` the first delivered frame (status 0x764: MISSED, LOWQ, PARITY,
+NOTRACK, ROT 3) is the replay of frame 0 with a timing slip. Its first 128 bits match frame 0 with
+18 errors, and from about bit 130 on it is frame 0 advanced by one bit with every bit inverted,
+so its trailing marker is missed. The presence decision point, where the replay hold ends, lies
+near bit 107 of that frame, so the slip follows the end of the hold. The rate change comes 350 µs later and plays no part. The ring
+delivered the samples in order, with its assertions on.
+
 Formal
 ~~~~~~
 
