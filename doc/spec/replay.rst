@@ -408,7 +408,8 @@ pass waits for the writer. It fails unless the first undelivered sample is raise
 epoch, the rewind reports the samples skipped there as a lost head, pass 1 ends before the second
 and pass 2 is reached. Any settle sample presented with a
 stored epoch fails the test at once. The ring without the raise and the cut fails at clock 14,520
-on the read index in a settle pass.
+on the read index in a settle pass, and the ring without the lost head at a skipped stretch fails
+at the same clock on ``o_head_lost``.
 
 The port properties of the formal harness (``formal/replay/fv_replay_check.sv``) are instantiated
 in the testbench, so each of them also runs in Verilator at both depths, next to the assertions
