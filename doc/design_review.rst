@@ -191,7 +191,8 @@ Rows R1 to R3 record later changes to the replay ring. They were not part of a r
        so no frame carries GAP yet. Keeping a gap seen in SEARCH for the next frame would need a
        change to the frame synchronizer.
      - ``make unit-replay`` (a lost head required in the phase that reads an epoch sample before a
-       rewind, and checked in every random rewind), ``make top-review_commit_pullin_4m``
+       rewind, and checked in every random rewind), ``make top-review_commit_pullin_4m`` and
+       ``make top-review_commit_verify_4m`` (``CNT_HEAD_LOST`` = 1, no frame with GAP)
    * - R2
      - An epoch sample written exactly 2^40 samples before the start of a range dropped by an overrun
        (51 minutes at D = 1) matched the modulo range test, and its epoch was carried onto the

@@ -60,7 +60,7 @@ module fv_replay_epoch #(
   // An epoch sample lies in the range when its distance behind the writer at the check is at most
   // that of the range start and more than that of the range end. The true ages saturate above
   // LEVEL, where no range can reach, so they never wrap.
-  if (TRUE_AGE_MAX <= LEVEL + 1) begin : g_cap_check
+  if ((2 ** TRUE_AGE_W) - 1 <= LEVEL + 1) begin : g_cap_check
     $error("fv_replay_epoch true ages must saturate above LEVEL");
   end
 
