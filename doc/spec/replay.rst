@@ -564,7 +564,8 @@ checks the ring's own assertions.
   increase, every sample taken is the one after the previous sample taken unless it carries gap or
   rewind (nothing is lost or duplicated across the replay-to-live handover), no settle sample
   carries dlv, notrack follows the track and lock inputs, and the level bound holds.
-* prove: the assertions at the end of ``bgm_replay.sv``, by k-induction. Among them are the same
+* prove: the assertions at the end of ``bgm_replay.sv`` and ``bgm_replay_epoch.sv``, by
+  k-induction. Among them are the same
   ordering rules as in the order task (dlv indices strictly increase, each sample taken follows
   the previous one unless it carries gap or rewind, pass 2 reads in order from the target, no
   jump goes below the first undelivered sample, the level bound). The rest are the invariants
@@ -594,7 +595,9 @@ are free, because none of the proved assertions reads sample data. It reads the 
 ``--no-synthesis-define``, since the Yosys front end otherwise defines ``SYNTHESIS`` and drops
 the assertion block. Each task is run with
 ``sby -f -d build/fv/<task> formal/replay/replay.sby <task>``, and likewise with
-``replay_epoch.sby``.
+``replay_epoch.sby``. Run by ``make formal`` with all seven tasks at once on a machine loaded
+about eight times over, the order, data and prove tasks ran past the 15-minute limit, so the
+figures of those three are from runs of one task each.
 
 .. list-table:: Formal result (smtbmc with bitwuzla unless stated, ``sby`` per task, wall time with other jobs sharing the machine)
    :header-rows: 1
@@ -608,22 +611,22 @@ the assertion block. Each task is run with
      - bmc
      - 32
      - pass
-     - 12.9 min
+     - 5.4 min
    * - data
      - bmc
      - 24
      - pass
-     - 8.4 min
+     - 3.4 min
    * - prove
      - prove (k-induction)
      - 3
-     - pass, 34 assertions
-     - 10.8 min
+     - pass, 38 assertions
+     - 4.1 min
    * - cover
      - cover
      - 40
      - all reached
-     - 4.7 min
+     - 10.2 min
    * - replay_epoch prove
      - prove (abc pdr)
      - unbounded
