@@ -300,7 +300,7 @@ dropped range never starts further behind the writer than the level bound, so a 
 sample can no longer lie in one. The range test compares indices modulo 2^40, and without the
 age limit an epoch sample written exactly 2^40 samples before the range start (51 minutes at
 D = 1) would be carried again. The carry is a module of its own (``bgm_replay_epoch``), whose
-index width is a parameter so that the proof can run it at five bits.
+index width is a parameter so that the proof can run it at four bits.
 
 A consumer stall can hold the reader back by the whole ring plus the four queued words. The
 read index then trails the write index by at most 65,560 samples.
@@ -406,10 +406,9 @@ epoch sample is written in this phase, since one read after the mark would move 
 Another phase reads an epoch sample live before a rewind, and writes a second one while the settle
 pass waits for the writer. It fails unless the first undelivered sample is raised at the first
 epoch, the rewind reports the samples skipped there as a lost head, pass 1 ends before the second
-and pass 2 is reached. Any settle sample presented with a
-stored epoch fails the test at once. The ring without the raise and the cut fails at clock 14,520
-on the read index in a settle pass, and the ring without the lost head at a skipped stretch fails
-at the same clock on ``o_head_lost``.
+and pass 2 is reached. Any settle sample presented with a stored epoch fails the test at once. The
+ring without the raise and the cut fails at clock 14,520 on the read index in a settle pass, and
+the ring without the lost head at a skipped stretch fails at the same clock on ``o_head_lost``.
 
 The port properties of the formal harness (``formal/replay/fv_replay_check.sv``) are instantiated
 in the testbench, so each of them also runs in Verilator at both depths, next to the assertions
@@ -449,8 +448,8 @@ in the RTL.
 The test fails unless every instance sees at least one overrun, lost head, pass-2 start, D = 1
 drain, two-sample take, lost-head rewind with a free reader, first undelivered sample raised at an
 epoch, head lost to samples skipped at an epoch, settle pass cut at an epoch, and sample presented
-in TRACK with a lock level low (29,622 and 11,696 in this run). Run against the ring without the lock terms in
-notrack, it fails at clock 5,232 on the flags of a sample read with a lock level low.
+in TRACK with a lock level low (29,622 and 11,696 in this run). Run against the ring without the
+lock terms in notrack, it fails at clock 5,232 on the flags of a sample read with a lock level low.
 
 Top level
 ~~~~~~~~~
@@ -546,8 +545,8 @@ In ``loop_rate_change_verify_4m`` the first delivered frame (status 0x764: MISSE
 NOTRACK, ROT 3) is the replay of frame 0 with a timing slip. Its first 128 bits match frame 0 with
 18 errors, and from about bit 130 on it is frame 0 advanced by one bit with every bit inverted,
 so its trailing marker is missed. The presence decision point, where the replay hold ends, lies
-near bit 107 of that frame, so the slip follows the end of the hold. The rate change comes 350 µs later and plays no part. The ring
-delivered the samples in order, with its assertions on.
+near bit 107 of that frame, so the slip follows the end of the hold. The rate change comes 350 µs
+later and plays no part. The ring delivered the samples in order, with its assertions on.
 
 Formal
 ~~~~~~
@@ -565,10 +564,10 @@ checks the ring's own assertions.
   rewind (nothing is lost or duplicated across the replay-to-live handover), no settle sample
   carries dlv, notrack follows the track and lock inputs, and the level bound holds.
 * prove: the assertions at the end of ``bgm_replay.sv`` and ``bgm_replay_epoch.sv``, by
-  k-induction. Among them are the same
-  ordering rules as in the order task (dlv indices strictly increase, each sample taken follows
-  the previous one unless it carries gap or rewind, pass 2 reads in order from the target, no
-  jump goes below the first undelivered sample, the level bound). The rest are the invariants
+  k-induction. Among them are the same ordering rules as in the order task (dlv indices strictly
+  increase, each sample taken follows the previous one unless it carries gap or rewind, pass 2
+  reads in order from the target, no jump goes below the first undelivered sample, the level
+  bound). The rest are the invariants
   that make them inductive: the commit, oldest, restart and floor words follow the write index,
   the fetch word is the read word plus the queue, no index in play is further behind the writer
   than the level bound (65,536 more for the mark and the target), the settle pass runs from the
@@ -597,7 +596,7 @@ the assertion block. Each task is run with
 ``sby -f -d build/fv/<task> formal/replay/replay.sby <task>``, and likewise with
 ``replay_epoch.sby``. Run by ``make formal`` with all seven tasks at once on a machine loaded
 about eight times over, the order, data and prove tasks ran past the 15-minute limit, so the
-figures of those three are from runs of one task each.
+figures of those three are from a second run of the three tasks alone.
 
 .. list-table:: Formal result (smtbmc with bitwuzla unless stated, ``sby`` per task, wall time with other jobs sharing the machine)
    :header-rows: 1
