@@ -399,6 +399,18 @@ a reset, a clear and a hold. The lock of the controller also needs carrier lock.
 A clean signal at the correct timing gives m = 250 and, at window 8, λ = 14.7. A strobe a quarter bit
 off gives m = 0 and half a bit off gives m = −250. We suggest window 8, on 192 and off 128.
 
+The phase test at on = 192 passes when the mean strobe error of the window is within
+acos(192/256)/2π = 0.115 bit. The settled band of the timing loop is a strobe error within
+±0.125 bit, half a sample at four samples per bit, and timing lock should be set only inside it.
+The error is measured from ``probe_tim_index`` and ``probe_tim_frac`` against the model's bit
+timing. The detector judges the mean over a window, while the pull-in loop at 5 dB still wanders,
+so the error at the instant of lock can lie outside the band. In ``make top-acq`` the error at a
+window end moved by up to 0.18 bit from one window to the next in PULLIN. Measured against the strobe
+line fitted over the same run's TRACK, seed 8 set lock at +0.098 bit and seed 10 at +0.174 bit, so
+the band is not met in every seed. Setting lock only on the second passing window in a row was
+tried and did not help: seed 8 then locked at −0.140 bit, and three seeds missed the acquisition
+time, so it was taken out.
+
 .. list-table:: Lock statistics of a signal at 5 dB over 256-bit windows, NumPy replica of the C0 output
    :header-rows: 1
 
