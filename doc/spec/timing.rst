@@ -714,7 +714,7 @@ These runs were made on the full receiver with the RTL of this section and the g
      - ``make top-jitter``
    * - acquisition at 4 Mbps and 5 dB, 16 seeds
      - 15 within 2.5 ms
-     - 15
+     - 16, TRACK 1.90 to 2.45 ms after the onset
      - ``make top-acq``
    * - false lock in 2 ms of noise, 16 seeds
      - none
@@ -730,9 +730,10 @@ These runs were made on the full receiver with the RTL of this section and the g
      - ``make model-yardstick``
 
 With the square-law detector in track the jitter was 17.2 times the bound at 5 dB, from timing slips.
-In the one acquisition seed that fails (seed 8) both loops lock 115 µs into PULLIN, two windows after
-its start, timing lock drops in the first window of VERIFY, and the estimate that follows does not
-finish in time.
+The acquisition and false-lock rows are from the RTL with the hold on two weak windows in a row.
+In acquisition seed 8 both loops lock 115 µs into PULLIN, two windows after its start, with the
+strobe 0.098 bit off. Timing lock drops in the first window of VERIFY, where the strobe has moved to
+0.18 bit, and the seed reaches TRACK 2.2 ms after the onset through REACQUIRE.
 
 Not run yet: signals with noise through ``bgm_timing``, a rate change through an epoch, the clamp of
 the delivery-pass start and synthesis timing.
