@@ -399,6 +399,18 @@ a reset, a clear and a hold. The lock of the controller also needs carrier lock.
 A clean signal at the correct timing gives m = 250 and, at window 8, λ = 14.7. A strobe a quarter bit
 off gives m = 0 and half a bit off gives m = −250. We suggest window 8, on 192 and off 128.
 
+The phase test at on = 192 passes when the mean strobe error of the window is within
+acos(192/256)/2π = 0.115 bit. The settled band of the timing loop is a strobe error within
+±0.125 bit, half a sample at four samples per bit, and timing lock should be set only inside it.
+The error is measured from ``probe_tim_index`` and ``probe_tim_frac`` against the model's bit
+timing. The detector judges the mean over a window, while the pull-in loop at 5 dB still wanders,
+so the error at the instant of lock can lie outside the band. In ``make top-acq`` the error at a
+window end moved by up to 0.18 bit from one window to the next in PULLIN. Measured against the strobe
+line fitted over the same run's TRACK, seed 8 set lock at +0.098 bit and seed 10 at +0.174 bit, so
+the band is not met in every seed. Setting lock only on the second passing window in a row was
+tried and did not help: seed 8 then locked at −0.140 bit, and three seeds missed the acquisition
+time, so it was taken out.
+
 .. list-table:: Lock statistics of a signal at 5 dB over 256-bit windows, NumPy replica of the C0 output
    :header-rows: 1
 
@@ -702,7 +714,7 @@ These runs were made on the full receiver with the RTL of this section and the g
      - ``make top-jitter``
    * - acquisition at 4 Mbps and 5 dB, 16 seeds
      - 15 within 2.5 ms
-     - 15
+     - 16, TRACK 1.90 to 2.45 ms after the onset
      - ``make top-acq``
    * - false lock in 2 ms of noise, 16 seeds
      - none
@@ -718,9 +730,10 @@ These runs were made on the full receiver with the RTL of this section and the g
      - ``make model-yardstick``
 
 With the square-law detector in track the jitter was 17.2 times the bound at 5 dB, from timing slips.
-In the one acquisition seed that fails (seed 8) both loops lock 115 µs into PULLIN, two windows after
-its start, timing lock drops in the first window of VERIFY, and the estimate that follows does not
-finish in time.
+The acquisition and false-lock rows are from the RTL with the hold on two weak windows in a row.
+In acquisition seed 8 both loops lock 115 µs into PULLIN, two windows after its start, with the
+strobe 0.098 bit off. Timing lock drops in the first window of VERIFY, where the strobe has moved to
+0.18 bit, and the seed reaches TRACK 2.2 ms after the onset through REACQUIRE.
 
 Not run yet: signals with noise through ``bgm_timing``, a rate change through an epoch, the clamp of
 the delivery-pass start and synthesis timing.
