@@ -334,4 +334,12 @@ fanout repair, ideal clock, no wire load) gave a worst register-to-register path
 2.78 ns period, before the marker and raw-mode changes, and has not been repeated since. Without the
 fanout repair the 32-entry queue read pointer dominates, so placement must buffer it. The raw release
 now reaches the queue's pop in the same cycle, which lengthens the path from the frame logic to the
-read pointer. Not yet run: formal proofs and top-level tests with the demodulator.
+read pointer.
+
+Top-level runs on this RTL: ``make top-clean_10m``, ``make top-backpressure_10m``, ``make
+top-disable_10m``, ``make top-soft_reset_10m`` and ``make top-corner_phase_jump_10m`` pass. Four cases
+of ``make top-recovery`` were written by ``dv/model/targets.py`` and run alone (1 Mbps seeds 3 and 15,
+4 and 10 Mbps seed 15), and all pass. At 1 Mbps seed 15 the frame whose marker starts 1.9 us before the
+end of the dropout is now flagged (LOWQ and NOTRACK), where it was good before. The first frames after
+the lock now carry NOTRACK from their leading markers as well, so that run has 2 good frames instead of
+4. Formal proofs and the full recovery target have not been run.
