@@ -208,4 +208,4 @@ a raw-mode random draw. Their rows are FS1 and FS2.
        each takes the flags of those bits. The oldest leaves as the newest enters, so a beat still
        leaves for every 8 bits. A stream stop or a switch to framed mode sends the waiting beats first
        with the flags seen so far, then the close beat.
-     - ``make unit-framesync`` (late flags on bits 256 and 257 after a raw beat, a close, a ``dlv`` drop and a switch with beats waiting), ``make top-random-14`` (passes), ``make top-random-1``. ``make top-random-16`` still fails on an unflagged fade, as before the change
+     - ``make unit-framesync`` (late flags on bits 256 and 257 after a raw beat, a close, a ``dlv`` drop and a switch with beats waiting), ``make top-random-1`` and ``make top-random-14`` pass, but seed 14 also passes without the change. ``make top-random-16`` still fails on an unflagged fade, as before the change

@@ -342,7 +342,9 @@ of ``make top-recovery`` were written by ``dv/model/targets.py`` and run alone (
 4 and 10 Mbps seed 15), and all pass. At 1 Mbps seed 15 the frame whose marker starts 1.9 us before the
 end of the dropout is now flagged (LOWQ and NOTRACK), where it was good before. The first frames after
 the lock now carry NOTRACK from their leading markers as well, so that run has 2 good frames instead of
-4. The raw-mode draws ``make top-random-1`` and ``make top-random-14`` pass. ``make top-random-16`` fails
+4. The raw-mode draws ``make top-random-1`` and ``make top-random-14`` pass. Seed 14 also passes on the
+RTL before the change, so it no longer shows the late raw flag, and the raw hold is covered by the unit
+test alone. ``make top-random-16`` fails
 as it did on the RTL before the change: inside an 18 dB fade of 133 us at 16.4 Mbps the raw bits stop
 matching for more than 48 beats with no flag, which is longer than any lag window can reach. Formal
 proofs and the full recovery target have not been run.
