@@ -276,3 +276,4 @@ a raw-mode random draw. Their rows are FS1 and FS2.
        is held up to the decision point. A mark at the oldest sample has no decision point, and the
        replay section states why it gets no hold.
      - ``make top-corner_quarter_rate_1m``
+     - ``make unit-framesync`` (late flags on bits 256 and 257 after a raw beat, a close, a ``dlv`` drop and a switch with beats waiting), ``make top-random-1`` and ``make top-random-14`` pass, but seed 14 also passes without the change. ``make top-random-16`` still fails on an unflagged fade, as before the change
