@@ -12,7 +12,8 @@ Reference model
 The model lives in ``dv/model`` (Python 3.11, NumPy and SciPy).
 
 - ``gmsk.py`` is the transmitter. Frames are a marker of 16 to 64 bits followed by the payload, with the
-  frame length a multiple of 8. Data bits d[k] (bit 1 sent as -1) are precoded as
+  frame length a multiple of 8. The first 32 payload bits carry the frame number (16 bits) and its
+  CRC-16 (CCITT, initial value 0xFFFF), XORed with 0x5A3C96E1. The rest of the payload is random. Data bits d[k] (bit 1 sent as -1) are precoded as
   a[k] = (-1)^k·d[k]·d[k-1] and modulated with h = 0.5 and a Gaussian frequency pulse of BT = 0.25.
   The phase is built from the closed-form Gaussian phase pulse, evaluated at every 360 MHz sample, so
   any bit rate from 1 to 90 Mbps works with a fractional number of samples per bit.
@@ -26,6 +27,8 @@ The model lives in ``dv/model`` (Python 3.11, NumPy and SciPy).
   Laurent C0 matched filter, the Costas loop with the every-sample detector in pull-in and the per-bit
   active-arm detector in track, a timing loop, the three-tap Wiener equalizer and sign decisions. Both
   loops have the specified feedback delay of 32 samples.
+- ``quality.py`` holds the float model's BER against Eb/N0 and derives from it the error bound of
+  every frame and the stretches of a fade that must be flagged (see the scoreboard below).
 - ``loops.py`` holds the bilinear-transform loop design and measures the slopes of the detectors on a
   clean signal. ``scenario.py`` builds the transmitted segments and the channel of a case.
 - ``program.py`` turns a case into register writes: D, ``FARROW_RATIO``, ``NCO_SCALE``,
@@ -61,8 +64,8 @@ Case folders
    * - ``stim.bin``
      - One 32-bit big-endian word per clock: overrange at bit 24, I at 23:12, Q at 11:0
    * - ``frames.txt``, ``payload.bin``
-     - Index, first and last sample, payload length and completeness of every transmitted frame, and
-       the payload bits packed first bit in the MSB
+     - Index (the frame number), first and last sample, payload length, completeness and error bound
+       of every transmitted frame, and the payload bits packed first bit in the MSB
    * - ``writes.txt``
      - Register writes from reset to enable, as offset and value
    * - ``actions.txt``
@@ -106,13 +109,36 @@ classes and one interface with a clocking block, and it reads the case folder gi
 - The scoreboard takes the hard bit of each soft value (sign bit, negative is 1), matches every received
   frame against the transmitted payloads and checks order, loss, duplication, status and counters.
 
-Frame matching starts at the first transmitted frame whose start lies after the true onset at rates up
-to 4 Mbps, where the ring keeps every bit from the onset to the lock. At higher rates it starts at the
-first frame received, since the ring holds less than the acquisition time (1.46 ms at 10 Mbps) or is not
-used (D = 1). A frame is flagged when any of ``TUSER[8:0]`` on its last beat is set. A good
-frame must equal a transmitted payload exactly (or within the case's BER limit in the measurement
-cases). A transmitted frame may be missing only when a flagged frame, a hardware reset or the start of
-delivery lies between its neighbours. A frame that matches an earlier one is a duplicate.
+A frame is flagged when any of ``TUSER[8:0]`` on its last beat is set. Every received frame is
+identified by the number in its first 32 bits. A number that fails its CRC is not used, and the frame is
+then taken to be the next one expected. Because the field has a Hamming distance of 4, up to three wrong
+bits never turn one frame number into another. A good frame must have the length of its transmitted
+frame and must not repeat a frame already delivered good or come before one already identified by its
+number.
+
+A good frame may carry no more wrong bits than the channel explains. ``quality.py`` gives each bit of
+the frame the float model's BER at the bit's Eb/N0 after fades and dropouts, less a margin of 1 dB
+(twice what ``make top-ber`` allows the design). Bits in a saturation burst and the 2 µs after it, and
+the 64 bits after a phase jump, count 0.5. The bound is the upper quantile of a Poisson count with the
+sum of these as its mean, at a probability of 1e-6 per frame. It is 0 for every frame at 30 dB and at
+14 dB still 0 or 1. A case with ``exact_bits`` set holds every good frame to 0 instead. The BER is the
+``make model-yardstick`` table from 5 to 8 dB and Q(sqrt(2·0.885·Eb/N0)) above it, which fits the 6 to
+8 dB points within 4 %. Below 5 dB the factor is 0.77, fitted to the 5 dB point.
+
+Transmitted frames between two delivered ones may be missing only as follows:
+
+- after a hardware reset, a soft reset or a disable, at any rate,
+- when a flagged frame was delivered since the last good frame, or the frame that follows the loss is
+  flagged,
+- across a commit, only when a frame with ``GAP`` reports the loss (the acquisition samples of the old
+  configuration that the rewind never replays),
+- in a case whose onset lies in the run at 4 Mbps or below, every frame from the first after the onset
+  must arrive, good or flagged. There a loss is accepted only after a reset or close, or when a frame
+  with ``GAP`` follows it or one with ``ABORT`` (delivery lost) came before it.
+
+The last rule is the ring's "no bit lost" at the onset, and it applies to flagged frames as well.
+At higher rates matching starts at the first frame received, since the ring holds less than the
+acquisition time (1.46 ms at 10 Mbps) or is not used (D = 1).
 
 Assertions in the bench module check that a beat is held with ``TDATA``, ``TLAST`` and ``TUSER``
 stable until ``TREADY`` and that ``TVALID``,
@@ -157,7 +183,8 @@ draw fails (and the seed with it) on a machine without ``z3``.
    * - Carrier
      - offset within ±200 kHz, ramp within ±3 kHz/s, random phase and timing offset
    * - Eb/N0
-     - 14 to 30 dB, high enough that a good frame must be exact
+     - 14 to 30 dB. Good frames are held to the channel's error bound, which is 0 or 1 outside a
+       fade
    * - Onset
      - 50 to 300 µs after the presence warm-up of eight windows
    * - Estimate
@@ -224,7 +251,12 @@ On top of the checks of the directed cases:
   frame queue and the pipeline still take, ``CNT_OVERFLOW`` must have grown. A stall of less than half
   the ring must not overrun it.
 - At least one good frame must have been sent between the end of each recovery and the end of its
-  stretch. Frames spanning the start of a fade, a dropout, a phase jump or a burst must not be good.
+  stretch. Frames spanning the start of a dropout, a phase jump or a burst must not be good.
+- A fade must be flagged where its residual Eb/N0 (the case's Eb/N0 less the fade depth at each bit)
+  stays below the quality floor for more than 64 bits. Every frame holding a bit of such a stretch
+  after its first 64 bits must not be good. The floor is 0.4 dB, the ``QUAL_CFG`` reset value
+  (ratio 67/32, averaged over 2^6 bits). Frames above the floor are judged by the error bound, which
+  already follows the fade.
 - At the end, each counter with an interrupt bit is nonzero exactly when the bit is set (unless the
   bench cleared the counter), ``LOCK`` is set when TRACK was seen, ``CNT_SLIP`` is at least the number
   of frames with ``SLIP``, ``CNT_LOCK_LOSS`` is nonzero when a frame had ``NOTRACK``, a frame with
@@ -233,13 +265,15 @@ On top of the checks of the directed cases:
 - No soft value is -8.
 - In raw mode every beat has ``RAW`` set and ``TLAST`` exactly with ``ABORT``. The bench aligns the
   bits to the transmitted stream (``stream.bin``) under the four forms from 96 clean bits and then
-  follows it beat by beat. An unflagged beat that differs is an error unless a flagged beat, a close
-  or a reset came after the last matching one, and a new alignment never goes back. ``CNT_FRAME_GOOD``
-  must stay 0.
+  follows it beat by beat under the rotation in force. Every unflagged beat that holds a wrong bit is
+  an error. A new alignment (position or rotation) is accepted only after a flagged beat, a close, a
+  commit or a reset, never goes back, and is also applied to the unflagged beats that came before it
+  since the last flagged beat. Such beats that fall before the start of their segment are counted as
+  unchecked. ``CNT_FRAME_GOOD`` must stay 0.
 
-A reset, a disable and a commit may lose the frames in flight, so each lets the next good frame skip
-transmitted frames, as a flagged frame does. A good frame is searched up to 1,024 frames ahead of the
-expected one.
+A reset or a disable may lose the frames in flight, so each lets the next frame skip transmitted
+frames. A commit does not, unless a frame with ``GAP`` reports the loss. Random scenarios at 4 Mbps or
+below set ``align_onset``.
 
 Where the specification fixes no exact value we check only what it does fix. Counters are checked
 for "at least one" and for never going back, not for an exact count after an event. The soft values

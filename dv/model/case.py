@@ -11,6 +11,7 @@ import numpy as np
 
 import gmsk
 import program
+import quality
 import scenario
 
 US = gmsk.F_CLK * 1e-6  # clocks per microsecond
@@ -44,8 +45,10 @@ def write_stimulus(path, case, segments, chan):
     return count, ovr_count
 
 
-def write_frames(folder, segments, total):
-    """Frame table and payload bytes of every frame that starts inside the stream."""
+def write_frames(folder, case, segments, chan, total):
+    """Frame table and payload bytes of every frame of every segment, with the most wrong bits the
+    channel explains in a good one. Frames that start after the stream are kept, as incomplete, so
+    that the table index is the frame number sent in the payload."""
     rows = []
     with open(os.path.join(folder, "payload.bin"), "wb") as out:
         index = 0
@@ -53,16 +56,26 @@ def write_frames(folder, segments, total):
             for f, payload in enumerate(seg.payload):
                 start = to_sample(seg.frame_start[f])
                 end = to_sample(seg.frame_start[f] + seg.frame_len * seg.bit_period)
-                if start >= total:
-                    break
                 complete = int(end <= to_sample(seg.end) and end <= total)
-                rows.append((index, start, end, payload.size, complete))
+                limit = quality.frame_limit(case, chan, quality.payload_times(seg, f))
+                rows.append((index, start, end, payload.size, complete, limit))
                 out.write(np.packbits(payload).tobytes())
                 index += 1
     with open(os.path.join(folder, "frames.txt"), "w") as out:
         for row in rows:
-            out.write("%d %d %d %d %d\n" % row)
+            out.write("%d %d %d %d %d %d\n" % row)
     return rows
+
+
+def fade_windows(case, segments, chan):
+    """Sample ranges where the fade rule of the detector requires a flag."""
+    out = []
+    for seg in segments:
+        count = int(np.ceil((seg.end - seg.t_first) / seg.bit_period))
+        t = seg.t_first + np.arange(max(count, 0)) * seg.bit_period
+        for first, last in quality.low_stretches(case, chan, t):
+            out.append((to_sample(t[first]), to_sample(t[last])))
+    return out
 
 
 def write_stream(folder, segments, total):
@@ -107,7 +120,7 @@ def main(case_path, folder):
         print("warning: onset at %.0f us falls in the presence warm-up of %.0f us" % (onset, warm_up))
     segments, chan = scenario.build(case)
     total, ovr_count = write_stimulus(os.path.join(folder, "stim.bin"), case, segments, chan)
-    rows = write_frames(folder, segments, total)
+    rows = write_frames(folder, case, segments, chan, total)
     write_stream(folder, segments, total)
 
     # REGISTER PROGRAMMING
@@ -204,14 +217,14 @@ def main(case_path, folder):
         flag_windows.append((j["at_us"], j["at_us"]))
     for b in case.get("bursts", []) if exp.get("flag_bursts", False) else []:
         flag_windows.append((b["at_us"], b["at_us"] + b["length_us"]))
-    # The quality reference follows a lasting level step after 2^EBN0_SHIFT bits, so only the
-    # frames around the fade onset must be flagged.
-    for fade in case.get("fades", []) if exp.get("flag_fades", False) else []:
-        flag_windows.append((fade["at_us"], fade["at_us"] + 2.0))
+    windows = [(int(round(start * US)), int(round(end * US)) + 1) for start, end in flag_windows]
+    # A fade must be flagged where it leaves less than the quality floor for long enough
+    if exp.get("flag_fades", False):
+        windows += fade_windows(case, segments, chan)
     if case.get("raw_mode", 0):
-        flag_windows = []
-    for start, end in flag_windows:
-        for idx in frames_spanning(rows, int(round(start * US)), int(round(end * US)) + 1):
+        windows = []
+    for start, end in windows:
+        for idx in frames_spanning(rows, start, end):
             checks.append(("flagged", idx))
     if "relock_within_us" in exp:
         for d in case.get("dropouts", []):

@@ -53,11 +53,47 @@ def marker_bits(marker, length):
     return np.array([(marker >> (length - 1 - i)) & 1 for i in range(length)], dtype=np.uint8)
 
 
-def make_frames(rng, marker, marker_len, frame_len, count):
-    """Frames of [marker][payload]; returns the bit stream and the payload of each frame."""
+# FRAME NUMBERS
+# The first 32 payload bits hold the frame number and its CRC-16 (CCITT, initial value 0xFFFF),
+# XORed with a fixed word so that the field does not start every frame with a run of zeros. The
+# code has a Hamming distance of 4, so up to three wrong bits never turn one number into another.
+SEQ_BITS = 32
+SEQ_WHITEN = 0x5A3C96E1
+
+
+def crc16(value):
+    crc = 0xFFFF
+    for byte in (value >> 8, value & 0xFF):
+        crc ^= byte << 8
+        for _ in range(8):
+            crc = ((crc << 1) ^ 0x1021) if crc & 0x8000 else crc << 1
+            crc &= 0xFFFF
+    return crc
+
+
+def seq_field(number):
+    word = ((number & 0xFFFF) << 16 | crc16(number & 0xFFFF)) ^ SEQ_WHITEN
+    return np.array([(word >> (SEQ_BITS - 1 - i)) & 1 for i in range(SEQ_BITS)], dtype=np.uint8)
+
+
+def read_seq(bits):
+    """Frame number held in the first payload bits, or None when the field fails its check."""
+    word = 0
+    for b in bits[:SEQ_BITS]:
+        word = (word << 1) | int(b)
+    word ^= SEQ_WHITEN
+    return word >> 16 if crc16(word >> 16) == word & 0xFFFF else None
+
+
+def make_frames(rng, marker, marker_len, frame_len, count, first=0):
+    """Frames of [marker][payload], numbered from `first`; returns the bit stream and the payload of
+    each frame."""
     assert 16 <= marker_len <= 64 and frame_len % 8 == 0 and marker_len % 8 == 0
+    assert frame_len - marker_len >= SEQ_BITS
     mbits = marker_bits(marker, marker_len)
     payload = rng.integers(0, 2, size=(count, frame_len - marker_len), dtype=np.uint8)
+    for f in range(count):
+        payload[f, :SEQ_BITS] = seq_field(first + f)
     stream = np.concatenate([np.concatenate((mbits, p)) for p in payload])
     return stream, payload
 

@@ -22,7 +22,7 @@ class Segment:
         self.t_first = onset + (0.5 + timing_offset) * self.bit_period
         nbits = int(np.ceil((end - onset) / self.bit_period)) + 2 * gmsk.SPAN + 2
         count = (start_bit + nbits) // frame_len + 2
-        stream, self.payload = gmsk.make_frames(rng, marker, marker_len, frame_len, count)
+        stream, self.payload = gmsk.make_frames(rng, marker, marker_len, frame_len, count, first_frame)
         self.bits = stream[start_bit:start_bit + nbits]
         self.symbols = gmsk.bits_to_symbols(self.bits)
         self.precoded = gmsk.precode(self.symbols)

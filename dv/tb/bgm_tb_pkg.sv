@@ -21,7 +21,9 @@ package bgm_tb_pkg;
   localparam real NCO_TOLERANCE_HZ = 1000.0;  // plus a share of the bit rate for loop noise
   localparam real NCO_TOLERANCE_RATE = 0.002;
   localparam int MATCH_WINDOW = 64;  // frames searched ahead when matching a received frame
-  localparam int MATCH_PREFIX = 64;  // leading bits compared before the whole frame
+  localparam int SEQ_BITS = 32;  // frame number and its CRC at the head of every payload
+  localparam logic [31:0] SEQ_WHITEN = 32'h5A3C_96E1;
+  localparam logic [15:0] SEQ_POLY = 16'h1021;
   localparam longint COMMIT_LIMIT = 1_080_000;  // 3 ms
 
   // REPORTING
@@ -44,6 +46,7 @@ package bgm_tb_pkg;
     longint       stop;
     int           bits;
     bit           complete;
+    int           limit;  // most wrong bits the channel explains in a good copy
     byte unsigned payload  [];
 
     function bit hard_bit(int k);
@@ -110,6 +113,7 @@ package bgm_tb_pkg;
       int b;
       int c;
       int d;
+      int e;
       dir = folder;
 
       // Bench settings
@@ -138,14 +142,15 @@ package bgm_tb_pkg;
       fd = open_file("frames.txt", "r");
       pd = open_file("payload.bin", "rb");
       while ($fscanf(
-          fd, "%d %d %d %d %d", a, at, c, b, d
-      ) == 5) begin
+          fd, "%d %d %d %d %d %d", a, at, c, b, d, e
+      ) == 6) begin
         bgm_frame f = new;
         if (a != frames.size()) $fatal(1, "frames.txt: frame %0d out of order", a);
         f.start = at;
         f.stop = longint'(c);
         f.bits = b;
         f.complete = d != 0;
+        f.limit = e;
         f.payload = new[b / 8];
         foreach (f.payload[i]) f.payload[i] = 8'($fgetc(pd));
         frames.push_back(f);
@@ -414,7 +419,9 @@ package bgm_tb_pkg;
   // RAW-MODE SCOREBOARD
   // Raw bits carry the carrier loop's phase ambiguity, so the stream is aligned to the transmitted
   // bits under all four forms and then followed beat by beat. A new alignment is only accepted
-  // after a flagged beat, a close or a reset, and never behind the last bit checked.
+  // after a flagged beat, a close or a reset, and never behind the last bit checked. Unflagged beats
+  // that went by before the new alignment are checked against it afterwards, so every unflagged
+  // beat with a wrong bit is an error.
   class bgm_raw_board;
     localparam longint ALIGN_BITS = 96;  // longer than any marker, so a marker alone never aligns
     localparam longint BEAT_BITS = BITS_PER_BEAT;
@@ -427,7 +434,9 @@ package bgm_tb_pkg;
     int      form;  // 0 as sent, 1 inverted, 2 odd bits inverted, 3 even bits inverted
     longint  last_good;
     bit      pending[$];
+    bit      held[$];  // unflagged bits slid out of the search window, checked once aligned
     int      slid;
+    longint  unchecked;  // unflagged beats no alignment reached
     longint  beats;
     longint  flagged_beats;
     longint  closes;
@@ -450,11 +459,46 @@ package bgm_tb_pkg;
       return tc.stream_bits[k] ^ inv;
     endfunction
 
+    function void drop_held();
+      unchecked += (longint'(held.size()) + longint'(pending.size())) / BEAT_BITS;
+      held.delete();
+      pending.delete();
+    endfunction
+
     function void restart();
       aligned = 0;
       broken  = 1;
-      pending.delete();
+      drop_held();
       slid = 0;
+    endfunction
+
+    function longint segment_start(longint k);
+      longint first = 0;
+      foreach (tc.stream_offset[i]) if (tc.stream_offset[i] <= k) first = tc.stream_offset[i];
+      return first;
+    endfunction
+
+    // Beats held before the window that aligned, read at the stream bits just before it
+    function void check_held(longint window, longint at);
+      longint base = window - longint'(held.size());
+      for (longint b = 0; b < longint'(held.size()); b += BEAT_BITS) begin
+        int errs = 0;
+        if (base + b < segment_start(window) || base + b < last_good) begin
+          unchecked++;
+          continue;
+        end
+        for (longint k = 0; k < BEAT_BITS; k++)
+          errs += int'(held[b+k] != expected_bit(base + b + k, form));
+        if (errs != 0)
+          tb_error($sformatf(
+                   "[%0d] raw beat at stream bit %0d has %0d wrong bits without a flag",
+                   at,
+                   base + b,
+                   errs
+                   ));
+        else verified.push_back(base + b);
+      end
+      held.delete();
     endfunction
 
     function bit search();
@@ -489,7 +533,7 @@ package bgm_tb_pkg;
         flagged_beats++;
         broken = 1;
         if (aligned) pos += BEAT_BITS;
-        pending.delete();
+        drop_held();
         return;
       end
 
@@ -525,6 +569,7 @@ package bgm_tb_pkg;
       if (search()) begin
         $display("[%0d] raw stream aligned at stream bit %0d, form %0d", at, pos - ALIGN_BITS,
                  form);
+        check_held(pos - ALIGN_BITS, at);
         for (longint k = pos - ALIGN_BITS; k < pos; k += BEAT_BITS) verified.push_back(k);
         checked_bits += ALIGN_BITS;
         last_good = pos;
@@ -533,7 +578,7 @@ package bgm_tb_pkg;
         pending.delete();
         return;
       end
-      repeat (BEAT_BITS) void'(pending.pop_front());
+      repeat (BEAT_BITS) held.push_back(pending.pop_front());
       slid++;
       if (slid == ALIGN_SLIDE)
         tb_error($sformatf(
@@ -551,8 +596,9 @@ package bgm_tb_pkg;
     endfunction
 
     function void report();
-      $display("raw: %0d beats, %0d flagged, %0d closes, %0d bits checked", beats, flagged_beats,
-               closes, checked_bits);
+      $display("raw: %0d beats, %0d flagged, %0d closes, %0d bits checked, %0d unflagged beats unchecked",
+               beats, flagged_beats, closes, checked_bits,
+               unchecked + (longint'(held.size()) + longint'(pending.size())) / BEAT_BITS);
     endfunction
   endclass
 
@@ -679,23 +725,33 @@ package bgm_tb_pkg;
   endclass
 
   // SCOREBOARD
+  // Frames are identified by the number the model writes at the head of each payload. A frame whose
+  // number fails its check is taken to be the next one expected.
   class bgm_scoreboard;
     bgm_case tc;
     int      expected;  // index of the next transmitted frame
-    bit      gap_allowed;  // a flagged frame or reset since the last good frame
+    int      last_numbered;  // highest frame identified by its number
+    bit      licence;  // hardware reset, soft reset or disable since the last delivered frame
+    bit      flag_since;  // flagged frame since the last good frame
+    bit      gap_since;  // frame with GAP since the last good frame
+    bit      abort_since;  // frame with ABORT since the last delivered frame
+    bit      commit_since;  // commit since the last good frame
+    bit      streaming;
     bit      seen_any;
     int      good;
     int      flagged;
     int      aborted;
     int      cut;
+    int      unnumbered;
     int      good_since_reset;
     int      flagged_since_reset;
     longint  bits_checked;
     longint  bit_errors;
+    int      worst_margin;  // fewest spare errors left under a good frame's bound
     int      first_index;
     int      matched_good[int];
     bit      exact;
-    bit      align_onset;  // bits from the onset on must all arrive (replay in use)
+    bit      align_onset;  // every frame from the onset on must arrive, good or flagged
     logic    [AXIS_UW-1:0] user_seen = '0;  // OR of the status of every frame
     int      slip_since_reset;
     int      notrack_since_reset;
@@ -713,53 +769,83 @@ package bgm_tb_pkg;
       foreach (tc.frames[i]) begin
         if (tc.onset >= 0 && tc.frames[i].start < tc.onset) expected = i + 1;
       end
+      last_numbered = -1;
       first_index = -1;
-      gap_allowed = 0;
+      worst_margin = 1 << 30;
     endfunction
 
-    function int prefix_distance(bgm_rx_frame rx, bgm_frame tx);
-      int n = 0;
-      for (int k = 0; k < MATCH_PREFIX && k < tx.bits; k++) n += int'(rx.hard_bit(k) != tx.hard_bit(k));
-      return n;
+    // Frame number field: number and CRC-16, whitened
+    function automatic logic [15:0] crc16(logic [15:0] value);
+      logic [15:0] crc = 16'hFFFF;
+      for (int k = 15; k >= 0; k--) begin
+        logic top = crc[15] ^ value[k];
+        crc = {crc[14:0], 1'b0} ^ (top ? SEQ_POLY : 16'h0000);
+      end
+      return crc;
+    endfunction
+
+    function int read_number(bgm_rx_frame rx);
+      logic [SEQ_BITS-1:0] word;
+      int n;
+      if (rx.bits() < SEQ_BITS) return -1;
+      for (int k = 0; k < SEQ_BITS; k++) word[SEQ_BITS-1-k] = rx.hard_bit(k);
+      word ^= SEQ_WHITEN;
+      if (crc16(word[31:16]) != word[15:0]) return -1;
+
+      // The field holds 16 bits, so take the frame of that number nearest the expected one
+      n = int'(word[31:16]);
+      while (n + 32768 < expected) n += 65536;
+      return (n < tc.frames.size()) ? n : -1;
     endfunction
 
     function int distance(bgm_rx_frame rx, bgm_frame tx);
       int n = 0;
-      for (int k = 0; k < tx.bits; k++) n += int'(rx.hard_bit(k) != tx.hard_bit(k));
+      int len = (rx.bits() < tx.bits) ? rx.bits() : tx.bits;
+      for (int k = 0; k < len; k++) n += int'(rx.hard_bit(k) != tx.hard_bit(k));
       return n;
     endfunction
 
-    // Best transmitted frame for a received one: the expected frame when it is close, else the
-    // nearest of a few frames back and MATCH_WINDOW ahead
-    function int match(bgm_rx_frame rx, output int errs);
-      int best = -1;
-      int lo = (expected > 8) ? expected - 8 : 0;
-      int hi = expected + tc.window;
-      bit wide = tc.window > MATCH_WINDOW;
-      if (expected < tc.frames.size() && tc.frames[expected].bits == rx.bits()) begin
-        errs = distance(rx, tc.frames[expected]);
-        if (errs <= tc.frames[expected].bits / 20) return expected;
+    // Frame index of a received frame, by its number or else by position, -1 when neither fits
+    function int identify(bgm_rx_frame rx, output bit numbered);
+      int j = read_number(rx);
+      numbered = j >= 0;
+      if (numbered) return j;
+      unnumbered++;
+      if (expected < tc.frames.size() && rx.bits() <= tc.frames[expected].bits) return expected;
+      return -1;
+    endfunction
+
+    // Transmitted frames between the last delivered one and this one that never arrived. A skip
+    // needs a reset or close, or a flagged frame after the loss; across a commit that frame must
+    // carry GAP. From the onset at 4 Mbps or below nothing may be skipped, flagged or not, unless
+    // a frame with GAP or ABORT reports the loss.
+    function void check_skip(bgm_rx_frame rx, int j);
+      bit gap_now = rx.user[USER_GAP] || gap_since;
+      bit excused = licence;
+      string why;
+      if (!excused && align_onset) begin
+        excused = gap_now || abort_since;
+        why = "with no reset, close, GAP or ABORT before it";
+      end else if (!excused && commit_since) begin
+        excused = gap_now;
+        why = "across a commit with no frame carrying GAP";
+      end else if (!excused) begin
+        excused = flag_since || rx.flagged();
+        why = "without a flagged frame";
       end
-      errs = 1 << 30;
-      if (hi > tc.frames.size()) hi = tc.frames.size();
-      for (int j = lo; j < hi; j++) begin
-        int d;
-        if (tc.frames[j].bits != rx.bits()) continue;
-        if (wide && prefix_distance(rx, tc.frames[j]) > MATCH_PREFIX / 4) continue;
-        d = distance(rx, tc.frames[j]);
-        if (d < errs) begin
-          errs = d;
-          best = j;
+      if (excused) return;
+      for (int k = expected; k < j; k++) begin
+        if (tc.frames[k].complete) begin
+          tb_error($sformatf("[%0d] frame %0d lost %s (next delivered frame is %0d)", rx.at, k,
+                             why, j));
+          break;
         end
-        if (d == 0) break;
       end
-      if (best >= 0 && errs > tc.frames[best].bits / 5) best = -1;
-      return best;
     endfunction
 
     function void cut_by_reset(bgm_rx_frame rx);
       cut++;
-      gap_allowed = 1;
+      licence = 1;
       $display("[%0d] partial frame of %0d beats dropped by hardware reset", rx.at,
                rx.beats.size());
     endfunction
@@ -770,12 +856,17 @@ package bgm_tb_pkg;
       slip_since_reset = 0;
       notrack_since_reset = 0;
       gap_since_reset = 0;
-      gap_allowed = 1;
+      if (streaming) licence = 1;
     endfunction
 
-    // A soft reset, disable or reconfiguration may lose frames without a flagged one between
+    // A soft reset or disable may lose the frames in flight
     function void allow_gap();
-      gap_allowed = 1;
+      licence = 1;
+    endfunction
+
+    // A commit loses no frame unless the block reports it with GAP
+    function void note_commit();
+      commit_since = 1;
     endfunction
 
     function void soft_stats(bgm_rx_frame rx);
@@ -789,72 +880,77 @@ package bgm_tb_pkg;
       end
     endfunction
 
+    function void delivered(bgm_rx_frame rx, int j, bit numbered);
+      if (!seen_any) begin
+        first_index = j;
+        if (!align_onset) expected = j;
+      end
+      seen_any = 1;
+      if (!rx.flagged() || align_onset) check_skip(rx, j);
+      if (numbered && j > last_numbered) last_numbered = j;
+      if (j >= expected) expected = j + 1;
+      licence = 0;
+      abort_since = 0;
+    endfunction
+
     function void received(bgm_rx_frame rx);
       int errs;
       int j;
+      int limit;
+      bit numbered;
       user_seen |= rx.user;
       if (rx.user[USER_SLIP]) slip_since_reset++;
       if (rx.user[USER_NOTRACK]) notrack_since_reset++;
       if (rx.user[USER_GAP]) gap_since_reset++;
+      j = identify(rx, numbered);
+
       if (rx.flagged()) begin
         flagged++;
         flagged_since_reset++;
         if (rx.user[USER_ABORT]) aborted++;
-        gap_allowed = 1;
-        j = match(rx, errs);
-        if (j >= 0 && j >= expected) begin
-          if (!seen_any) first_index = j;
-          expected = j + 1;
-          if (!exact) begin
+        $display("[%0d] flagged frame, %0d beats, status %04h, frame %0d%s", rx.at,
+                 rx.beats.size(), rx.user, j, numbered ? "" : " by position");
+        if (j >= 0) begin
+          if (!exact && numbered) begin
             bits_checked += longint'(tc.frames[j].bits);
-            bit_errors += longint'(errs);
+            bit_errors += longint'(distance(rx, tc.frames[j]));
           end
+          delivered(rx, j, numbered);
         end
-        $display("[%0d] flagged frame, %0d beats, status %04h, matches %0d", rx.at,
-                 rx.beats.size(), rx.user, j);
-        seen_any = 1;
+        flag_since = 1;
+        if (rx.user[USER_GAP]) gap_since = 1;
+        if (rx.user[USER_ABORT]) abort_since = 1;
         return;
       end
 
       good++;
       good_since_reset++;
       soft_stats(rx);
-      j = match(rx, errs);
       if (j < 0) begin
-        tb_error($sformatf(
-                 "[%0d] good frame of %0d beats matches no transmitted frame near %0d (expected frame %0d)",
-                 rx.at,
-                 rx.beats.size(),
-                 expected,
-                 expected
-                 ));
+        tb_error($sformatf("[%0d] good frame of %0d beats has no readable number and no frame is due",
+                           rx.at, rx.beats.size()));
         seen_any = 1;
         return;
       end
-      if (!seen_any) begin
-        first_index = j;
-        if (!align_onset) expected = j;
-      end
-      seen_any = 1;
-      if (exact && errs != 0)
-        tb_error($sformatf("[%0d] good frame matches frame %0d with %0d bit errors", rx.at, j, errs
-                 ));
-      if (j < expected)
-        tb_error($sformatf(
-                 "[%0d] good frame repeats transmitted frame %0d (expected %0d)", rx.at, j, expected
-                 ));
-      for (int k = expected; k < j; k++) begin
-        if (tc.frames[k].complete && !gap_allowed)
-          tb_error(
-              $sformatf(
-              "[%0d] frame %0d lost without a flagged frame (next good frame is %0d)", rx.at, k, j
-              ));
-      end
+      if (rx.bits() != tc.frames[j].bits)
+        tb_error($sformatf("[%0d] good frame of %0d bits is frame %0d, which has %0d bits", rx.at,
+                           rx.bits(), j, tc.frames[j].bits));
+      errs = distance(rx, tc.frames[j]);
+      limit = exact ? 0 : tc.frames[j].limit;
+      if (limit - errs < worst_margin) worst_margin = limit - errs;
+      if (errs > limit)
+        tb_error($sformatf("[%0d] good frame %0d%s has %0d bit errors, the channel explains %0d",
+                           rx.at, j, numbered ? "" : " (by position)", errs, limit));
+      if (matched_good.exists(j) || (numbered && j <= last_numbered))
+        tb_error($sformatf("[%0d] good frame %0d repeats or comes after frame %0d", rx.at, j,
+                           last_numbered));
+      delivered(rx, j, numbered);
       matched_good[j] = 1;
       bits_checked += longint'(tc.frames[j].bits);
       bit_errors += longint'(errs);
-      expected = j + 1;
-      gap_allowed = 0;
+      flag_since = 0;
+      gap_since = 0;
+      commit_since = 0;
     endfunction
 
     function void report();
@@ -1053,12 +1149,12 @@ package bgm_tb_pkg;
             if (tc.random_mode) begin
               if (12'(act.arg0) == REG_CTRL && act.arg1[CTRL_COMMIT]) begin
                 wait_commit_done(COMMIT_LIMIT);
-                sb.allow_gap();
                 if (raw != null) raw.restart();
               end
               keep_latest(12'(act.arg0), act.arg1);
             end
             write_reg(12'(act.arg0), act.arg1);
+            if (12'(act.arg0) == REG_CTRL && act.arg1[CTRL_COMMIT]) sb.note_commit();
           end
           "slot":       run_slot(longint'(act.arg0));
           "backpressure": run_stall(longint'(act.arg0), longint'(act.arg1));
@@ -1324,6 +1420,7 @@ package bgm_tb_pkg;
       apb.read(REG_CNT_FRAME_GOOD, good_before);
       $display("[%0d] gains commit", smp.index);
       write_reg(REG_CTRL, (32'd1 << CTRL_ENABLE) | (32'd1 << CTRL_COMMIT));
+      sb.note_commit();
       apb.access(1, REG_CTRL,
                  (32'd1 << CTRL_ENABLE) | (32'd1 << CTRL_COMMIT) | (32'd1 << CTRL_CLEAR_COUNTERS),
                  4'hF, value, err);
@@ -1770,6 +1867,7 @@ package bgm_tb_pkg;
       program_startup();
       smp.open(tc);
       streaming = 1;
+      sb.streaming = 1;
       fork
         run_poll();
         run_actions();

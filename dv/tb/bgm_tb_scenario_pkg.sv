@@ -356,8 +356,10 @@ package bgm_tb_scenario_pkg;
 
       // Expectations
       $fdisplay(fd, "  \"expect\": {");
-      $fdisplay(fd, "    \"exact_bits\": 1, \"align_onset\": 0, \"lock_within_us\": %0d,",
-                lock_within_us);
+      // Good frames are judged against the channel's own error bound, and up to 4 Mbps the ring
+      // must deliver every frame from the onset on
+      $fdisplay(fd, "    \"exact_bits\": 0, \"align_onset\": %0d, \"lock_within_us\": %0d,",
+                rate_kbps <= 4_000, lock_within_us);
       $fdisplay(fd, "    \"min_good_frames\": %0d,", raw_mode ? 0 : 3);
       $fdisplay(fd,
                 "    \"flag_dropouts\": true, \"flag_jumps\": true, \"flag_bursts\": true, \"flag_fades\": true,");
