@@ -123,7 +123,9 @@ the 64 bits after a phase jump, count 0.5. The bound is the upper quantile of a 
 sum of these as its mean, at a probability of 1e-6 per frame. It is 0 for every frame at 30 dB and at
 14 dB still 0 or 1. A case with ``exact_bits`` set holds every good frame to 0 instead. The BER is the
 ``make model-yardstick`` table from 5 to 8 dB and Q(sqrt(2·0.885·Eb/N0)) above it, which fits the 6 to
-8 dB points within 4 %. Below 5 dB the factor is 0.77, fitted to the 5 dB point.
+8 dB points within 4 %. Below 5 dB the factor is 0.77, fitted to the 5 dB point. The cases of
+``make top-ber`` and ``make top-jitter`` set ``frame_bound`` false and only count the frames over
+their bound, because a timing slip at 5 dB is part of what they measure.
 
 Transmitted frames between two delivered ones may be missing only as follows:
 

@@ -195,6 +195,7 @@ def main(case_path, folder):
     exp = case.get("expect", {})
     checks = []
     checks.append(("exact_bits", int(exp.get("exact_bits", 1))))
+    checks.append(("frame_bound", int(exp.get("frame_bound", True))))
     # The ring keeps every bit from the onset only up to 4 Mbps
     replay = program.rate_plan(case["rate_bps"], case.get("dlog2"))["d"] > 1 and case.get("replay", 1) and case["rate_bps"] <= 4e6
     checks.append(("align_onset", int(exp.get("align_onset", replay))))

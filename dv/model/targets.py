@@ -43,6 +43,8 @@ RATE_SETUP = {
 
 
 # CASE SETS
+# The BER and jitter sets only count a good frame over its error bound, because a timing slip at
+# 5 dB is part of what they measure and would otherwise end the run before the BER is reported.
 
 def acq_cases():
     rng = np.random.default_rng(2024)
@@ -72,7 +74,7 @@ def ber_cases():
                 "ebn0_db": ebn0,
                 "freq_hz": 200e3, "ramp_hz_s": 3000, "phase_deg": 20, "timing_offset": 0.4,
                 "frame_len": 8192 if rate > 45e6 else 2048, "est_points": 2048,
-                "expect": {"exact_bits": 0, "align_onset": False, "min_good_frames": 1}}
+                "expect": {"exact_bits": 0, "align_onset": False, "min_good_frames": 1, "frame_bound": False}}
 
 
 def jitter_cases():
@@ -84,7 +86,8 @@ def jitter_cases():
                 "seed": 4000 + 1000 * index + int(ebn0), "rate_bps": rate,
                 "duration_us": lead + JITTER_BITS / rate * 1e6, "onset_us": setup["onset_us"],
                 "ebn0_db": ebn0, "freq_hz": 10e3, "phase_deg": 50, "timing_offset": 0.2,
-                "frame_len": setup["frame_len"], "est_points": 2048, "expect": {"exact_bits": 0, "min_good_frames": 1}}
+                "frame_len": setup["frame_len"], "est_points": 2048,
+                "expect": {"exact_bits": 0, "min_good_frames": 1, "frame_bound": False}}
 
 
 def recovery_cases():

@@ -751,6 +751,8 @@ package bgm_tb_pkg;
     int      first_index;
     int      matched_good[int];
     bit      exact;
+    bit      bound;  // a good frame over its error bound is an error, not only counted
+    int      over_bound;
     bit      align_onset;  // every frame from the onset on must arrive, good or flagged
     logic    [AXIS_UW-1:0] user_seen = '0;  // OR of the status of every frame
     int      slip_since_reset;
@@ -765,6 +767,7 @@ package bgm_tb_pkg;
       tc = test_case;
       exact = tc.has_check("exact_bits", chk) ? chk.arg0 != 0 : 1;
       align_onset = tc.has_check("align_onset", chk) ? chk.arg0 != 0 : 0;
+      bound = tc.has_check("frame_bound", chk) ? chk.arg0 != 0 : 1;
       expected = 0;
       foreach (tc.frames[i]) begin
         if (tc.onset >= 0 && tc.frames[i].start < tc.onset) expected = i + 1;
@@ -908,8 +911,8 @@ package bgm_tb_pkg;
         flagged++;
         flagged_since_reset++;
         if (rx.user[USER_ABORT]) aborted++;
-        $display("[%0d] flagged frame, %0d beats, status %04h, frame %0d%s", rx.at,
-                 rx.beats.size(), rx.user, j, numbered ? "" : " by position");
+        $display("[%0d] flagged frame, %0d beats, status %04h, frame %0d %s", rx.at,
+                 rx.beats.size(), rx.user, j, numbered ? "by number" : "by position");
         if (j >= 0) begin
           if (!exact && numbered) begin
             bits_checked += longint'(tc.frames[j].bits);
@@ -938,9 +941,13 @@ package bgm_tb_pkg;
       errs = distance(rx, tc.frames[j]);
       limit = exact ? 0 : tc.frames[j].limit;
       if (limit - errs < worst_margin) worst_margin = limit - errs;
-      if (errs > limit)
-        tb_error($sformatf("[%0d] good frame %0d%s has %0d bit errors, the channel explains %0d",
-                           rx.at, j, numbered ? "" : " (by position)", errs, limit));
+      if (errs > limit) begin
+        string msg = $sformatf("[%0d] good frame %0d (by %s) has %0d bit errors, the channel explains %0d",
+                               rx.at, j, numbered ? "number" : "position", errs, limit);
+        over_bound++;
+        if (bound) tb_error(msg);
+        else $display("%s", msg);
+      end
       if (matched_good.exists(j) || (numbered && j <= last_numbered))
         tb_error($sformatf("[%0d] good frame %0d repeats or comes after frame %0d", rx.at, j,
                            last_numbered));
@@ -957,6 +964,8 @@ package bgm_tb_pkg;
       $display(
           "scoreboard: %0d good, %0d flagged (%0d aborted), %0d cut by reset, %0d bits checked, %0d errors",
           good, flagged, aborted, cut, bits_checked, bit_errors);
+      $display("scoreboard: %0d good frames over their error bound, %0d frames without a readable number, fewest spare errors %0d",
+               over_bound, unnumbered, worst_margin);
       if (bits_checked > 0)
         $display(
             "scoreboard: BER %e over %0d bits",
@@ -1658,7 +1667,7 @@ package bgm_tb_pkg;
       foreach (tc.checks[i]) begin
         chk = tc.checks[i];
         case (chk.key)
-          "exact_bits", "align_onset": ;
+          "exact_bits", "align_onset", "frame_bound": ;
           "first_frame": begin
             if (longint'(sb.first_index) != chk.arg0)
               tb_error($sformatf(
