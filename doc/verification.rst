@@ -315,7 +315,8 @@ below are from the last ``make test`` run on the RTL as committed.
      - Passes
    * - 6
      - framed, 68.9 Mbps, dropouts and a 12 dB fade of 42 µs
-     - Fails. The frame spanning the fade onset is good (with correct bits).
+     - Passes since the fade rule follows the quality floor. The fade leaves 9.4 dB, above the floor,
+       so frame 33, which spans its onset, may be good, and its bound is 7 wrong bits.
    * - 7 to 12
      - framed, 2.26 to 28.9 Mbps, with stalls, fades, dropouts, bursts, phase jumps, a disable and a
        soft reset (seed 9)
