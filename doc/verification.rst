@@ -704,3 +704,9 @@ random seed of the suite except the cases listed in ``dv/known_issues.txt``. ``m
 ``make top-falselock`` and ``make top-jitter`` were run on the RTL as committed and meet their targets.
 ``make top-ber`` and ``make top-recovery`` were last run on earlier RTL. The README's table of measured
 results gives every figure and says which changes each run predates.
+
+The scoreboard of this release (frame numbers, error bounds, the loss rules and the fade rule) was run
+on the RTL as committed for ``clean_10m``, ``clean_4m``, ``dropout_4m``, ``corner_commit_track_10m``,
+``corner_commit_rate_change_4m`` and random seeds 1, 2, 4 and 6, which all pass. A copy of
+``clean_4m`` with one payload bit of frame 3 flipped in the model's files fails on that frame, as it
+must. The fade rule uses the ``QUAL_CFG`` reset values. The other cases have not been run with it yet.

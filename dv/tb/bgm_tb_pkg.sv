@@ -901,18 +901,21 @@ package bgm_tb_pkg;
       int j;
       int limit;
       bit numbered;
+      string how;
       user_seen |= rx.user;
       if (rx.user[USER_SLIP]) slip_since_reset++;
       if (rx.user[USER_NOTRACK]) notrack_since_reset++;
       if (rx.user[USER_GAP]) gap_since_reset++;
       j = identify(rx, numbered);
+      if (numbered) how = "by number";
+      else how = "by position";
 
       if (rx.flagged()) begin
         flagged++;
         flagged_since_reset++;
         if (rx.user[USER_ABORT]) aborted++;
         $display("[%0d] flagged frame, %0d beats, status %04h, frame %0d %s", rx.at,
-                 rx.beats.size(), rx.user, j, numbered ? "by number" : "by position");
+                 rx.beats.size(), rx.user, j, how);
         if (j >= 0) begin
           if (!exact && numbered) begin
             bits_checked += longint'(tc.frames[j].bits);
@@ -942,8 +945,8 @@ package bgm_tb_pkg;
       limit = exact ? 0 : tc.frames[j].limit;
       if (limit - errs < worst_margin) worst_margin = limit - errs;
       if (errs > limit) begin
-        string msg = $sformatf("[%0d] good frame %0d (by %s) has %0d bit errors, the channel explains %0d",
-                               rx.at, j, numbered ? "number" : "position", errs, limit);
+        string msg = $sformatf("[%0d] good frame %0d (%s) has %0d bit errors, the channel explains %0d",
+                               rx.at, j, how, errs, limit);
         over_bound++;
         if (bound) tb_error(msg);
         else $display("%s", msg);
