@@ -889,7 +889,7 @@ package bgm_tb_pkg;
         if (!align_onset) expected = j;
       end
       seen_any = 1;
-      if (!rx.flagged() || align_onset) check_skip(rx, j);
+      if (!rx.flagged() || align_onset || commit_since) check_skip(rx, j);
       if (numbered && j > last_numbered) last_numbered = j;
       if (j >= expected) expected = j + 1;
       licence = 0;
