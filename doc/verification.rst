@@ -708,7 +708,8 @@ results gives every figure and says which changes each run predates.
 The scoreboard of this release (frame numbers, error bounds, the loss rules and the fade rule) was run
 on the RTL as committed for ``clean_10m``, ``clean_4m``, ``dropout_4m``, ``corner_commit_track_10m``,
 ``corner_commit_rate_change_4m`` and random seeds 1 to 9, which all pass. In seed 7 the fade leaves
--2.4 dB for 76 µs and both frames inside it are flagged. A copy of
+-2.4 dB for 76 µs and both frames inside it are flagged. The check of a loss across a commit at a flagged frame came
+last and was run on ``corner_commit_track_10m`` and seeds 4 and 7 only. A copy of
 ``clean_4m`` with one payload bit of frame 3 flipped in the model's files fails on that frame, as it
 must. ``loop_rate_change_verify_4m`` fails on the new loss rule, because frame 1, the second after the
 onset, never arrives (``dv/known_issues.txt``). The fade rule uses the ``QUAL_CFG`` reset values. The
