@@ -213,10 +213,9 @@ abort is shorter, and its last beat is padded with soft value 0.
      - A sample in the frame was overrange or clipped
    * - 4
      - GAP
-     - Samples were dropped by a ring overrun inside the frame. A replay that starts past
-       undelivered samples after its mark (a lost head, counted in ``CNT_HEAD_LOST``) sets gap on
-       its first sample as well, but the frame synchronizer is still searching when that bit
-       arrives, so no frame carries it
+     - Samples were dropped inside the frame by a ring overrun, or before it while no frame was
+       open. A replay that starts past undelivered samples after its mark (a lost head, counted in
+       ``CNT_HEAD_LOST``) sets gap on its first sample, so the first frame delivered after it has GAP
    * - 5
      - LOWQ
      - The detector flagged low signal quality (fade or dropout)

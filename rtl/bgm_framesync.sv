@@ -200,6 +200,8 @@ module bgm_framesync
   logic [    AXIS_UW-1:0]            bit_user;
   logic [    AXIS_UW-1:0]            marker_user;  // flags on the marker that ends with this bit
   logic                              hold_started;
+  logic                              gap_pend_r;  // gap outside any frame, for the next frame
+  logic                              gap_pend_nxt;
 
   always_comb begin
     cfg_nxt          = cfg_r;
@@ -222,6 +224,7 @@ module bgm_framesync
     lag_nxt          = lag_r;
     hold_user_nxt    = hold_user_r;
     raw_waiting_nxt  = raw_waiting_r;
+    gap_pend_nxt     = gap_pend_r;
 
     boundary_nxt     = 1'b0;
     fcfg_done_nxt    = 1'b0;
@@ -363,6 +366,9 @@ module bgm_framesync
           push_beat.last = 1'b1;
           push_beat.user = user_nxt | bit_user | one_hot(USER_ABORT) | rot_user(rotation_r);
           open_nxt       = 1'b0;
+        end else begin
+          // Samples lost before any frame (a lost replay head) are reported on the next frame.
+          gap_pend_nxt = 1'b1;
         end
         if (hold_nxt && !checked_r) begin
           hold_user_nxt[USER_MISSED] = 1'b1;
@@ -383,7 +389,8 @@ module bgm_framesync
           pos_nxt      = '0;
           hits_nxt     = '0;
           misses_nxt   = '0;
-          user_nxt     = marker_user;
+          user_nxt     = marker_user | (gap_pend_r ? one_hot(USER_GAP) : '0);
+          gap_pend_nxt = 1'b0;
           if (cfg_nxt.check_count == '0) begin
             state_nxt      = SYNC_LOCK;
             lock_event_nxt = 1'b1;
@@ -556,6 +563,7 @@ module bgm_framesync
       lag_r         <= '0;
       closed_r      <= 1'b0;
       raw_waiting_r <= '0;
+      gap_pend_r    <= 1'b0;
       o_boundary    <= 1'b0;
       o_fcfg_done   <= 1'b0;
       o_slip        <= 1'b0;
@@ -576,6 +584,7 @@ module bgm_framesync
       lag_r         <= lag_nxt;
       closed_r      <= closed_nxt;
       raw_waiting_r <= raw_waiting_nxt;
+      gap_pend_r    <= gap_pend_nxt;
       o_boundary    <= boundary_nxt;
       o_fcfg_done   <= fcfg_done_nxt;
       o_slip        <= slip_nxt;
@@ -665,5 +674,8 @@ module bgm_framesync
   if (RAW_WAIT_BEATS > QUEUE_DEPTH) begin : g_raw_wait_fits
     $error("raw beats waiting for FLAG_LAG do not fit the queue");
   end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    gap_pend_r |-> state_r == SYNC_SEARCH);
 
 endmodule

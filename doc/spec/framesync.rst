@@ -242,7 +242,8 @@ so far plus ABORT.
      - the same, without a loss event, and no further bit is taken while the request is high
    * - bit with ``gap`` (framed)
      - close the open frame with ABORT and GAP, mark an unchecked held frame MISSED, return to SEARCH,
-       loss event if locked. The held frame keeps its window and gets GAP.
+       loss event if locked. The held frame keeps its window and gets GAP. With no frame open, the gap
+       is kept and set on the status of the next frame that the search finds.
    * - configuration switch while not locked
      - close the open frame with ABORT, mark an unchecked held frame MISSED, return to SEARCH
    * - ``i_clear``

@@ -70,6 +70,7 @@ class Model:
         self.user = 0
         self.held = None
         self.waiting = []  # raw beats still taking the flags of later bits
+        self.gap_pend = False  # a gap with no frame open, reported on the next frame
 
     # Output helpers
     def push(self, nibbles, last, user):
@@ -206,6 +207,8 @@ class Model:
                 self.push(self.nibbles, 1,
                           self.user | user | U_ABORT | (self.rot << U_ROT_LSB))
                 self.open = False
+            else:
+                self.gap_pend = True
             self.nibbles = []
             self.user = 0
             self.uncheck_missed()
@@ -224,7 +227,8 @@ class Model:
                     self.pos = 0
                     self.hits = 0
                     self.misses = 0
-                    self.user = self.marker_user()
+                    self.user = self.marker_user() | (U_GAP if self.gap_pend else 0)
+                    self.gap_pend = False
                     if cfg.check == 0:
                         self.state = 'LOCK'
                         self.events['lock'] += 1
