@@ -121,7 +121,8 @@ TOP_RUN     = ../obj/Vtb_bgm_top +verilator+rand+reset+2 +case=.
 TOP_OPT    := -MAKEFLAGS "OPT_FAST=-O2" -CFLAGS -fno-tree-slp-vectorize
 JOBS       ?= $(shell nproc)
 
-.PHONY: top-all top-random top-targets top-acq top-falselock top-ber top-jitter top-recovery model-yardstick
+.PHONY: top-all top-random top-targets top-acq top-falselock top-ber top-jitter top-recovery top-margins \
+        model-yardstick
 
 $(TOP_TB): $(TOP_F) $(TOP_SRCS) $(TOP_TB_F) $(filter %.sv,$(shell cat $(TOP_TB_F)))
 	@mkdir -p $(BUILD)/top
@@ -184,3 +185,15 @@ top-acq top-falselock top-ber top-jitter top-recovery: $(TOP_TB)
 	  'cd {} && ../../obj/Vtb_bgm_top +verilator+rand+reset+2 +case=. \
 	  $(if $(filter top-jitter,$@),+phase_dump=phase.bin) > run.log 2>&1; true'
 	$(PYTHON) dv/model/targets.py judge $(@:top-%=%) $(BUILD)/top/$@
+
+# The two 1 Mbps cases whose verdict moved with one step of the DC corner, each on 8 further
+# seeds. Every run must pass.
+MARGIN_CASES := loop_late_onset_1m corner_quarter_rate_1m
+MARGIN_SEEDS ?= 8
+
+top-margins: $(TOP_TB)
+	rm -rf $(BUILD)/top/$@
+	$(PYTHON) dv/tests/seeded.py write $(BUILD)/top/$@ $(MARGIN_SEEDS) $(MARGIN_CASES)
+	@ls -d $(BUILD)/top/$@/*/ | xargs -P $(JOBS) -I{} sh -c \
+	  'cd {} && ../../obj/Vtb_bgm_top +verilator+rand+reset+2 +case=. > run.log 2>&1; true'
+	$(PYTHON) dv/tests/seeded.py judge $(BUILD)/top/$@ $(MARGIN_SEEDS) $(MARGIN_CASES)
