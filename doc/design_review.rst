@@ -13,6 +13,9 @@ and the narrow loop delays, and the rescaled verify reference with one shared mu
 are C1 to C7. A row whose fix is built names it and the test that covers it. The other rows give the
 fix proposed, and the README lists them as known issues.
 
+Rows D1 and D2 did not come from a review. They record changes made for the failing acquisition
+cases at 1 Mbps after this release.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 30 8 32 25
@@ -178,3 +181,21 @@ fix proposed, and the README lists them as known issues.
        (bits 39 to 16 of the write index less those of the point). The ring's clamp keeps every
        rewind target above that, so the drop never removes a hold a replay could use.
      - ``make unit-acq_ctrl`` (a point 2^39 samples old holds no replay, one a ring length old still does)
+   * - D1
+     - The programmed estimate lead never applied. The controller sends ``o_est_start`` in the first
+       cycle of ESTIMATE, when ``o_est_collect`` has already fallen, and the estimator cleared its fill
+       in that cycle. ESTIMATE therefore lasted a full collection plus the FFT (1.77 ms at 2,048
+       points and 1 Mbps), and ``make top-loop_residual_1m`` reached TRACK too late for its third good
+       frame after 3.6 ms.
+     - medium
+     - The estimator clears its fill only in the cycle after one with ``i_collect`` low and no start,
+       and it writes a dump that arrives with the start. The window now begins ``EST_CFG.LEAD``
+       values before the start, and ESTIMATE is 110 µs shorter at the lead of 128.
+     - ``make unit-estimator`` (a 1 Mbps estimate with ``i_collect`` falling in the cycle of the start and a dump arriving in it, which the estimator before the fix fails), ``make top-loop_residual_1m``
+   * - D2
+     - ``loop_late_onset_1m`` and ``corner_quarter_rate_1m`` passed or failed with one step of the DC
+       corner, and each ran on its own seed only.
+     - medium
+     - ``make top-margins`` reruns both cases on 8 further seeds each, and every run must pass. The
+       target is measurement only, and its result is in the verification plan.
+     - ``make top-margins``

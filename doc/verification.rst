@@ -608,6 +608,9 @@ them in parallel and judges the logs.
        uniform in ±200 kHz and ramps in ±3 kHz/s. Every seed must show TRACK with carrier, timing
        and frame lock within 0.5 ms of the signal's return, holding to the end of the run, and every
        frame that spans the dropout must be flagged. The run reports the worst return time per rate.
+   * - ``make top-margins``
+     - ``loop_late_onset_1m`` and ``corner_quarter_rate_1m`` on 8 further seeds each (the case's seed
+       plus k·7,919 for k = 1 to 8), with everything else as in the case file. All 16 runs must pass.
    * - ``make model-yardstick``
      - The float model's BER curves and jitter ratios, into ``build/model/yardstick.json``
 

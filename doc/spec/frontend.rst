@@ -150,6 +150,32 @@ the gear shift was built, and the bypass column comes from a run with ``dc_bypas
 
 With s = 18 the bit error rates of the three cases are 8.9·10^-3, 1.8·10^-3 and 0 in 58,080 bits.
 
+We also tried keeping the fast corner until the loops reach their track gains (VERIFY), since
+``make top-loop_residual_1m`` had lost 250 µs of pull-in to the slow gear. It is not built. Both
+versions below carry the estimate lead fix of the estimator section, and each case ran once on its
+own seed.
+
+.. list-table:: 1 Mbps cases with the fast corner held through pull-in
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Case
+     - Slow gear as built
+     - Fast corner until VERIFY
+   * - ``loop_residual_1m``
+     - passes, PULLIN 286 µs
+     - passes, PULLIN 291 µs
+   * - ``loop_late_onset_1m``
+     - passes
+     - fails, the first frame after the onset is flagged
+   * - ``corner_quarter_rate_1m``
+     - passes, PULLIN after the 250 kHz step 627 µs
+     - fails, that PULLIN lasts 908 µs and only 2 good frames arrive
+
+The lead alone brings ``loop_residual_1m`` into TRACK early enough, so the slow gear stays as it
+was. The gain in PULLIN that the fixed corner had shown for that case did not carry over to the
+other two.
+
 The output is FE_W = 16 bits, the input scaled by 2^4, so the 12-bit input uses the full 16-bit range
 and the four low bits carry the fractional part of the DC estimate. The difference is saturated to
 ±32767/−32768, which happens only when the input swings across most of full scale faster than the tracker.
