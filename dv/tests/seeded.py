@@ -1,8 +1,4 @@
 #!/usr/bin/env python3
-"""Directed cases rerun with other seeds, and their verdict from the bench logs.
-
-Usage: seeded.py write|judge FOLDER SEEDS CASE...
-"""
 import json
 import os
 import subprocess
