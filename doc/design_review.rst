@@ -190,12 +190,17 @@ cases at 1 Mbps after this release.
      - medium
      - The estimator clears its fill only in the cycle after one with ``i_collect`` low and no start,
        and it writes a dump that arrives with the start. The window now begins ``EST_CFG.LEAD``
-       values before the start, and ESTIMATE is 110 µs shorter at the lead of 128.
+       values before the start, and ESTIMATE is 110 µs shorter at the lead of 128. When the
+       presence decision comes soon after the onset, the window now starts with noise. With a
+       1,024-point estimate at 1 Mbps, which the estimator section already rules out, three of eight
+       ``loop_late_onset_1m`` seeds then fail the validity test. ``make top-acq`` gives 15 of 16
+       (seed 1 delivers the first frame flagged), and ``make top-falselock`` 16 of 16.
      - ``make unit-estimator`` (a 1 Mbps estimate with ``i_collect`` falling in the cycle of the start and a dump arriving in it, which the estimator before the fix fails), ``make top-loop_residual_1m``
    * - D2
      - ``loop_late_onset_1m`` and ``corner_quarter_rate_1m`` passed or failed with one step of the DC
        corner, and each ran on its own seed only.
      - medium
-     - ``make top-margins`` reruns both cases on 8 further seeds each, and every run must pass. The
-       target is measurement only, and its result is in the verification plan.
+     - ``make top-margins`` reruns both cases on 8 further seeds each, and every run must pass. It
+       fails on every run, and on most seeds of the release RTL too (verification plan). No fix is
+       built.
      - ``make top-margins``

@@ -138,6 +138,11 @@ more at the reset lead of 128 values). An in-track rerun comes long after ``i_co
 lead is zero and a fresh window of N values is collected. Collection stops while the transform runs,
 because the FFT overwrites the buffer.
 
+The lead is meant to cover the presence latency. When the decision comes early in its window, the
+first values of the window are noise, which lowers the peak-to-mean ratio. At N = 1,024 and 1 Mbps,
+which leaves no margin anyway (see the threshold guidance), three of eight seeds of
+``loop_late_onset_1m`` in ``make top-margins`` then failed the validity test.
+
 FFT
 ^^^
 
