@@ -18,6 +18,9 @@ Row D1 comes from the random top-level runs rather than from a review.
 
 Rows R1 to R3 record later changes to the replay ring. They were not part of a review.
 
+Rows D1 and D2 did not come from a review. They record changes made for the failing acquisition
+cases at 1 Mbps after this release.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 30 8 32 25
@@ -277,3 +280,25 @@ a raw-mode random draw. Their rows are FS1 and FS2.
        replay section states why it gets no hold.
      - ``make top-corner_quarter_rate_1m``
      - ``make unit-framesync`` (late flags on bits 256 and 257 after a raw beat, a close, a ``dlv`` drop and a switch with beats waiting), ``make top-random-1`` and ``make top-random-14`` pass, but seed 14 also passes without the change. ``make top-random-16`` still fails on an unflagged fade, as before the change
+     - The programmed estimate lead never applied. The controller sends ``o_est_start`` in the first
+       cycle of ESTIMATE, when ``o_est_collect`` has already fallen, and the estimator cleared its fill
+       in that cycle. ESTIMATE therefore lasted a full collection plus the FFT (1.77 ms at 2,048
+       points and 1 Mbps), and ``make top-loop_residual_1m`` reached TRACK too late for its third good
+       frame after 3.6 ms.
+     - medium
+     - The estimator clears its fill only in the cycle after one with ``i_collect`` low and no start,
+       and it writes a dump that arrives with the start. The window now begins ``EST_CFG.LEAD``
+       values before the start, and ESTIMATE is 110 µs shorter at the lead of 128. When the
+       presence decision comes soon after the onset, the window now starts with noise. With a
+       1,024-point estimate at 1 Mbps, which the estimator section already rules out, three of eight
+       ``loop_late_onset_1m`` seeds then fail the validity test. ``make top-acq`` gives 15 of 16
+       (seed 1 delivers the first frame flagged), and ``make top-falselock`` 16 of 16.
+     - ``make unit-estimator`` (a 1 Mbps estimate with ``i_collect`` falling in the cycle of the start and a dump arriving in it, which the estimator before the fix fails), ``make top-loop_residual_1m``
+   * - D2
+     - ``loop_late_onset_1m`` and ``corner_quarter_rate_1m`` passed or failed with one step of the DC
+       corner, and each ran on its own seed only.
+     - medium
+     - ``make top-margins`` reruns both cases on 8 further seeds each, and every run must pass. It
+       fails on every run, and on most seeds of the release RTL too (verification plan). No fix is
+       built.
+     - ``make top-margins``
