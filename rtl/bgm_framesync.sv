@@ -669,13 +669,13 @@ module bgm_framesync
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     (state_r == SYNC_SEARCH && state_nxt != SYNC_SEARCH)
     |-> (cfg_r.frame_len - POS_W'(cfg_r.marker_len)) >= POS_W'(MIN_PAYLOAD_BITS));
+  a_gap_pend_search :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    gap_pend_r |-> state_r == SYNC_SEARCH);
 `endif
 
   if (RAW_WAIT_BEATS > QUEUE_DEPTH) begin : g_raw_wait_fits
     $error("raw beats waiting for FLAG_LAG do not fit the queue");
   end
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    gap_pend_r |-> state_r == SYNC_SEARCH);
 
 endmodule
