@@ -124,7 +124,7 @@ JOBS       ?= $(shell nproc)
 .PHONY: top-all top-random top-targets top-acq top-falselock top-ber top-jitter top-recovery top-margins \
         model-yardstick
 
-$(TOP_TB): $(TOP_F) $(TOP_SRCS) $(TOP_TB_F) $(filter %.sv,$(shell cat $(TOP_TB_F)))
+$(TOP_TB): $(TOP_F) $(TOP_SRCS) $(TOP_TB_F) $(filter %.sv,$(shell cat $(TOP_TB_F))) $(wildcard dv/tb/*.sv)
 	@mkdir -p $(BUILD)/top
 	$(VERILATOR) $(VFLAGS) $(TOP_OPT) -Mdir $(BUILD)/top/obj --top-module tb_bgm_top \
 	  -f $(TOP_F) -f $(TOP_TB_F) -o Vtb_bgm_top > $(BUILD)/top/build.log 2>&1 || \
