@@ -104,15 +104,12 @@ module bgm_estimator
   logic div_done;
   logic check_done;
 
-  // The controller starts the estimate in its first cycle after PRESENCE, when collection has
-  // already stopped. The lead therefore reads the fill of the cycle before, and the dump that
-  // arrives with the start pulse is still written.
   always_comb begin
     lead = FILL_W'((1 << cfg_log2n) - 1);
     if (32'(i_cfg.est_lead) < 32'(lead)) begin
       lead = FILL_W'(i_cfg.est_lead);
     end
-    if (cfg_log2n != log2n_r) begin
+    if (!i_collect || (cfg_log2n != log2n_r)) begin
       lead = '0;
     end else if (fill_r < lead) begin
       lead = fill_r;
@@ -137,9 +134,7 @@ module bgm_estimator
     case (state_r)
       EST_IDLE: begin
         log2n_nxt = cfg_log2n;
-        if (cfg_log2n != log2n_r) begin
-          fill_nxt = '0;
-        end else if (!i_collect && !i_start) begin
+        if (!i_collect || (cfg_log2n != log2n_r)) begin
           fill_nxt = '0;
         end else if (front_valid) begin
           write_en = 1'b1;

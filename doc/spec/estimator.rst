@@ -32,8 +32,7 @@ Ports
      - AGC output at 360/D MS/s, one sample every D clocks. Only ``i`` and ``q`` are used.
    * - ``i_collect``
      - in
-     - while high and idle, every decimated value is written into the circular buffer. The buffer is
-       kept for one cycle after it falls, so a start in that cycle still has its lead.
+     - while high and idle, every decimated value is written into the circular buffer
    * - ``i_start``
      - in
      - one-cycle pulse. Completes the window and transforms it. Ignored while ``o_busy`` is high (an
@@ -125,18 +124,13 @@ Collection and window
 ^^^^^^^^^^^^^^^^^^^^^
 
 The buffer is bank 0 of the FFT, used as a circular buffer of N values. While idle with ``i_collect``
-high, every dump is written and a fill count rises to N. The count drops to zero in the cycle after one
-with ``i_collect`` low and no start, when ``est_size`` changes and after every transform.
+high, every dump is written and a fill count rises to N. The count drops to zero while ``i_collect`` is
+low, when ``est_size`` changes and after every transform.
 
 On ``i_start`` the window begins lead = min(``est_lead``, fill, N − 1) values before the first value
-written in or after the cycle of the pulse, and the unit collects the remaining N − lead values. A dump
-that arrives with the pulse is written whatever ``i_collect`` is. The controller raises ``i_collect``
-only in PRESENCE and sends the start in the first cycle of ESTIMATE, when ``i_collect`` has just
-fallen, so the fill is taken from the cycle before the pulse. The estimator first cleared the fill in
-that cycle, so the lead was always zero in the design, and ESTIMATE lasted a full collection (107 µs
-more at the reset lead of 128 values). An in-track rerun comes long after ``i_collect`` fell, so its
-lead is zero and a fresh window of N values is collected. Collection stops while the transform runs,
-because the FFT overwrites the buffer.
+written in or after the cycle of the pulse, and the unit collects the remaining N − lead values. With
+``i_collect`` low (an in-track rerun) the lead is zero and a fresh window of N values is collected.
+Collection stops while the transform runs, because the FFT overwrites the buffer.
 
 The lead is meant to cover the presence latency. When the decision comes early in its window, the
 first values of the window are noise, which lowers the peak-to-mean ratio. At N = 1,024 and 1 Mbps,
@@ -384,9 +378,7 @@ the bit-true NumPy model ``est_model.py``, which was written from this section. 
 - the search range: an 11-bin range around the line, a range that misses the line, and a range that
   clamping leaves empty;
 - the lead: 256 values, a lead clamped to the 49 values collected with the start pulse in the cycle of a
-  buffer write, a lead of 2,047 over a wrapped buffer, in-track reruns with no lead, and a lead of 128
-  at 1 Mbps with ``i_collect`` falling in the cycle of the start, as the controller drives it, and a
-  dump arriving in that cycle (the estimator before the fix fails this case);
+  buffer write, a lead of 2,047 over a wrapped buffer, and in-track reruns with no lead;
 - reset in the middle of a transform, a start in the first cycle after reset, and ``i_clear`` in the
   middle of collection;
 - the time from the last window value to ``o_done`` against the table above.

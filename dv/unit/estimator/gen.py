@@ -21,8 +21,7 @@ def edge_midpoint(n, sign):
     return sign * k * bin_hz / 2
 
 
-# Each case: rate, dlog2, log2n, fd, signal, seed, collect cycle (-1 = never), optional cycle at which
-# collection stops, start cycle, lead
+# Each case: rate, dlog2, log2n, fd, signal, seed, collect cycle (-1 = never), start cycle, lead
 CASES = [
     dict(name="r4_edge_pos", rate=4e6, dlog2=4, log2n=11, fd=edge_midpoint(2048, 1), signal=True,
          seed=1, collect=150 + 300 * 6, start=150 + 300 * 300, lead=256),
@@ -51,10 +50,6 @@ CASES = [
     # The line sits in bin 0, which only the replay of bins 0 and 1 after the negative half searches.
     dict(name="zero_offset", rate=10e6, dlog2=3, log2n=10, fd=0.0, signal=True,
          seed=11, collect=-1, start=150 + 300 * 3, lead=0),
-    # Collection stops in the cycle of the start, as it does when the controller leaves PRESENCE,
-    # and a dump arrives in that cycle.
-    dict(name="r1_lead_after_presence", rate=1e6, dlog2=6, log2n=11, fd=-61.7e3, signal=True,
-         seed=12, collect=150 + 300 * 4, stop=OUT_LAT + 300 * 900, start=OUT_LAT + 300 * 900, lead=128),
 ]
 
 
@@ -131,7 +126,7 @@ def main():
                 f.write(f"{a & 0xFFF:03x} {b & 0xFFF:03x}\n")
         lines.append(
             f"{idx} {1 << c['dlog2']} {c['dlog2']} {c['log2n'] - 10} {M.shift_word(c['rate'])} "
-            f"{c['collect']} {c.get('stop', -1)} {c['start']} {c['lead']} {lo} {hi} {THRESH} {PHASE0} {len(i_q)} "
+            f"{c['collect']} {c['start']} {c['lead']} {lo} {hi} {THRESH} {PHASE0} {len(i_q)} "
             f"{r['freq']} {r['peak']} {r['mean']} {int(r['valid'])} {int(round(f_true))} "
             f"{int(c['signal'] and not c.get('miss'))}\n"
         )

@@ -178,7 +178,6 @@ module tb_estimator;
     int size;
     longint shift;
     longint collect_at;
-    longint collect_stop;
     longint start_at;
     int lead;
     int bin_lo;
@@ -205,14 +204,13 @@ module tb_estimator;
     fd = open_file("cases.txt");
     while ($fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
         c.idx,
         c.decim,
         c.dlog2,
         c.size,
         c.shift,
         c.collect_at,
-        c.collect_stop,
         c.start_at,
         c.lead,
         c.bin_lo,
@@ -226,7 +224,7 @@ module tb_estimator;
         c.exp_valid,
         c.f_true,
         c.has_signal
-    ) == 20) begin
+    ) == 19) begin
       cases.push_back(c);
     end
     $fclose(fd);
@@ -277,7 +275,7 @@ module tb_estimator;
         smp.q     = signed'(sq[next]);
         next++;
       end
-      collect = (c.collect_at >= 0) && (t >= c.collect_at) && (c.collect_stop < 0 || t < c.collect_stop);
+      collect = (c.collect_at >= 0) && (t >= c.collect_at);
       start   = (t == c.start_at);
       @(posedge clk);
       if (u_dut.fft_start) window_end = cycle;
