@@ -14,12 +14,10 @@ are C1 to C7. A row whose fix is built names it and the test that covers it. The
 fix proposed, and the README lists them as known issues. Rows L1 and L2 record later changes to the
 timing lock detector that came from measurements rather than from a review.
 
-Row D1 comes from the random top-level runs rather than from a review.
-
-Rows R1 to R3 record later changes to the replay ring. They were not part of a review.
-
-Rows D1 and D2 did not come from a review. They record changes made for the failing acquisition
-cases at 1 Mbps after this release.
+The rows after C7 did not come from a review. They record faults found by top-level runs, random
+draws and measurements, and the changes made for them: Q1 in the detector, L1 and L2 in the timing
+lock detector, FS1 to FS3 in the frame synchronizer, R1 to R3 in the replay ring, and A1 and A2 in
+acquisition at 1 Mbps.
 
 .. list-table::
    :header-rows: 1
@@ -188,7 +186,7 @@ cases at 1 Mbps after this release.
        (bits 39 to 16 of the write index less those of the point). The ring's clamp keeps every
        rewind target above that, so the drop never removes a hold a replay could use.
      - ``make unit-acq_ctrl`` (a point 2^39 samples old holds no replay, one a ring length old still does)
-   * - D1
+   * - Q1
      - A slow deep fade is followed by the AGC, so the amplitude test of the quality flag never fires.
        Random draws delivered good frames with wrong bits in an 18 dB fade of 133 µs.
      - high
@@ -196,17 +194,20 @@ cases at 1 Mbps after this release.
        against a floor with hysteresis (``QUAL_CFG``), and shares the 32-bit delay and hangover of the
        amplitude test. The specification gives the fades that must and must not be flagged.
      - ``make unit-detector`` (bit-true stream with two −3 dB stretches, model checks on 20 dB and 6 dB
-       fades), ``make top-random-16`` (the 18 dB fade that failed), top-level runs of a 20 dB fade from
-       12 dB and a 6 dB fade from 15 dB at 10 Mbps
+       fades), ``make top-random-16`` (the 18 dB fade that failed), ``make top-fade_deep_10m`` and
+       ``make top-fade_shallow_10m``
    * - L1
-     - Since the fix of C2 timing lock is held on the phase test alone, so on noise a window keeps lock with probability 0.25 and a lock-loss event can come several windows after the signal has gone.
+     - Since the fix of C2 timing lock is held on the phase test alone, so on noise a window keeps
+       lock with probability 0.25 and a lock-loss event can come several windows after the signal
+       has gone.
      - medium
      - Lock falls on a window that fails the phase test or on the second window in a row with
        lambda at or below 3. One weak window is let through, which keeps the C2 dropout from
        dropping lock. On noise lock is still held after four windows with probability 1.2e-4, and the
        timing section states the bounds per rate.
      - ``make unit-timing_lock`` (lines under energy off the lines in every window must lose lock, a
-       40-sample burst that weakens one window must not)
+       40-sample burst that weakens one window must not), ``make top-detect_los_10m``,
+       ``make top-detect_los_90m`` and the carrier cases at the same rates
    * - L2
      - Seed 8 of ``make top-acq`` sets timing lock in PULLIN before the timing loop has settled.
      - medium
@@ -214,30 +215,20 @@ cases at 1 Mbps after this release.
        ``make top-acq`` fell to 13 of 16: in PULLIN at 5 dB the windows pass and fail in turn for a
        whole millisecond in seed 10, and the strobe error at a window end still reached 0.14 bit after
        two passing windows in seed 8. The rule was taken out again. ``probe_tim_index`` and
-       ``probe_tim_frac`` give the strobe instant for a check against the model.
-     - None yet.
-
-Two later cases came from top-level runs, one from the 1 Mbps seeds of the recovery target and one from
-a raw-mode random draw. Their rows are FS1 and FS2.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 5 30 8 32 25
-
-   * - Row
-     - Failing case
-     - Severity
-     - Fix
-     - Covered by
+       ``probe_tim_frac`` give the strobe instant, and ``make top-acq`` now scores the error at the
+       first timing lock against the settled band of the timing section.
+     - ``make top-acq``
    * - FS1
-     - At 1 Mbps the marker of frame 7 starts 1.9 us before the end of a 100 us dropout. LOWQ ends on
+     - At 1 Mbps the marker of frame 7 starts 1.9 µs before the end of a 100 µs dropout. LOWQ ends on
        bit 18 of that 32-bit marker and NOTRACK covers bits 2 to 14, so frame 6 was flagged and frame 7
        went out good. Its bits happened to be correct.
      - high
      - Flags raised on a marker's bits now reach both frames that the marker bounds. The frame
        synchronizer counts the bits since each fault flag was last seen, and a marker found in SEARCH
        or checked in the frame timing starts the next frame's status with the flags on its bits.
-     - ``make unit-framesync`` (flags on the first and last bits of 16, 32 and 64-bit markers, in LOCK, on a missed marker and in SEARCH, and on the bit before a marker), seed 15 at 1 Mbps of ``make top-recovery`` run alone
+     - ``make unit-framesync`` (flags on the first and last bits of 16, 32 and 64-bit markers, in
+       LOCK, on a missed marker and in SEARCH, and on the bit before a marker),
+       ``make top-dropout_markers_1m``, ``make top-dropout_markers_10m``, ``make top-recovery``
    * - FS2
      - In raw mode a beat carried only its own bits' flags, so a flag raised up to ``FLAG_LAG`` bits late
        could not reach it. A random draw delivered 3 wrong bits after a -90 degree jump with no flag.
@@ -246,7 +237,16 @@ a raw-mode random draw. Their rows are FS1 and FS2.
        each takes the flags of those bits. The oldest leaves as the newest enters, so a beat still
        leaves for every 8 bits. A stream stop or a switch to framed mode sends the waiting beats first
        with the flags seen so far, then the close beat.
-     - ``make unit-framesync`` (late flags on bits 256 and 257 after a raw beat, a close, a ``dlv`` drop and a switch with beats waiting), ``make top-random-14`` and ``make top-random-16``
+     - ``make unit-framesync`` (late flags on bits 256 and 257 after a raw beat, a close, a ``dlv`` drop
+       and a switch with beats waiting), ``make top-raw_jump_dropout_10m``, the carrier cases of the
+       lock-loss set
+   * - FS3
+     - A gap that reaches the frame synchronizer while no frame is open (a lost replay head, row R1)
+       was dropped with the search state, so no frame reported the loss.
+     - medium
+     - The gap is kept and set on the status of the next frame that the search finds.
+     - ``make unit-framesync`` (the model keeps the gap for the next frame in every gap outside a
+       frame of the soak)
    * - R1
      - A commit applied between the presence decision and TRACK moves the rewind past the samples of
        the old configuration after the mark (row C1). Their bits were lost without any report.
@@ -254,12 +254,11 @@ a raw-mode random draw. Their rows are FS1 and FS2.
      - The ring keeps the end of the newest stretch passed over at an epoch sample taken without
        delivery. A rewind from a mark before that end reports a lost head: ``o_head_lost``, which
        counts in ``CNT_HEAD_LOST`` and sets ``HEAD_LOST``, and gap on the first sample of pass 2.
-       The frame synchronizer is in SEARCH when the bits of that sample arrive and drops the flag,
-       so no frame carries GAP yet. Keeping a gap seen in SEARCH for the next frame would need a
-       change to the frame synchronizer.
+       In the two commit cases the count is 1, but no delivered frame carries GAP (row FS3 did not
+       change that), so the bit that takes the gap is not a delivered one. This is open.
      - ``make unit-replay`` (a lost head required in the phase that reads an epoch sample before a
        rewind, and checked in every random rewind), ``make top-review_commit_pullin_4m`` and
-       ``make top-review_commit_verify_4m`` (``CNT_HEAD_LOST`` = 1, no frame with GAP)
+       ``make top-review_commit_verify_4m`` (``CNT_HEAD_LOST`` = 1)
    * - R2
      - An epoch sample written exactly 2^40 samples before the start of a range dropped by an overrun
        (51 minutes at D = 1) matched the modulo range test, and its epoch was carried onto the
@@ -268,8 +267,8 @@ a raw-mode random draw. Their rows are FS1 and FS2.
      - The epoch carry (``bgm_replay_epoch``) forgets an epoch sample once 65,564 samples have been
        written after it, which is past every range start, so the compare never sees an age near
        the wrap.
-     - Formal ``replay_epoch`` at reduced index width (without the age limit the bounded task fails
-       at step 21), ``make unit-replay``
+     - ``make formal`` (``replay_epoch`` at reduced index width; without the age limit the bounded
+       task fails at step 21), ``make unit-replay``
    * - R3
      - At 1 Mbps with the onset near a quarter of the bit rate (``corner_quarter_rate_1m``) the first
        two frames after the onset are flagged NOTRACK, which was put down to a mark at the oldest
@@ -279,26 +278,23 @@ a raw-mode random draw. Their rows are FS1 and FS2.
        is held up to the decision point. A mark at the oldest sample has no decision point, and the
        replay section states why it gets no hold.
      - ``make top-corner_quarter_rate_1m``
-     - ``make unit-framesync`` (late flags on bits 256 and 257 after a raw beat, a close, a ``dlv`` drop and a switch with beats waiting), ``make top-random-1`` and ``make top-random-14`` pass, but seed 14 also passes without the change. ``make top-random-16`` still fails on an unflagged fade, as before the change
-     - The programmed estimate lead never applied. The controller sends ``o_est_start`` in the first
-       cycle of ESTIMATE, when ``o_est_collect`` has already fallen, and the estimator cleared its fill
-       in that cycle. ESTIMATE therefore lasted a full collection plus the FFT (1.77 ms at 2,048
-       points and 1 Mbps), and ``make top-loop_residual_1m`` reached TRACK too late for its third good
-       frame after 3.6 ms.
+   * - A1
+     - The programmed estimate lead never applies. The controller sends ``o_est_start`` in the first
+       cycle of ESTIMATE, when ``o_est_collect`` has already fallen, and the estimator clears its fill
+       in that cycle. ESTIMATE therefore lasts a full collection plus the FFT (1.77 ms at 2,048 points
+       and 1 Mbps), and ``loop_residual_1m`` reaches TRACK too late for its third good frame.
      - medium
-     - The estimator clears its fill only in the cycle after one with ``i_collect`` low and no start,
-       and it writes a dump that arrives with the start. The window now begins ``EST_CFG.LEAD``
-       values before the start, and ESTIMATE is 110 µs shorter at the lead of 128. When the
-       presence decision comes soon after the onset, the window now starts with noise. With a
-       1,024-point estimate at 1 Mbps, which the estimator section already rules out, three of eight
-       ``loop_late_onset_1m`` seeds then fail the validity test. ``make top-acq`` gives 15 of 16
-       (seed 1 delivers the first frame flagged), and ``make top-falselock`` 16 of 16.
-     - ``make unit-estimator`` (a 1 Mbps estimate with ``i_collect`` falling in the cycle of the start and a dump arriving in it, which the estimator before the fix fails), ``make top-loop_residual_1m``
-   * - D2
+     - Not fixed. A fix that kept the fill through the start cycle was built. It shortened ESTIMATE
+       by 110 µs and made ``loop_residual_1m`` pass, but ``doppler_1m``,
+       ``review_reacquire_dropout_4m`` and ``review_commit_pullin_4m`` then failed (no TRACK, no
+       frame delivered, and VERIFY before the commit that the case places in PULLIN), and
+       ``make top-acq`` fell from 16 to 15 of 16. It was taken out again.
+     - ``make top-loop_residual_1m`` and ``make top-acq_pullin_1m`` (both listed as failing)
+   * - A2
      - ``loop_late_onset_1m`` and ``corner_quarter_rate_1m`` passed or failed with one step of the DC
        corner, and each ran on its own seed only.
      - medium
      - ``make top-margins`` reruns both cases on 8 further seeds each, and every run must pass. It
-       fails on every run, and on most seeds of the release RTL too (verification plan). No fix is
+       fails on most seeds, on this RTL and on the RTL before it (verification plan). No fix is
        built.
      - ``make top-margins``

@@ -762,14 +762,15 @@ them in parallel and judges the logs.
    * - ``make model-yardstick``
      - The float model's BER curves and jitter ratios, into ``build/model/yardstick.json``
 
-``make top-margins`` does not meet its target. On the RTL with the estimate lead fix, 0 of the 16
-runs pass. Seven ``loop_late_onset_1m`` seeds deliver the first frame after the onset flagged NOTRACK
-with correct bits, and three of them (seeds 8,721, 32,478 and 64,154) also get an invalid first
-estimate and never reach TRACK. ``corner_quarter_rate_1m`` fails on every seed, either through a late
-first TRACK that leaves the first frame undelivered before the dropout or through too few good frames
-after the 250 kHz step. On the release RTL, run with the same seeds, 1 of 8 ``loop_late_onset_1m``
-runs passed (the other seven flag the first frame as above) and 1 of the 6 ``corner_quarter_rate_1m``
-runs that finished passed, so the two cases were marginal before the fix as well.
+``make top-margins`` does not meet its target. It was run on the RTL with the estimate lead fix of
+design review row A1, which was later taken out, and on the RTL before this release, not on this
+RTL. With the fix, 0 of the 16 runs passed. Seven ``loop_late_onset_1m`` seeds delivered the first
+frame after the onset flagged NOTRACK with correct bits, and three of them (seeds 8,721, 32,478 and
+64,154) also got an invalid first estimate and never reached TRACK. ``corner_quarter_rate_1m``
+failed on every seed, either through a late first TRACK that left the first frame undelivered before
+the dropout or through too few good frames after the 250 kHz step. On the RTL before this release,
+with the same seeds, 1 of 8 ``loop_late_onset_1m`` runs passed (the other seven flag the first frame
+as above) and 1 of the 6 ``corner_quarter_rate_1m`` runs that finished passed.
 
 The recovery runs poll ``STATUS`` every 5 µs, which is the resolution of the return time. A seed
 must also show TRACK with all three locks at the last poll before the dropout, so a seed that is still

@@ -132,10 +132,10 @@ written in or after the cycle of the pulse, and the unit collects the remaining 
 ``i_collect`` low (an in-track rerun) the lead is zero and a fresh window of N values is collected.
 Collection stops while the transform runs, because the FFT overwrites the buffer.
 
-The lead is meant to cover the presence latency. When the decision comes early in its window, the
-first values of the window are noise, which lowers the peak-to-mean ratio. At N = 1,024 and 1 Mbps,
-which leaves no margin anyway (see the threshold guidance), three of eight seeds of
-``loop_late_onset_1m`` in ``make top-margins`` then failed the validity test.
+The lead is meant to cover the presence latency, but it does not apply in an acquisition. The
+controller raises ``i_start`` in the cycle after ``i_collect`` falls, so the fill has already dropped
+to zero and the window starts at the pulse. A fix that kept the fill through that cycle made three
+top-level cases fail and was taken out (design review, row A1).
 
 FFT
 ^^^
