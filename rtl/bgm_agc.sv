@@ -6,7 +6,7 @@ module bgm_agc
     input  logic                 i_rst_n,
     input  logic                 i_clear,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bgm_wcfg_t            i_cfg,     // shared writer configuration
+    input  bgm_wcfg_t            i_cfg,     // shared writer configuration, own fields read only
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                 i_freeze,
     input  logic                 i_valid,

@@ -2,20 +2,20 @@
 module bgm_cond_front
   import bgm_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_clear,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bgm_wcfg_t              i_cfg,         // shared writer configuration
+    input bgm_wcfg_t i_cfg,  // shared writer configuration, own fields read only
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                   i_valid,
-    input  logic signed [IN_W-1:0] i_i,
-    input  logic signed [IN_W-1:0] i_q,
-    input  logic                   i_ovr,
-    output logic                   o_valid,
-    output bgm_fe_smp_t            o_smp,
-    output logic                   o_burst,
-    output logic                   o_burst_event
+    input logic i_valid,
+    input logic signed [IN_W-1:0] i_i,
+    input logic signed [IN_W-1:0] i_q,
+    input logic i_ovr,
+    output logic o_valid,
+    output bgm_fe_smp_t o_smp,
+    output logic o_burst,
+    output logic o_burst_event
 );
 
   localparam int DC_FRAC = 18;

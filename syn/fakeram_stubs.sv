@@ -1,6 +1,7 @@
 // Black boxes of the ASAP7 fakeram7 macros for lint and elaboration.
 
-// The macros have no model here, so their pins are neither read nor driven.
+// The macros have no model here, so their pins are neither read nor driven. Every macro size is
+// declared in this one file, which is named for none of them.
 /* verilator lint_off DECLFILENAME */
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off UNDRIVEN */
