@@ -201,7 +201,9 @@ abort is shorter, and its last beat is padded with soft value 0.
    * - 0
      - ABORT
      - The frame was cut short: ring overrun, loss of delivery (lock loss ending in reacquisition), soft
-       reset, disable, or a configuration switch while not locked
+       reset, disable, or a configuration switch while not locked. A complete frame has it, with
+       MISSED, when its trailing marker was missed and the frame synchronizer returned to search, so
+       the frames up to the next one delivered are lost
    * - 1
      - SLIP
      - The trailing marker was found in a different rotation than the leading one

@@ -478,6 +478,12 @@ module bgm_framesync
               state_nxt  = SYNC_FLYWHEEL;
               misses_nxt = misses_r + 4'd1;
             end
+
+            // The frames up to the next marker found are never started, so the frame ended by
+            // this miss reports the loss with ABORT.
+            if (state_nxt == SYNC_SEARCH && hold_r && !checked_r) begin
+              hold_user_nxt[USER_ABORT] = 1'b1;
+            end
           end
         end
       end

@@ -146,6 +146,12 @@ LOCK from CHECK or SEARCH, and ``o_boundary`` at each check made while locked.
 Delivery begins with the first marker found in SEARCH. The frame is confirmed or flagged by its trailing
 marker like any other.
 
+A miss that returns to SEARCH (in CHECK, or the last miss the flywheel allows) starts no frame at
+that position, so the frames up to the next marker found are not delivered. The frame that the miss
+ends is marked ABORT as well as MISSED, so the consumer sees the loss. Without it a frame lost after
+the first marker found, for instance to a fade over the next marker during the replay, would be
+reported by nothing more than MISSED, which a frame followed by a flywheel frame also carries.
+
 Frame format
 ^^^^^^^^^^^^
 
@@ -166,7 +172,8 @@ TUSER is zero on all beats but the last of a packet. The last beat carries:
      - set by the frame synchronizer when
    * - 0
      - ABORT
-     - the frame was cut short, or its status window was cut short by a stream stop
+     - the frame was cut short, its status window was cut short by a stream stop, or a miss at its
+       trailing marker returned to SEARCH
    * - 1
      - SLIP
      - the trailing marker was found in a rotation other than the leading one

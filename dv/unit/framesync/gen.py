@@ -307,6 +307,8 @@ class Model:
             else:
                 self.state = 'FLYWHEEL'
                 self.misses += 1
+            if self.state == 'SEARCH' and first_check:
+                held['user'] |= U_ABORT
         self.pos = 0
 
 
