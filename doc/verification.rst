@@ -867,6 +867,7 @@ on the RTL as committed for ``clean_10m``, ``clean_4m``, ``dropout_4m``, ``corne
 -2.4 dB for 76 µs and both frames inside it are flagged. The check of a loss across a commit at a flagged frame came
 last and was run on ``corner_commit_track_10m`` and seeds 4 and 7 only. A copy of
 ``clean_4m`` with one payload bit of frame 3 flipped in the model's files fails on that frame, as it
-must. ``loop_rate_change_verify_4m`` fails on the new loss rule, because frame 1, the second after the
-onset, never arrives (``dv/known_issues.txt``). The fade rule uses the ``QUAL_CFG`` reset values. The
+must. ``loop_rate_change_verify_4m`` failed on the new loss rule, because frame 1, the second after the
+onset, never arrives. It passes since the frame before a loss to a missed marker carries ABORT,
+though frame 1 is still not delivered. The fade rule uses the ``QUAL_CFG`` reset values. The
 other cases have not been run with this scoreboard yet.

@@ -356,3 +356,11 @@ test alone. ``make top-random-16`` fails
 as it did on the RTL before the change: inside an 18 dB fade of 133 us at 16.4 Mbps the raw bits stop
 matching for more than 48 beats with no flag, which is longer than any lag window can reach. Formal
 proofs and the full recovery target have not been run.
+
+With ABORT on the frame before a loss to a missed marker, ``make unit-framesync`` matches all
+11,811 beats, and fails at beat 2,111 (ABORT missing) when the model lacks the rule. The top cases
+``loop_fade_replay_4m``, ``loop_rate_change_verify_4m``, ``dropout_4m``, ``clean_4m`` and
+``dropout_markers_10m`` pass. In ``loop_fade_replay_4m`` the 30 dB fade covers the leading marker
+of frame 2 during the replay, frame 1 (the first found) comes out with MISSED and ABORT, and frame 2
+is not delivered. ``review_reacquire_dropout_4m`` fails as it does without the change, with TRACK
+never reached. The other top cases have not been run on this change.
