@@ -146,6 +146,12 @@ LOCK from CHECK or SEARCH, and ``o_boundary`` at each check made while locked.
 Delivery begins with the first marker found in SEARCH. The frame is confirmed or flagged by its trailing
 marker like any other.
 
+A miss that returns to SEARCH (in CHECK, or the last miss the flywheel allows) starts no frame at
+that position, so the frames up to the next marker found are not delivered. The frame that the miss
+ends is marked ABORT as well as MISSED, so the consumer sees the loss. Without it a frame lost after
+the first marker found, for instance to a fade over the next marker during the replay, would be
+reported by nothing more than MISSED, which a frame followed by a flywheel frame also carries.
+
 Frame format
 ^^^^^^^^^^^^
 
@@ -166,7 +172,8 @@ TUSER is zero on all beats but the last of a packet. The last beat carries:
      - set by the frame synchronizer when
    * - 0
      - ABORT
-     - the frame was cut short, or its status window was cut short by a stream stop
+     - the frame was cut short, its status window was cut short by a stream stop, or a miss at its
+       trailing marker returned to SEARCH
    * - 1
      - SLIP
      - the trailing marker was found in a rotation other than the leading one
@@ -349,3 +356,11 @@ test alone. ``make top-random-16`` fails
 as it did on the RTL before the change: inside an 18 dB fade of 133 us at 16.4 Mbps the raw bits stop
 matching for more than 48 beats with no flag, which is longer than any lag window can reach. Formal
 proofs and the full recovery target have not been run.
+
+With ABORT on the frame before a loss to a missed marker, ``make unit-framesync`` matches all
+11,811 beats, and fails at beat 2,111 (ABORT missing) when the model lacks the rule. The top cases
+``loop_fade_replay_4m``, ``loop_rate_change_verify_4m``, ``dropout_4m``, ``clean_4m`` and
+``dropout_markers_10m`` pass. In ``loop_fade_replay_4m`` the 30 dB fade covers the leading marker
+of frame 2 during the replay, frame 1 (the first found) comes out with MISSED and ABORT, and frame 2
+is not delivered. ``review_reacquire_dropout_4m`` fails as it does without the change, with TRACK
+never reached. The other top cases have not been run on this change.
