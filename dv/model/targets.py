@@ -31,11 +31,13 @@ RECOVERY_US = 500.0
 DROPOUT_US = 100.0
 
 # Timing error at the first timing lock of each acquisition seed, from the strobe record of
-# dv/tb/bgm_tb_timlock.sv. The probe phase is taken as a fraction of a ring sample in units of 2^-32.
-# The settled band, in bits either side of the settled timing, is the specification's, and it is not
-# stated yet, so every seed fails until it is filled in here.
-TIM_LOCK_BAND_BITS = None
-TIM_SETTLED_STROBES = 2000  # strobes at the end of the run that give the settled timing
+# dv/tb/bgm_tb_timlock.sv, against the bit centres of the model. The band is the specification's
+# settled band. The strobes at the end of the run must sit in the same band, which also guards the
+# fixed offset of the decimator below.
+TIM_LOCK_BAND_BITS = 0.125
+TIM_SETTLED_STROBES = 1000
+TIM_RECORD = "tim_strobe.bin"
+
 
 # Per rate: onset, frame length, estimate size, and the dropout start, which leaves room for a
 # slow acquisition before it. The estimate is 2,048 points at 1 Mbps, where 1,024 has no margin.
@@ -153,27 +155,40 @@ def judge_count(folder, need):
     return len(passed) >= need and len(subs) == len(SEEDS)
 
 
-def timing_at_lock(sub, case):
-    """Strobe timing error in bits at the first poll that shows timing lock, against the settled
-    timing at the end of the run. The transmitter clock has no offset in these cases, so the true
-    bit centres keep one phase against the ring samples and the settled timing stands for it."""
-    path = os.path.join(sub, "run.log")
-    text = open(path).read() if os.path.exists(path) else ""
-    seen = re.search(r"timing lock first seen at sample (\d+)", text)
-    record = os.path.join(sub, "tim_phase.bin")
-    if not seen:
-        return None, "timing lock never seen"
-    if not os.path.exists(record) or os.path.getsize(record) < 12 * TIM_SETTLED_STROBES:
-        return None, "no strobe record from the timing probe"
-    rec = np.fromfile(record, dtype="<u4").reshape(-1, 3).astype(np.float64)
+def decimator_delay(d):
+    """Group delay of the decimator in input samples (frontend section, table of delays)."""
+    return {1: 0.0, 2: 5.0, 4: 13.0}.get(d, 16.5 * d / 4 + 0.5)
+
+
+def strobe_error_bits(rec, case):
+    """Error of each recorded strobe instant against the nearest bit centre of the model, in bits.
+    Ring sample j holds the decimator output completed by input sample j*D + D - 1, and its
+    content lies the group delay before that."""
     d = program.rate_plan(case["rate_bps"])["d"]
-    per_bit = program.F_CLK / (d * case["rate_bps"])
-    turn = np.exp(2j * np.pi * (rec[:, 1] + rec[:, 2] / 2.0 ** 32) / per_bit)
-    settled = np.angle(np.mean(turn[-TIM_SETTLED_STROBES:]))
-    at = int(np.searchsorted(rec[:, 0], int(seen.group(1))))
-    if at >= rec.shape[0]:
-        return None, "no strobe after the timing lock"
-    return float(np.angle(turn[at] * np.exp(-1j * settled)) / (2.0 * np.pi)), "ok"
+    segments, _ = scenario.build(case)
+    seg = segments[0]
+    ring = rec[:, 0] + rec[:, 1] * 2.0 ** 32 + rec[:, 2] / 2.0 ** 16
+    seconds = (ring * d + d - 1 - decimator_delay(d)) / program.F_CLK
+    bits = (seconds - seg.t_first) / seg.bit_period
+    return bits - np.round(bits)
+
+
+def timing_at_lock(sub, case):
+    """Strobe error in bits at the first strobe under timing lock, and at the end of the run."""
+    path = os.path.join(sub, TIM_RECORD)
+    if not os.path.exists(path) or os.path.getsize(path) < 16:
+        return None, None, "no strobe record from the timing probe"
+    rec = np.fromfile(path, dtype="<u4")
+    rec = rec[:rec.size - rec.size % 4].reshape(-1, 4).astype(np.float64)
+    locked = np.nonzero(rec[:, 3] != 0)[0]
+    if locked.size == 0:
+        return None, None, "timing lock never declared"
+    error = strobe_error_bits(rec, case)
+    settled = None
+    if rec.shape[0] - locked[0] >= TIM_SETTLED_STROBES:
+        tail = error[-TIM_SETTLED_STROBES:]
+        settled = float(np.angle(np.mean(np.exp(2j * np.pi * tail))) / (2.0 * np.pi))
+    return float(error[locked[0]]), settled, "ok"
 
 
 def judge_acq(folder):
@@ -181,20 +196,18 @@ def judge_acq(folder):
     cases = dict(acq_cases())
     worst = 0.0
     for name in sorted(cases):
-        error, note = timing_at_lock(os.path.join(folder, name), cases[name])
+        error, settled, note = timing_at_lock(os.path.join(folder, name), cases[name])
         if error is None:
             print("%s: timing error at lock: %s: FAIL" % (name, note))
             ok = False
             continue
         worst = max(worst, abs(error))
-        if TIM_LOCK_BAND_BITS is None:
-            print("%s: timing error at lock %+.3f bit, no settled band stated: FAIL" % (name, error))
-            ok = False
-        else:
-            good = abs(error) <= TIM_LOCK_BAND_BITS
-            print("%s: timing error at lock %+.3f bit, band %.3f: %s" % (
-                name, error, TIM_LOCK_BAND_BITS, "pass" if good else "FAIL"))
-            ok = ok and good
+        good = abs(error) <= TIM_LOCK_BAND_BITS
+        settled_good = settled is not None and abs(settled) <= TIM_LOCK_BAND_BITS
+        print("%s: timing error at lock %+.3f bit, at the end %s, band %.3f: %s" % (
+            name, error, "not measured" if settled is None else "%+.3f bit" % settled,
+            TIM_LOCK_BAND_BITS, "pass" if good and settled_good else "FAIL"))
+        ok = ok and good and settled_good
     print("timing error at lock: worst %.3f bit over the measured seeds" % worst)
     return ok
 
