@@ -509,11 +509,14 @@ Test plan
    * - Lock-loss detection time
      - ``detect_los_1m``, ``detect_los_10m``, ``detect_los_90m``, ``detect_carrier_1m``,
        ``detect_carrier_10m``, ``detect_carrier_90m``
-     - Raw mode, 12 dB, ``STATUS`` polled every microsecond. A 400 µs dropout (longer than
-       ``TO_HOLD``), or a carrier step of 5 % of the bit rate, ten times the track loop's B_L. Time to
-       the lock loss, to HOLD and to the first flagged beat, and no wrong beat without a flag. The
-       specification gives no bound yet, so each case carries its own: 256 bits plus 10 µs for lock
-       loss and HOLD, 128 bits plus 10 µs for the flag.
+     - Raw mode, 12 dB, ``STATUS`` polled every microsecond (every 0.2 µs at 90 Mbps). A dropout
+       longer than the bound (1,700 µs at 1 Mbps, 400 µs at 10 and 90 Mbps), or a carrier step of 5 %
+       of the bit rate, ten times the track loop's B_L. The bounds are those of the lock-loss timing
+       subsection of the timing section of the specification. After a dropout, lock loss and HOLD
+       must come within six timing windows (1,536, 153.6 and 17.1 µs) and the first flagged bit must
+       be sent at or before the first bit of the loss. After a carrier step the phase error passes
+       45° 2.5 bits later, so lock loss, HOLD and the send time of the first flagged bit must come
+       within 130.5 bits of the step. No wrong beat may go out without a flag before the first flag.
    * - ``TIM_LOCK_CFG.WINDOW`` below its range
      - ``tim_lock_window_10m``
      - In TRACK, writes of ``WINDOW`` 7 and 0 must get ``PSLVERR`` and read back unchanged, a write of
@@ -556,31 +559,92 @@ dropout and fade cases and every microsecond in the detection cases.
      - pass
      - 3,739 beats, 434 flagged, no wrong beat without a flag, three alignments (forms 3, 1, 3)
    * - ``detect_los_1m``
-     - pass
-     - Lock loss and HOLD 117.6 µs after the dropout starts, first flagged beat 15.7 µs
+     - fail
+     - Lock loss and HOLD 117.6 µs after the dropout starts (bound 1,536 µs), first flagged bit 287 bits
+       before the first bit of the loss. 1 beat checked in the 290 bits before the loss, 18 expected
    * - ``detect_los_10m``
      - pass
-     - Lock loss and HOLD 15.4 µs, first flagged beat 1.8 µs
+     - Lock loss and HOLD 15.4 µs (bound 153.6 µs), first flagged bit 286 bits before the loss
    * - ``detect_los_90m``
      - pass
-     - Lock loss and HOLD 2.4 µs, first flagged beat 0.3 µs
+     - Lock loss and HOLD 1.6 µs (bound 17.1 µs), first flagged bit 290 bits before the loss
    * - ``detect_carrier_1m``
      - fail
-     - Lock loss and HOLD 100.3 µs, first flagged beat 143.7 µs (bound 138 µs), 12 wrong beats
-       without a flag before it
+     - Lock loss and HOLD 100.3 µs (bound 130.5 µs), first flagged bit 289 bits before the bound, no
+       wrong beat without a flag. 17 beats checked in the 290 bits before the step, 18 expected
    * - ``detect_carrier_10m``
-     - fail
-     - Lock loss and HOLD 8.3 µs, first flagged beat 6.7 µs, 2 wrong beats without a flag before it
+     - pass
+     - Lock loss and HOLD 8.3 µs (bound 13.05 µs), first flagged bit 368 bits before the bound, no wrong
+       beat without a flag
    * - ``detect_carrier_90m``
-     - fail
-     - Lock loss and HOLD 1.4 µs, first flagged beat 1.6 µs, 9 wrong beats without a flag before it
+     - pass
+     - Lock loss and HOLD 1.2 µs (bound 1.45 µs), first flagged bit 308 bits before the bound, no wrong
+       beat without a flag
    * - ``tim_lock_window_10m``
      - fail
      - ``WINDOW`` 7 and 0 taken without ``PSLVERR``. The commit of 0 trips ``a_bits_in_window``
 
-The detection times are poll times, so they are late by up to one poll. The flag of a raw beat is
-the flag of its own bits, which is why the carrier cases fail. ``make top-acq`` was not run with its
-new check, because the timing probe does not exist yet.
+The six detection cases were run again, each alone, on the RTL of commit f950e46, and the other rows
+are from the earlier run. The detection times are poll times, so they are late by up to one poll.
+
+The first flagged bit is judged by position rather than by time. Every unflagged beat delivered
+after the loss and before the first flagged beat must hold only bits sent before the bound, so the
+check needs the strict raw check to have placed those beats, and a case without placed raw beats
+fails. A raw beat now takes a flag raised up to ``FLAG_LAG`` bits after it, so the flag of a loss
+reaches about 290 bits back at every rate. At 1 Mbps that covers the whole window of 290 µs before
+the loss in which the case expects 18 checked beats, which is why both 1 Mbps cases fail.
+
+``make top-acq`` was not run as a whole. Seeds 0, 1, 3, 5, 8, 10 and 12 were run alone with the
+strobe record and judged by the functions of ``dv/model/targets.py``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 22 22 24
+
+   * - Seed
+     - Acquisition
+     - Error at first lock
+     - Mean of the last 1,000 strobes
+     - Timing check
+   * - 0
+     - pass
+     - +0.233 bit
+     - +0.046 bit
+     - fail
+   * - 1
+     - fail (frame 1 with 468 bit errors)
+     - +0.056 bit
+     - +0.046 bit
+     - pass
+   * - 3
+     - pass
+     - +0.057 bit
+     - +0.032 bit
+     - pass
+   * - 5
+     - pass
+     - +0.127 bit
+     - +0.035 bit
+     - fail
+   * - 8
+     - pass
+     - +0.181 bit
+     - +0.004 bit
+     - fail
+   * - 10
+     - pass
+     - −0.030 bit
+     - +0.030 bit
+     - pass
+   * - 12
+     - pass
+     - −0.098 bit
+     - +0.040 bit
+     - pass
+
+A positive error is a late strobe. Seeds 8 and 10 change controller state at the same samples and
+set timing lock in the same clock, 161 µs into PULLIN. Seed 8 is outside the band there and seed 10
+inside it.
 
 Cover points
 ------------
@@ -741,11 +805,10 @@ them in parallel and judges the logs.
    * - ``make top-acq``
      - 16 seeds at 4 Mbps and 5 dB, offsets uniform in ±200 kHz and ramps in ±3 kHz/s, 2,048-point
        estimate. A seed passes with TRACK within 2.5 ms of the true onset and the first frame after the
-       onset delivered. 15 of 16 must pass. In every seed the strobe timing at the first poll that
-       shows timing lock must also lie within the settled band, taken against the timing the loop holds
-       over the last 2,000 strobes of the run (the transmitter clock has no offset). The band is the
-       specification's and is not stated yet, and the record needs the timing probe, so every seed
-       fails this check for now.
+       onset delivered. 15 of 16 must pass. In every seed the strobe error at the first strobe under
+       timing lock must also lie within the settled band of ±0.125 bit, and so must the mean error of
+       the last 1,000 strobes of the run. A seed with no strobe record, no timing lock or too few
+       strobes after it fails.
    * - ``make top-jitter``
      - 1, 10 and 90 Mbps at 5, 7 and 10 dB, 60,000 bits per point. The phase-error variance in track
        must be within 2 times B_L·T/(Eb/N0), with B_L·T = 0.005 as programmed.
@@ -847,6 +910,16 @@ are the following.
    * - ``replay_epoch``, bmc
      - 4-bit indices
      - bmc, 24
+
+The strobe record of ``make top-acq`` is written by ``dv/tb/bgm_tb_timlock.sv``, which the bench binds
+into ``bgm_top`` under ``BGM_TIM_RECORD`` (set in ``dv/tb/files.f``). It holds ``probe_tim_index``,
+``probe_tim_frac`` and ``probe_tim_lock`` for every strobe. The judge places each strobe on the input
+time axis as (index + frac/2^16)·D + D − 1 − g, with g the group delay of the decimator from the
+frontend section (66.5 input samples at D = 16), and takes its distance to the nearest bit centre of
+the model. The convention that ring sample j is completed by input sample j·D + D − 1 is ours, and
+the specification does not give the origin of the ring index. Over seven seeds the mean error of
+the last 1,000 strobes was +0.004 to +0.046 bit, so the offset is right to within about three input
+samples (0.03 bit at 4 Mbps).
 
 The 40-bit index of the ring is not reduced in the ``replay`` setup. Its wrap is covered by the
 induction of the prove task, and for the epoch carry by ``replay_epoch``, whose index width is a

@@ -18,7 +18,7 @@ class bgm_event_board;
   longint       detect_at  [$];
   longint       detect_lock[$];  // bounds in samples
   longint       detect_hold[$];
-  longint       detect_flag[$];
+  longint       detect_flag[$];  // on the send time of the first flagged bit
   longint       back_from  [$];  // signal return, end of the stretch, bound
   longint       back_until [$];
   longint       back_bound [$];
@@ -394,22 +394,83 @@ class bgm_event_board;
     if (pk_at[b] >= at && pk_flagged[b] && (flag < 0 || pk_at[b] < flag)) flag = pk_at[b];
     foreach (rb_at[b])
     if (rb_wrong[b] && rb_at[b] >= at && (flag < 0 || rb_at[b] < flag)) wrong_before++;
-    $display("detect %s at sample %0d: lock loss %s, HOLD %s, first flagged bit %s",
-             detect_name[i], at, delay_text(lost, at, detect_lock[i]), delay_text(
-             hold, at, detect_hold[i]), delay_text(flag, at, detect_flag[i]));
+    $display("detect %s at sample %0d: lock loss %s, HOLD %s, first flagged beat delivered %s",
+             detect_name[i], at, delay_text(lost, at, detect_lock[i]), delay_text(hold, at,
+                                                                                  detect_hold[i]),
+             (flag < 0) ? "never" : $sformatf("after %.1f us", real'(flag - at) / 360.0));
     if (lost < 0 || lost - at > detect_lock[i])
       tb_error($sformatf("%s: lock loss not seen within %0d samples", detect_name[i], detect_lock[i]
                ));
     if (hold < 0 || hold - at > detect_hold[i])
       tb_error($sformatf("%s: HOLD not seen within %0d samples", detect_name[i], detect_hold[i]));
-    if (flag < 0 || flag - at > detect_flag[i])
-      tb_error($sformatf(
-               "%s: no flagged bit delivered within %0d samples", detect_name[i], detect_flag[i]));
+    check_first_flag(i, flag);
     if (wrong_before > 0)
       tb_error($sformatf(
                "%s: %0d beats with wrong bits delivered unflagged before the first flag",
                detect_name[i],
                wrong_before
+               ));
+  endfunction
+
+  // Bit period in samples, from the frame starts. The frame length is found from the stream table,
+  // which only gives the period to within one bit over the run.
+  function real bit_period();
+    int  last = tc.frames.size() - 1;
+    real stride;
+    real rough;
+    if (last < 1 || tc.stream_count.size() != 1 || tc.stream_count[0] == 0) return 0.0;
+    stride = real'(tc.frames[last].start - tc.frames[0].start) / real'(last);
+    rough  = real'(tc.samples - tc.stream_start[0]) / real'(tc.stream_count[0]);
+    return stride / $floor(stride / rough + 0.5);
+  endfunction
+
+  // First stream bit whose centre is sent at or after a sample
+  function longint bit_sent_at(longint sample, real period);
+    return tc.stream_offset[0] + longint'($ceil(real'(sample - tc.stream_start[0]) / period));
+  endfunction
+
+  // The first flagged bit must be sent no later than the bound, so every unflagged beat delivered
+  // before the first flag must hold only bits sent before it. Flags are per beat in raw mode, so
+  // this needs the strict raw check to have placed those beats.
+  function void check_first_flag(int i, longint flag);
+    longint limit;
+    longint next = -1;
+    int late = 0;
+    int unplaced = 0;
+    real period = bit_period();
+    if (!raw_strict || rb_at.size() == 0 || period <= 0.0) begin
+      tb_error($sformatf(
+               "%s: no placed raw beats, so the first flagged bit cannot be checked", detect_name[i]
+               ));
+      return;
+    end
+    limit = bit_sent_at(detect_at[i] + detect_flag[i], period);
+    foreach (rb_at[b]) begin
+      if (rb_at[b] < detect_at[i] || rb_flagged[b]) continue;
+      if (flag >= 0 && rb_at[b] >= flag) break;
+      if (rb_pos[b] < 0) unplaced++;
+      else begin
+        next = rb_pos[b] + longint'(BITS_PER_BEAT);
+        if (next > limit) late++;
+      end
+    end
+    $display("%s: first flagged bit at or before stream bit %0d, %0d bits from the bound (bit %0d)",
+             detect_name[i], (next < 0) ? bit_sent_at(detect_at[i], period) : next,
+             ((next < 0) ? bit_sent_at(detect_at[i], period) : next) - limit, limit);
+    if (flag < 0)
+      tb_error($sformatf("%s: no flagged beat delivered after the loss", detect_name[i]));
+    if (late > 0)
+      tb_error($sformatf(
+               "%s: %0d unflagged beats hold bits sent after the flag bound (bit %0d)",
+               detect_name[i],
+               late,
+               limit
+               ));
+    if (unplaced > 0)
+      tb_error($sformatf(
+               "%s: %0d unflagged beats before the first flag could not be placed",
+               detect_name[i],
+               unplaced
                ));
   endfunction
 
