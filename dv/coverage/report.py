@@ -30,22 +30,31 @@ def line_set(text):
 
 
 def read_exclusions(path):
+    # A file named without lines is excluded whole
     exclusions = collections.defaultdict(set)
+    whole = set()
     problems = []
     if not path.exists():
-        return exclusions, problems
+        return exclusions, whole, problems
     for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.strip()
         if not line or line.startswith("#"):
             continue
-        match = re.match(r"(\S+):(\d+)(?:-(\d+))?\s+(\S.*)$", line)
+        match = re.match(r"([^\s:]+)(?::(\d+)(?:-(\d+))?)?\s+(\S.*)$", line)
         if not match:
-            problems.append(f"{path}:{number}: needs <file>:<line>[-<line>] and a reason")
+            problems.append(f"{path}:{number}: needs <file>[:<line>[-<line>]] and a reason")
+            continue
+        source = match.group(1)
+        if not pathlib.Path(source).is_file():
+            problems.append(f"{path}:{number}: {source} does not exist")
+            continue
+        if match.group(2) is None:
+            whole.add(source)
             continue
         first = int(match.group(2))
         last = int(match.group(3) or first)
-        exclusions[match.group(1)].update(range(first, last + 1))
-    return exclusions, problems
+        exclusions[source].update(range(first, last + 1))
+    return exclusions, whole, problems
 
 
 def ranges(lines):
@@ -122,7 +131,7 @@ def main():
     args = parser.parse_args()
 
     points = read_points(args.data)
-    exclusions, problems = read_exclusions(args.exclusions)
+    exclusions, whole, problems = read_exclusions(args.exclusions)
     for problem in problems:
         print(problem)
 
@@ -132,6 +141,7 @@ def main():
     line_hits = collections.defaultdict(lambda: collections.defaultdict(int))
     branch_hits = collections.defaultdict(lambda: collections.defaultdict(int))
     branch_lines = collections.defaultdict(dict)
+    excluded_keys = collections.defaultdict(set)
     user_hits = collections.defaultdict(int)
     for point in points:
         source = point.get("f", "")
@@ -142,9 +152,9 @@ def main():
         if not source.startswith("rtl/"):
             continue
         lines = line_set(point.get("S", point.get("l", "")))
-        if lines & exclusions.get(source, set()):
-            continue
         key = (int(point["l"]), point.get("n", ""), point.get("o", ""))
+        if source in whole or lines & exclusions.get(source, set()):
+            excluded_keys[source].add(key)
         if kind == "v_line":
             for line in lines:
                 line_hits[source][(line, key)] += point["count"]
@@ -155,36 +165,54 @@ def main():
             branch_hits[source][key] += point["count"]
             branch_lines[source][key] = lines
 
-    # Per file
-    show = print if args.label is None else (lambda *_: None)
-    show(f"{'file':30} {'lines':>18} {'branches':>18}  uncovered lines")
-    total = [0, 0, 0, 0]
-    for source in sorted(set(line_hits) | set(branch_hits)):
+    def measure(source, keep):
         covered = collections.defaultdict(lambda: True)
-        for (line, _), count in line_hits[source].items():
-            covered[line] = covered[line] and count > 0
+        for (line, key), count in line_hits[source].items():
+            if keep(key):
+                covered[line] = covered[line] and count > 0
         missed_lines = {line for line, hit in covered.items() if not hit}
-        for key, count in branch_hits[source].items():
+        branches = {key: count for key, count in branch_hits[source].items() if keep(key)}
+        for key, count in branches.items():
             if count == 0:
                 missed_lines |= branch_lines[source][key]
         lines_hit = len(covered) - sum(1 for hit in covered.values() if not hit)
-        branches_hit = sum(1 for count in branch_hits[source].values() if count > 0)
-        counts = [lines_hit, len(covered), branches_hit, len(branch_hits[source])]
-        total = [a + b for a, b in zip(total, counts)]
-        show(
-            f"{source:30} {counts[0]:5}/{counts[1]:<5}{percent(*counts[:2]):6.1f}%"
-            f" {counts[2]:5}/{counts[3]:<5}{percent(*counts[2:]):6.1f}%  {ranges(missed_lines)}"
+        branches_hit = sum(1 for count in branches.values() if count > 0)
+        return [lines_hit, len(covered), branches_hit, len(branches)], missed_lines
+
+    def figures(counts):
+        return (
+            f"{counts[0]:5}/{counts[1]:<5}{percent(*counts[:2]):6.1f}%"
+            f" {counts[2]:5}/{counts[3]:<5}{percent(*counts[2:]):6.1f}%"
         )
+
+    # Per file
+    # An excluded file still shows its own figures, and only the reference total counts them.
+    show = print if args.label is None else (lambda *_: None)
+    show(f"{'file':30} {'lines':>18} {'branches':>18}  uncovered lines")
+    total = [0, 0, 0, 0]
+    reference = [0, 0, 0, 0]
+    for source in sorted(set(line_hits) | set(branch_hits)):
+        everything, _ = measure(source, lambda key: True)
+        reference = [a + b for a, b in zip(reference, everything)]
+        if source in whole:
+            show(f"{source:30} {figures(everything)}  excluded, see {args.exclusions}")
+            continue
+        counts, missed_lines = measure(source, lambda key: key not in excluded_keys[source])
+        total = [a + b for a, b in zip(total, counts)]
+        note = f" ({len(excluded_keys[source])} points excluded)" if excluded_keys[source] else ""
+        show(f"{source:30} {figures(counts)}  {ranges(missed_lines)}{note}")
 
     line_total = percent(total[0], total[1])
     branch_total = percent(total[2], total[3])
-    print(
-        f"{args.label or 'total':30} {total[0]:5}/{total[1]:<5}{line_total:6.1f}%"
-        f" {total[2]:5}/{total[3]:<5}{branch_total:6.1f}%"
-    )
+    print(f"{args.label or 'hand-written total':30} {figures(total)}")
 
     if args.label is not None:
         return 0
+
+    print(f"{'including the exclusions':30} {figures(reference)}  for reference only")
+    for source in sorted(whole | set(exclusions)):
+        if source not in line_hits and source not in branch_hits:
+            print(f"{args.exclusions}: {source} is excluded but no run measured it")
 
     # Files of the design that no run compiled
     if args.filelist:
@@ -229,7 +257,7 @@ def main():
         print(f"cover points unhit and not listed in {args.unhit}: {' '.join(missed)}")
 
     ok = not problems and not missed and line_total >= args.minimum and branch_total >= args.minimum
-    print(f"coverage {'PASS' if ok else 'FAIL'}: lines {line_total:.1f}%, branches {branch_total:.1f}%, "
+    print(f"coverage {'PASS' if ok else 'FAIL'}: hand-written lines {line_total:.1f}%, branches {branch_total:.1f}%, "
           f"required {args.minimum:.0f}% each, {len(missed)} cover points unhit")
     return 0 if ok else 1
 
