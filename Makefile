@@ -18,7 +18,24 @@ VFLAGS = --binary --timing --assert -j 0 -Wall -Wno-fatal \
 
 all: lint elab test
 
-ci: lint elab docs test formal coverage mutants
+# CONTINUOUS INTEGRATION
+# The quick checks run first and the mutants last. In between, the suite runs once on the coverage
+# builds for test and coverage alike, and the formal proofs run beside it at normal priority, with
+# the suite niced. Each proof is one long job, so alone the proofs would leave most cores idle, and
+# the priority keeps them clear of their time-out while the suite fills the rest.
+ci:
+	@$(MAKE) --no-print-directory lint elab docs
+	@mkdir -p $(BUILD)/ci
+	@start=$$(date +%s); \
+	{ $(MAKE) --no-print-directory formal > $(BUILD)/ci/formal.log 2>&1; \
+	  echo "$$? $$(( $$(date +%s) - start ))" > $(BUILD)/ci/formal.rc; } & \
+	nice -n 5 $(MAKE) --no-print-directory -k SUITE_COV=1 test coverage; status=$$?; \
+	echo "ci: test and coverage took $$(( $$(date +%s) - start )) s"; \
+	wait; cat $(BUILD)/ci/formal.log; set -- $$(cat $(BUILD)/ci/formal.rc 2>/dev/null || echo 1 0); \
+	echo "ci: formal took $$2 s"; \
+	[ $$status -eq 0 ] && [ $$1 -eq 0 ]
+	@start=$$(date +%s); $(MAKE) --no-print-directory mutants; status=$$?; \
+	echo "ci: mutants took $$(( $$(date +%s) - start )) s"; exit $$status
 
 setup:
 	$(PYTHON) -m pip install --quiet scipy numpy docutils
@@ -75,16 +92,25 @@ unit-%:
 # TEST SUITE
 # Every unit test and top-level case runs, $(JOBS) at a time. A failure of a test listed in
 # dv/known_issues.txt is reported but does not fail the suite; a listed test that passes is reported
-# too, so that its entry can be removed.
+# too, so that its entry can be removed. With SUITE_COV=1 each test runs on its coverage build in
+# $(BUILD)/coverage, and make coverage merges the data that the runs leave there.
 SUITE = $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_CASES)) \
         $(addprefix top-random-,$(RANDOM_SEEDS))
+SUITE_COV   ?= 0
+SUITE_PREFIX = $(if $(filter 1,$(SUITE_COV)),cov-)
+SUITE_BENCH  = $(if $(filter 1,$(SUITE_COV)),$(COV_TOP_BIN),$(TOP_TB))
 
-test:
-	@rm -rf $(BUILD)/suite; mkdir -p $(BUILD)/suite
-	@$(MAKE) --no-print-directory $(TOP_TB) > $(BUILD)/suite/top-build.log 2>&1 || \
-	  { tail -20 $(BUILD)/suite/top-build.log; echo "top-level bench does not build"; exit 1; }
-	@printf '%s\n' $(SUITE) | xargs -P $(JOBS) -I{} sh -c \
-	  '$(MAKE) --no-print-directory SUITE_RUN=1 {} > $(BUILD)/suite/{}.log 2>&1; echo $$? > $(BUILD)/suite/{}.rc'
+# The unit tests go first, beside the bench build that the top-level cases wait for. The cases follow
+# longest first, so that short ones fill the tail. A case counts by its length and a random seed as
+# 4 ms, about the mean of its 50 to 95 s of simulation.
+SUITE_ORDER = $(shell $(PYTHON) -c "import json, sys; \
+  top = {'top-' + n: json.load(open(f'dv/tests/cases/{n}.json')).get('duration_us', 0) for n in sys.argv[1].split()}; \
+  top.update({'top-random-' + n: 4000 for n in sys.argv[2].split()}); \
+  print(*sorted(top, key=lambda n: -top[n]))" "$(TOP_CASES)" "$(RANDOM_SEEDS)")
+
+.PHONY: suite-run
+
+test: suite-run
 	@pass=0; fail=0; known=0; \
 	for t in $(SUITE); do \
 	  rc=$$(cat $(BUILD)/suite/$$t.rc 2>/dev/null || echo 1); \
@@ -101,6 +127,26 @@ test:
 	echo "known issues failing: $$known"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
+
+# A top-level case waits for the bench, which builds in the background, and is skipped (and fails)
+# when the bench does not build. The verdict is left in $(BUILD)/suite/<test>.rc.
+suite-run:
+	@rm -rf $(BUILD)/suite; mkdir -p $(BUILD)/suite
+	@if [ "$(SUITE_COV)" = 1 ]; then \
+	  find $(COV_DIR) -name coverage.dat -delete 2> /dev/null; echo coverage > $(BUILD)/suite/build; \
+	else echo plain > $(BUILD)/suite/build; fi
+	@{ $(MAKE) --no-print-directory $(SUITE_BENCH) > $(BUILD)/suite/top-build.log 2>&1; \
+	   echo $$? > $(BUILD)/suite/top-build.rc; } & \
+	printf '%s\n' $(addprefix unit-,$(UNIT_TESTS)) $(SUITE_ORDER) | xargs -P $(JOBS) -I{} sh -c \
+	  'case {} in top-*) \
+	     while [ ! -f $(BUILD)/suite/top-build.rc ]; do sleep 2; done; \
+	     [ "$$(cat $(BUILD)/suite/top-build.rc)" = 0 ] || exit 0 ;; \
+	   esac; \
+	   $(MAKE) --no-print-directory SUITE_RUN=1 $(SUITE_PREFIX){} > $(BUILD)/suite/{}.log 2>&1; \
+	   echo $$? > $(BUILD)/suite/{}.rc'; \
+	wait
+	@[ "$$(cat $(BUILD)/suite/top-build.rc)" = 0 ] || \
+	  { tail -20 $(BUILD)/suite/top-build.log; echo "top-level bench does not build"; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

@@ -1,28 +1,36 @@
 # COVERAGE
-# Each unit test and every top-level case is rebuilt with line, branch and user coverage and run in
-# $(BUILD)/coverage. The data files are merged and reported for rtl/, with the hit count of every
-# cover point. A failing unit test fails the target. A failing top-level case does not, because the
-# test target judges the cases, but its coverage data is still merged.
+# make coverage runs the test suite with SUITE_COV=1, so every unit test, top-level case and random
+# seed runs on a build with line, branch and user coverage in $(BUILD)/coverage. make ci runs that suite
+# once for both targets: test judges the runs and coverage merges their data. The report covers rtl/
+# with the exclusions of dv/coverage/exclusions.txt, and every cover point of the bench must be hit.
+# A failing unit test fails the target, and so does a test that leaves no data file. A failing
+# top-level case does not, because the test target judges the cases, but its data is still merged.
 COV_DIR     = $(BUILD)/coverage
-COV_UNITS  ?= $(UNIT_TESTS)
-COV_TOP    ?= 1
-COV_CASES  ?= $(TOP_CASES)
 COV_MIN    ?= 90
-COV_JOBS   ?= $(shell nproc)
 COV_VFLAGS  = $(VFLAGS) --coverage-line --coverage-user -j 2
 COV_TB_F    = dv/tb/files.f
 COV_TOP_BIN = $(COV_DIR)/top/obj/Vtb_bgm_top
 COV_MAIN    = dv/coverage/cov_main.cpp
-COV_RUNS    = $(if $(filter 1,$(COV_TOP)),cov-top) $(addprefix cov-unit-,$(COV_UNITS))
 
-.PHONY: coverage cov-top
+.PHONY: coverage
 
-coverage:
-	@rm -rf $(COV_DIR) && mkdir -p $(COV_DIR)
-	@printf '%s\n' $(COV_RUNS) | xargs -P $(COV_JOBS) -I{} sh -c \
-	  '$(MAKE) --no-print-directory {} > $(COV_DIR)/{}.log 2>&1 && echo "PASS {}" || echo "FAIL {}"' \
-	  | tee $(COV_DIR)/runs.txt
-	@if [ -f $(COV_DIR)/cov-top.log ]; then grep -E '^(PASS|FAIL|NODATA) top-' $(COV_DIR)/cov-top.log; fi
+# The suite is a prerequisite, so that within make ci it runs once for test and coverage alike.
+coverage: export SUITE_COV = 1
+coverage: suite-run
+	@[ "$$(cat $(BUILD)/suite/build 2>/dev/null)" = coverage ] || \
+	  { echo "coverage FAIL: the suite in $(BUILD)/suite did not run on the coverage builds"; exit 1; }
+	@rm -f $(COV_DIR)/runs.txt $(COV_DIR)/merged.dat
+	@for t in $(SUITE); do \
+	  case $$t in \
+	    unit-*) data=$(COV_DIR)/unit/$${t#unit-}/coverage.dat ;; \
+	    *) data=$(COV_DIR)/top/$${t#top-}/coverage.dat ;; \
+	  esac; \
+	  rc=$$(cat $(BUILD)/suite/$$t.rc 2>/dev/null || echo 1); \
+	  if [ ! -s $$data ]; then echo "NODATA $$t"; \
+	  elif [ "$$rc" = 0 ]; then echo "PASS $$t"; \
+	  else echo "FAIL $$t (coverage data kept)"; fi; \
+	done > $(COV_DIR)/runs.txt
+	@grep -v '^PASS' $(COV_DIR)/runs.txt || true
 	@echo "per run"
 	@for data in $$(find $(COV_DIR) -name coverage.dat | sort); do \
 	  $(PYTHON) dv/coverage/report.py $$data --exclusions dv/coverage/exclusions.txt \
@@ -32,10 +40,12 @@ coverage:
 	@verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat > /dev/null
 	@$(PYTHON) dv/coverage/report.py $(COV_DIR)/merged.dat --exclusions dv/coverage/exclusions.txt \
 	  --filelist $(TOP_F) --minimum $(COV_MIN) --unhit dv/coverage/unhit.txt \
-	  $(if $(filter 1,$(COV_TOP)),--bench dv/tb/) > $(COV_DIR)/report.txt; \
+	  --bench dv/tb/ > $(COV_DIR)/report.txt; \
 	  status=$$?; \
 	  cat $(COV_DIR)/report.txt; \
-	  if grep -q '^FAIL' $(COV_DIR)/runs.txt; then echo "coverage FAIL: a run failed"; exit 1; fi; \
+	  if grep -q -E '^(NODATA|FAIL unit-)' $(COV_DIR)/runs.txt; then \
+	    echo "coverage FAIL: a unit test failed or a test left no data"; exit 1; \
+	  fi; \
 	  exit $$status
 
 # UNIT RUNS
@@ -50,7 +60,7 @@ cov-unit-%:
 
 # TOP-LEVEL RUNS
 # The top is built with its own main, which also writes the coverage data when a run ends in
-# $fatal or a failed assertion. A case that leaves no data file (a crash) is reported as NODATA.
+# $fatal or a failed assertion. The runs mirror top-<case> and top-random-<seed>.
 $(COV_TOP_BIN): $(TOP_F) $(TOP_SRCS) $(COV_TB_F) $(COV_MAIN) $(filter %.sv,$(shell cat $(COV_TB_F) 2>/dev/null))
 	@mkdir -p $(COV_DIR)/top
 	$(VERILATOR) $(filter-out --binary,$(VFLAGS)) --cc --exe --build --timing $(TOP_OPT) \
@@ -58,10 +68,20 @@ $(COV_TOP_BIN): $(TOP_F) $(TOP_SRCS) $(COV_TB_F) $(COV_MAIN) $(filter %.sv,$(she
 	  -f $(TOP_F) -f $(COV_TB_F) $(COV_MAIN) -o Vtb_bgm_top > $(COV_DIR)/top/build.log 2>&1 || \
 	  (tail -40 $(COV_DIR)/top/build.log; exit 1)
 
-cov-top: $(COV_TOP_BIN)
-	@printf '%s\n' $(COV_CASES) | xargs -P $(COV_JOBS) -I{} sh -c \
-	  '$(PYTHON) dv/model/case.py dv/tests/cases/{}.json $(COV_DIR)/top/{} > $(COV_DIR)/top/{}.gen.log 2>&1; \
-	   cd $(COV_DIR)/top/{} && { ../obj/Vtb_bgm_top +verilator+rand+reset+2 +case=. > run.log 2>&1; true; }; \
-	   if [ ! -s coverage.dat ]; then echo "NODATA top-{}"; \
-	   elif grep -q "TEST PASSED" run.log; then echo "PASS top-{}"; \
-	   else echo "FAIL top-{} (coverage data kept)"; fi'
+COV_TOP_DEP = $(if $(SUITE_RUN),| $(COV_TOP_BIN),$(COV_TOP_BIN))
+
+cov-top-%: $(COV_TOP_DEP)
+	@rm -f $(COV_DIR)/top/$*/coverage.dat
+	$(PYTHON) dv/model/case.py dv/tests/cases/$*.json $(COV_DIR)/top/$*
+	cd $(COV_DIR)/top/$* && $(TOP_RUN) > run.log 2>&1; \
+	  status=$$?; tail -8 run.log; grep -q "TEST PASSED" run.log && [ $$status -eq 0 ]
+
+# The draw leaves a data file of its own, which the run must replace.
+cov-top-random-%: $(COV_TOP_DEP)
+	@rm -rf $(COV_DIR)/top/random-$*; mkdir -p $(COV_DIR)/top/random-$*
+	cd $(COV_DIR)/top/random-$* && ../obj/Vtb_bgm_top +draw=$* +scenario=scenario.json > draw.log 2>&1; \
+	  status=$$?; cat draw.log; grep -q "written to" draw.log && [ $$status -eq 0 ]
+	@rm -f $(COV_DIR)/top/random-$*/coverage.dat
+	$(PYTHON) dv/model/case.py $(COV_DIR)/top/random-$*/scenario.json $(COV_DIR)/top/random-$*
+	cd $(COV_DIR)/top/random-$* && $(TOP_RUN) > run.log 2>&1; \
+	  status=$$?; tail -8 run.log; grep -q "TEST PASSED" run.log && [ $$status -eq 0 ]
