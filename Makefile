@@ -101,11 +101,12 @@ SUITE_PREFIX = $(if $(filter 1,$(SUITE_COV)),cov-)
 SUITE_BENCH  = $(if $(filter 1,$(SUITE_COV)),$(COV_TOP_BIN),$(TOP_TB))
 
 # The unit tests go first, beside the bench build that the top-level cases wait for. The cases follow
-# longest first, so that short ones fill the tail. A case counts by its length and a random seed as
-# 4 ms, about the mean of its 50 to 95 s of simulation.
+# longest first, so that short ones fill the tail. A case counts by its length. A random seed's length
+# is drawn in the bench, so each counts as 15 ms, because seeds 1 to 8 drew 11 to 24 ms, and they all
+# come before the directed cases, which are 2 to 6.3 ms long.
 SUITE_ORDER = $(shell $(PYTHON) -c "import json, sys; \
   top = {'top-' + n: json.load(open(f'dv/tests/cases/{n}.json')).get('duration_us', 0) for n in sys.argv[1].split()}; \
-  top.update({'top-random-' + n: 4000 for n in sys.argv[2].split()}); \
+  top.update({'top-random-' + n: 15000 for n in sys.argv[2].split()}); \
   print(*sorted(top, key=lambda n: -top[n]))" "$(TOP_CASES)" "$(RANDOM_SEEDS)")
 
 .PHONY: suite-run
