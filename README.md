@@ -23,7 +23,9 @@ through an APB4 register port and one level interrupt. Four instances are meant 
   every-sample detector in pull-in and a per-bit active-arm detector in track, optional third-order
   ramp path, phase lock and excursion detectors.
 - Timing loop on the C0 output: a squared-signal Gardner detector in pull-in and an active-arm Gardner
-  detector from verify on, with a lock detector that tests both the timing phase and the line strength.
+  detector from verify on, with a lock detector that sets lock on the timing phase and line strength
+  and drops it on a failed phase test or on two weak windows in a row. A `TIM_LOCK_CFG` write with a
+  window below 8 is refused with PSLVERR.
 - Loop delays that carry the narrow detector error, with the gains applied after the fixed delay.
 - DC tracker with a fast gear after a clear and a slow corner that falls with D at 2 and 1 Mbps, so
   that it stays clear of the centre of a low-rate signal.
@@ -31,8 +33,17 @@ through an APB4 register port and one level interrupt. Four instances are meant 
   chain, timing detectors), and the wide products are built from radix-4 Booth rows with ripple-carry
   adds, which the flow maps far smaller than its default adders.
 - Three-tap Wiener equalizer, hard and soft decisions scaled by a running Eb/N0 estimate.
+- Two quality tests that flag low-quality bits: a fast amplitude test for dropouts and fast fades, and
+  a signal-to-noise test against a programmable floor with hysteresis (`QUAL_CFG`), which the AGC
+  cannot hide, for slow deep fades.
 - Frame synchronizer with a 16- to 64-bit marker in four rotations, flywheel, slip detection and
-  per-frame status.
+  per-frame status. Flags on a marker's bits reach both frames that the marker bounds, a frame that
+  a missed marker leaves undelivered is reported by ABORT on the frame before it, and a gap outside
+  any frame is reported on the next one.
+- Raw mode with the same late-flag reach as framed mode: each beat waits for the 256 bits after it
+  and carries every flag raised on them.
+- A replay head lost to a commit during acquisition is counted in `CNT_HEAD_LOST`, and the ring's
+  epoch carry is correct at any age of the block.
 - Acquisition controller (presence, estimate, pull-in, verify, track, hold, reacquire), every state
   bounded by a programmable timeout, with one fallback from VERIFY to REACQUIRE per estimate, two per
   rate change, and a verify frequency check rescaled at a rate change.
