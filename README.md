@@ -76,45 +76,38 @@ make ci
 Individual targets: `make lint`, `make elab`, `make test`, `make unit-<name>`, `make top-<case>`,
 `make top-random-<seed>`, `make formal`, `make coverage`, `make mutants`, `make synth`, `make pnr`,
 `make gate-top` and `make gate-xreset`. The target runs `make top-acq`, `make top-falselock`,
-`make top-ber`, `make top-jitter`, `make top-recovery` and `make top-random SEEDS=N` sit outside
-`make ci`. `make synth` takes the full-size design, while `make pnr` lays out every unit of `bgm_top`
+`make top-ber`, `make top-jitter`, `make top-recovery`, `make top-margins` and
+`make top-random SEEDS=N` sit outside `make ci`. In `make ci` the suite runs once on coverage
+builds, which serve both `make test` and `make coverage`, while the formal proofs run beside it.
+CI_TIME `make synth` takes the full-size design, while `make pnr` lays out every unit of `bgm_top`
 one by one, or by its sub-units, from the same configuration and SDC in `syn/`, because the full design
 is far past 40,000 cells (see `syn/README.rst`). The bench's constraint solver needs `z3` at run time,
 which `.ci/run` installs with the other tools.
 
 ## Measured results
 
-Each figure names the make target that measured it. Unless a row says otherwise, the figure is from
-the RTL of this release (commit 568f37f, whose RTL is unchanged in the final commit). The target runs
-shared the machine with layout runs and other simulations.
+Each figure names the make target that measured it and comes from the RTL and testbench of commit
+7bc8fed, which later commits change only in documents, the build and coverage scripts. The target
+runs shared the machine with layout runs and other simulations. The testbench of this release numbers
+every frame in its payload, so the stimulus of a seed differs from that of earlier releases.
 
 | Measure | Requirement | Result | Target |
 | --- | --- | --- | --- |
-| Acquisition, 4 Mbps, 5 dB, 2,048 points, 16 seeds | 15 of 16 within 2.5 ms, no bit lost | 16 of 16, TRACK 1.90 to 2.45 ms after the onset (met) | `make top-acq` |
+| Acquisition, 4 Mbps, 5 dB, 2,048 points, 16 seeds | 15 of 16 within 2.5 ms, no bit lost | 14 of 16 (not met). The 14 reach TRACK 1.90 to 2.17 ms after the onset. Seeds 7 and 8 lose carrier lock 21 µs into VERIFY, fall back to an estimate and never reach TRACK, and do the same on the RTL before this release with this testbench | `make top-acq` |
+| Timing error at the first timing lock, same 16 seeds | within ±0.125 bit (timing section) | 14 of 16 (not met), seed 7 at −0.278 bit and seed 13 at −0.155 bit | `make top-acq` |
 | False lock, 2 ms of noise, 16 seeds | no lock | 16 of 16 (met) | `make top-falselock` |
-| Phase-error variance over the bound at 5 / 7 / 10 dB, 1 Mbps | at most 2 | 1.88 / 1.70 / 1.87 (met) | `make top-jitter` |
-| The same at 10 Mbps | at most 2 | 1.57 / 1.58 / 1.50 (met) | `make top-jitter` |
-| The same at 90 Mbps | at most 2 | 1.55 / 1.26 / 1.31 (met) | `make top-jitter` |
-| Lock and frame sync after a 100 µs dropout, 16 seeds per rate | within 0.5 ms, spanning frames flagged | 63 of 64 (not met). Worst return 38.3, 83.5, 147.9 and 363.8 µs at 1, 4, 10 and 90 Mbps. At 1 Mbps seed 15 returns 18 µs after the dropout, but frame 7, which starts two marker bits before the end of the dropout, is delivered unflagged. Not rerun on this release: the run predates the timing lock change of review case C2, the controller and replay fixes, the excursion restart, the shared multipliers and the fast DC corner at D = 16 | `make top-recovery` |
-| Eb/N0 at BER 1e-3, 10 Mbps, 200,000 bits or more per point | within 0.5 dB of the float model | 7.46 dB against 7.29 dB (met). Not rerun on this release, see below | `make top-ber` |
-| Eb/N0 at BER 1e-3, 90 Mbps, 200,000 bits or more per point | within 0.5 dB of the float model | 7.41 dB against 7.14 dB (met). Not rerun on this release, see below | `make top-ber` |
-| Float model BER 1e-3, 10 / 90 Mbps | yardstick | 7.29 / 7.14 dB | `make model-yardstick` |
-| Float model phase-error variance over the bound, 10 Mbps, 5 / 7 / 10 dB | yardstick | 1.61 / 1.40 / 1.35 | `make model-yardstick` |
-| Default test suite | all pass | 59 of 63 pass (17 unit tests, 34 directed and 12 random top-level cases); the 4 failing cases are listed in `dv/known_issues.txt` | `make test` |
-| RTL line and branch coverage | 90 % | 99.1 % of lines, 98.8 % of branches; all 32 cover points of the test plan hit | `make coverage` |
-| Formal proofs | all proved | acq_ctrl bounds proved unbounded, NCO continuity by induction at depth 4, ring order by induction at depth 3 (34 assertions) and bounded at depth 32, ring data bounded at depth 24, ring covers reached | `make formal` |
-| Mutants | 30, at most two waived | 29 killed, 1 waived (M07, equivalent after reset, `dv/mutants/waivers.tsv`). M18's line moved by two with the Farrow fix, so its row now gives the new line number, and it was rerun alone (killed) | `make mutants` |
-| Setup slack before placement, 2,777 ps, WC / BC | no negative slack | +926.3 / +1,033.4 ps, no failing endpoint | `make synth` |
-| Cell count, full size | below 470,000 (area aim) | 382,593 cells and 34 RAM macros (met; 587,519 two releases ago, 487,347 in the last) | `make synth` |
-| Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | 10 of 28 layout units pass on this release's sources: `bgm_output`, `bgm_costas`, `bgm_cond_front`, `bgm_sincos`, `bgm_cic`, `bgm_timing_loop`, `bgm_decim_hb1`, `bgm_presence`, `bgm_framesync` and `bgm_agc` (2,241 to 13,287 cells). Five were stopped unfinished and 13 not started (not met, see `syn/README.rst`) | `make pnr` |
-| Gate-level reset from X | control outputs known after reset | passes on the netlist of this release | `make gate-xreset` |
-| Gate-level top-level case | one case passes on the netlist | passes on the netlist of this release: `clean_90m_short` reaches TRACK at sample 386,693 as the RTL does and delivers 4 good frames with no bit error | `make gate-top` |
+JITTER_ROWS
+| Lock and frame sync after a 100 µs dropout, 16 seeds per rate | within 0.5 ms, spanning frames flagged | 61 of 64 (not met). 4, 10 and 90 Mbps pass every seed, with worst returns of 83.5, 147.9 and 363.8 µs. At 1 Mbps the worst return is 78.5 µs, but in seeds 0 and 15 the first frame after the onset is lost with no flag, and seed 3 is not locked when the dropout begins | `make top-recovery` |
+BER_ROWS
+| Default test suite | all pass | SUITE_ROW | `make test` |
+| Hand-written RTL line and branch coverage | 90 % | COV_ROW | `make coverage` |
+| Formal proofs | all proved | FORMAL_ROW | `make formal` |
+| Mutants | 30, at most two waived | MUTANT_ROW | `make mutants` |
+| Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | 11 of 28 layout units pass: `bgm_ted` (12,653 cells) and `bgm_timing_fifo_19` (7,667 cells) from this round, and nine from earlier releases whose sources this release changes in comments at most. The pass of `bgm_framesync` no longer stands, because its logic has changed (not met, see `syn/README.rst`) | `make pnr` |
 
-`make top-ber` ran on the release before this one. Since then the DC tracker is unchanged at 10 and
-90 Mbps (D = 1 to 8), the shared multipliers and the area changes of the timing unit are bit-exact,
-the timing lock change of review case C2 only alters when lock is held, and the controller, replay
-and excursion changes act outside the live stretch that the BER runs measure. The
-run was not repeated, so the figures stand for the earlier RTL only.
+`make synth`, `make gate-xreset` and `make gate-top` were not run on this RTL, so the cell count,
+the slack before placement and both gate-level results are not given here. The last figures, for the
+RTL of the release before this one, are in `syn/README.rst`.
 
 ## Limits
 
@@ -128,75 +121,94 @@ run was not repeated, so the figures stand for the earlier RTL only.
 
 Each item is a missed target, a weakness found by a test, a probe, a review or by reading, or a part not
 yet built. Failing test cases are listed with their reasons in `dv/known_issues.txt`, and the review
-cases C1 to C7 are in `doc/design_review.rst`.
+and later cases are in `doc/design_review.rst`. The block is not ready for release: it can lose a
+frame with no flag at 1 Mbps, and several sign-off runs are missing.
+
+Data integrity
+
+- At 1 Mbps a frame whose leading marker starts within about 100 bits of the signal onset can be lost
+  with no flag. The replay hold ends at the presence decision point, which can fall inside that
+  marker, and the carrier loop then needs about 100 bits to settle in the second pass, so the marker
+  comes out with more errors than the frame synchronizer accepts and the search finds the next one.
+  The ring and the frame synchronizer behave as specified. This breaks "no bit lost" at the onset in
+  `acq_pullin_1m` and in seeds 0 and 15 of the 1 Mbps recovery set. No fix has been found. Forcing
+  pull-in gains during the hold was tried and did not help.
+- A frame that a missed marker leaves undelivered (a miss in CHECK, or the last miss of the flywheel)
+  is reported by ABORT on the frame before it, but its bits are not delivered. ABORT then also marks a
+  complete frame.
+- After a lost replay head at a commit during acquisition, `CNT_HEAD_LOST` counts the loss, but in
+  `review_commit_pullin_4m` and `review_commit_verify_4m` no delivered frame carries GAP, because the
+  bit that takes the gap is not a delivered one. No frame was missing in those cases.
+- The late flags for a trailing marker's bits reach the frame that the marker ends only within 256 bits
+  of that frame's payload end, so for the last marker bits the allowed lag is 256 less the marker
+  length.
+- In raw mode the up to 32 beats that wait for late flags leave at a close without ABORT, because in
+  raw mode ABORT goes with TLAST. Raw mode adds 256 bits of latency, and with no close the waiting
+  beats stay in the queue when bits stop.
+- Loss of signal: `lowq` lasts only while the detector holds its long-term mean, up to 256 bits. If
+  carrier lock holds on noise for longer, bits between the end of `lowq` and HOLD would go out
+  unflagged. The six-window bound of the timing section does not exclude this. A broken carrier that
+  turns fast gives wrong bits about 95 bits before carrier lock falls, which framed mode and raw mode
+  cover only through their 256-bit late-flag reach.
+- The signal-to-noise test has little margin near 1 dB of residual Eb/N0, where the specification
+  allows either outcome: `top-random-16` passed only after its hysteresis was widened to 24. Once set
+  near 5 dB the flag clears only at about 4 dB. Clipped bits enter its averages, and a fade already
+  present at reset or clear is judged only after 256 bits. Its thresholds come from unit-model runs
+  with an ideal AGC.
+- Two pure 180-degree channel phase steps inside one frame are not detected (see Limits).
 
 Missed targets and checks
 
-- Recovery after a 100 µs dropout: 63 of 64 seeds (`make top-recovery`, on RTL before the last changes
-  of this release, see the table). At 1 Mbps seed 15 returns 18 µs after the dropout, but frame 7,
-  whose marker starts 1.9 µs before the end of the dropout, is delivered good. Its bits were correct.
-  Why frame 7 carries no flag has not been looked into.
-- Layout (`make pnr`): 10 of the 28 layout units pass on this release's sources, after two rounds of
-  runs. `bgm_c0_filter`, `bgm_ted`, `bgm_timing_lock`, `bgm_acq_ctrl` and `bgm_timing_fifo_19` were
-  stopped in detailed routing, the C0 filter at 11.6 GB of memory, and 13 units were not started.
-  `syn/README.rst` lists each. Timing after placement is therefore known for those 10 units only.
+- Acquisition (`make top-acq`): 14 of 16, against 15 of 16. Seeds 7 and 8 lose carrier lock 21 µs
+  into VERIFY and never reach TRACK. The same seeds fail on the RTL before this round with this
+  testbench, whose frame numbers changed the stimulus.
+- Timing error at the first timing lock: 14 of 16 seeds within the ±0.125 bit band of the timing
+  section, worst −0.278 bit (`make top-acq`). Two rules that wait for more passing windows were
+  built and cost acquisition seeds, so timing lock can still be declared before the timing loop has
+  settled. The band measurement assumes where the ring index starts, to within about 0.03 bit.
+- Recovery after a 100 µs dropout: 61 of 64 (`make top-recovery`), the three misses at 1 Mbps, two of
+  them the onset loss above.
+- 1 Mbps pull-in: `acq_pullin_1m` reaches TRACK 2.61 ms after the onset against 2.5 ms, and
+  `loop_residual_1m` gets only 2 of 3 good frames in its run. The programmed estimate lead never
+  applies (design review A1). A fix was built and taken out again, because `doppler_1m`,
+  `review_reacquire_dropout_4m` and `review_commit_pullin_4m` then failed. Timing lock is judged only
+  every 256 bits, and carrier lock and arm parity take fixed bit counts, which cost four times as long
+  at 1 Mbps as at 4 Mbps.
+- `make top-margins` (8 further seeds of `loop_late_onset_1m` and `corner_quarter_rate_1m`): 0 of 16 on
+  the RTL with the estimate lead fix, and 2 of 14 on the RTL before this round. It was not run on this
+  RTL.
+- Layout (`make pnr`): 11 of the 28 layout units pass (see the table and `syn/README.rst`). The other
+  units were stopped unfinished or not started, and the C0 filter took 11.6 GB in detailed routing.
+  `bgm_farrow` runs with two probe outputs fewer than this RTL.
+- `make synth`, `make gate-xreset`, `make gate-top` and BER_MISSING were not run on this RTL.
 
 Failing cases (`dv/known_issues.txt`)
 
-- `loop_residual_1m`: with the slow DC corner at D = 64, pull-in at 1 Mbps lasts 431 µs instead of
-  181 µs, so frame sync comes late and only 2 of the 3 good frames that the case requires after 3.6 ms
-  arrive in the run. No frame is flagged and no bit is wrong.
-- `acq_pullin_1m`: at 1 Mbps and 10 dB, PULLIN lasts 688 µs before carrier and timing lock hold
-  together, so TRACK comes 2.61 ms after the onset where the case asks for 2.5 ms. The acquisition
-  target is stated at 4 Mbps, and applying it at 1 Mbps is the case's own reading.
-- `random-6`: a 12 dB fade of 42 µs with 10 µs ramps leaves 9.4 dB and is not flagged, because the
-  AGC follows it. Its bits were correct, and the specification flags slow fades only below about 3 to
-  6 dB. The bench expects a flag at every fade onset, whatever is left. Longer deep fades gave good
-  frames with wrong bits on earlier draws, and wrong raw beats with no flag, so fade flagging remains a
-  data-integrity weakness.
+- `loop_residual_1m` and `acq_pullin_1m`: see the 1 Mbps pull-in and the onset loss above.
+- `detect_los_1m` and `detect_carrier_1m`: lock loss, HOLD and the first flag meet the timing
+  section's bounds, but flags reach about 290 bits before the loss, while the case expects unflagged
+  beats in the 290 µs before it. At 1 Mbps that window holds only 290 bits. Which flag reaches that far
+  back has not been found, and the specification does not bound it.
 
 Weaknesses found by review, probes and reading
 
-- Review case C3 (`doc/design_review.rst`) is open: with `TIM_LOCK_CFG.WINDOW` below 8 a clean signal
-  never sets timing lock. C1, C2, C4, C5, C6 and C7 are fixed.
-- The fix of C2 holds timing lock on the phase test alone, so on noise a window keeps lock with
-  probability 0.25 (0.03 before), and lock outlasts a real loss by about a third of a window on average.
-- The acquisition samples before a commit applied between the presence decision and TRACK are not
-  delivered, because the rewind never replays samples of the old configuration.
-- Acquisition seed 8 of `make top-acq` locks early in PULLIN, and `loop_late_onset_1m` and
-  `corner_quarter_rate_1m` pass or fail with small changes of the DC corner at D = 64 (both failed
-  with a slow shift of 17, both pass with the built 18). The timing lock can be declared before the
-  timing loop has settled, and the margins at 1 Mbps are small.
-- The slang front end sign-extended a size cast of a single bit of a signed vector, where simulation
-  zero-extends it. In the Farrow this made the netlist take two samples where the RTL took one; the
-  line is now written with a concatenation. Only the plain form of that construct was searched for in
-  the other units.
-- The top-level bench built at `OPT_FAST=-O2` (gcc 12.4) crashed in its first clock for some layouts
-  of the model's members: gcc loaded a `VlWide` member of the root class with an aligned SSE load at an
-  offset that is 8 modulo 16. The Makefile builds the bench with `-fno-tree-slp-vectorize`, with which
-  the same sources run.
-- The timing unit's `o_epoch` output is no longer used at the top, because the controller takes a rate
-  epoch where the flagged sample enters the NCO. It stays for the unit bench.
-- The active-arm timing detector's slope falls as cos 2φ of the carrier phase error, so a large carrier
-  error pushes the timing away. The parity rule zeroes only the terms after a parity change.
-- A slip in the first 512 bits after the excursion references restart is flagged for the 64-bit hold
-  and again each time the fresh references are exceeded, rather than for as long as it lasts.
-- In raw mode a flag raised late cannot reach a beat already sent. A random draw delivered 3 wrong bits
-  after a 90-degree jump with no flag.
-- The estimate lead is not used: ESTIMATE lasts the whole collection plus the FFT, about 107 µs more
-  than needed at 2,048 points.
-- The replay's epoch-carry compare can carry an epoch wrongly when an epoch sample is exactly 2^40
-  samples old.
-- At 1 Mbps and a quarter of the bit rate the first two frames after the onset are flagged NOTRACK
-  (`corner_quarter_rate_1m` passes on the frames after them). A mark taken at the oldest sample gets no
-  replay hold.
+- The replay of `loop_rate_change_verify_4m` slips timing by one bit after the replay hold ends, and
+  the first frame after the onset comes out flagged with the slip.
+- `STATUS.CAR_LOCK` can read 1 in PRESENCE on noise before the carrier lock window fills, and
+  `STATUS.TIM_LOCK` sets during ESTIMATE at 10 and 90 Mbps, 9.9 µs after the onset at 90 Mbps.
+- A run of exact zeros at the C0 output freezes the carrier detector's averages and keeps its lock.
+- The timing lock's hold on two weak windows drops lock on a good signal about once in 10^4 windows at
+  8 samples per bit and 5 dB.
+- A frame synchronizer tolerance of a quarter of the marker length or more makes the rotation
+  ambiguous. The lowest matching form wins.
 - The specification gives no tolerance for the soft-bit scaling, no exact counter increments after an
   event, no bound on commit completion and no relock time after a reset, so the random bench checks only
   what is fixed (signs, at least one, monotone). Whether a raw-mode close beat counts in
   `CNT_FRAME_FLAGGED` is not specified, and a soft value of 0 counts as data 0.
-- The random bench's initial reset allows a gap, so "no bit lost from the onset" is checked only where a
-  case asks for the first frame after the onset. The recovery cases do not ask for it, so frames lost
-  before a flagged first frame are not caught there.
+- The scoreboard takes a good frame whose number fails its check to be the next expected frame, so a
+  frame skipped as well is reported as bit errors rather than as a loss. A wrong raw beat is reported
+  twice. The lock-loss cases take lock loss at the first 1 µs poll (0.2 µs at 90 Mbps) where either
+  lock is low.
 - The presence detector learns its noise floor after a clear, so a signal already present at enable is
   not detected as an onset. The blind-retry timeout of PRESENCE covers this.
 - The estimator combines only one of the two spectral lines of the squared signal. A 1,024-point
@@ -204,18 +216,25 @@ Weaknesses found by review, probes and reading
   with size 10), so software must use 2,048 or 4,096 points below 4 Mbps.
 - The saturation-burst detector opens its window at a flagged sample rather than sliding it, so a
   pattern that only just meets the count across two windows can be missed.
-- A frame synchronizer tolerance of a quarter of the marker length or more makes the rotation
-  ambiguous. The lowest matching form wins.
 - The detector's Eb/N0 estimate reads 0.3 to 0.6 dB low because residual intersymbol interference
-  counts as noise.
-- The replay data proof is bounded at depth 24. The NCO proof's induction depth of 4 is shorter than an
-  estimator load, so a fault on that load shows as an undecided proof (which fails the target).
+  counts as noise. The signal-to-noise test added about 2,084 cells and 220 flops to the detector in a
+  generic Yosys synthesis, which `make synth` has not confirmed.
+- The replay data proof is bounded at depth 24 and the epoch-carry proof runs at 4-bit indices. The
+  NCO proof's induction depth of 4 is shorter than an estimator load, so a fault on that load shows as
+  an undecided proof (which fails the target). Under a heavy load the replay proofs can pass their
+  900 s time-out.
 - The float model still slips timing 3 times in 200,000 bits at 10 Mbps and 5 dB.
-- The coverage totals count the three generated constant tables (sine, twiddle and droop), which make
-  up about half of the counted lines.
+- The active-arm timing detector's slope falls as cos 2φ of the carrier phase error, so a large carrier
+  error pushes the timing away. The parity rule zeroes only the terms after a parity change.
+- A slip in the first 512 bits after the excursion references restart is flagged for the 64-bit hold
+  and again each time the fresh references are exceeded, rather than for as long as it lasts.
+- The slang front end sign-extended a size cast of a single bit of a signed vector, where simulation
+  zero-extends it. The Farrow line is written with a concatenation. Only the plain form of that
+  construct was searched for in the other units.
+- The top-level bench is built with `-fno-tree-slp-vectorize`, because gcc 12.4 at `-O2` loaded a
+  `VlWide` member with an aligned SSE load at an offset of 8 modulo 16 and crashed in its first clock.
+  Test builds use `-Wno-fatal`.
 - Verilator 5.052 accepts selects past the end of a vector, so the mutant runner checks every mutant with
-  slang first. M16, M26 and M32 did not build that way and M17's line went with the folded C0 filter;
-  the four rows are in `dv/mutants/retired.tsv` and later draws replaced them. M05 is caught by a check
-  inside the decimator bench.
+  slang first. The mutant runner writes into `build/` whatever `BUILD` says.
 - `make synth` times the whole block before placement with ideal clocks. Timing after placement is
   known only for the units that have been laid out.
