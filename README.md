@@ -96,7 +96,9 @@ every frame in its payload, so the stimulus of a seed differs from that of earli
 | Acquisition, 4 Mbps, 5 dB, 2,048 points, 16 seeds | 15 of 16 within 2.5 ms, no bit lost | 14 of 16 (not met). The 14 reach TRACK 1.90 to 2.17 ms after the onset. Seeds 7 and 8 lose carrier lock 21 µs into VERIFY, fall back to an estimate and never reach TRACK, and do the same on the RTL before this release with this testbench | `make top-acq` |
 | Timing error at the first timing lock, same 16 seeds | within ±0.125 bit (timing section) | 14 of 16 (not met), seed 7 at −0.278 bit and seed 13 at −0.155 bit | `make top-acq` |
 | False lock, 2 ms of noise, 16 seeds | no lock | 16 of 16 (met) | `make top-falselock` |
-JITTER_ROWS
+| Phase-error variance over the bound at 5 / 7 / 10 dB, 1 Mbps | at most 2 | 1.89 / 1.70 / 1.93 (met) | `make top-jitter` |
+| The same at 10 Mbps | at most 2 | 1.60 / 1.56 / 1.50 (met) | `make top-jitter` |
+| The same at 90 Mbps | at most 2 | 1.55 / 1.26 / 1.31 (met) | `make top-jitter` |
 | Lock and frame sync after a 100 µs dropout, 16 seeds per rate | within 0.5 ms, spanning frames flagged | 61 of 64 (not met). 4, 10 and 90 Mbps pass every seed, with worst returns of 83.5, 147.9 and 363.8 µs. At 1 Mbps the worst return is 78.5 µs, but in seeds 0 and 15 the first frame after the onset is lost with no flag, and seed 3 is not locked when the dropout begins | `make top-recovery` |
 BER_ROWS
 | Default test suite | all pass | SUITE_ROW | `make test` |
