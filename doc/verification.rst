@@ -939,3 +939,9 @@ targets of the README were run on that RTL too, except ``make top-margins``, whi
 with the estimate lead fix and on the RTL before this round only. ``make top-acq`` now fails seeds 7
 and 8, which fail the same way on the RTL before this round with this testbench, because the frame
 numbers in the payload changed the stimulus of every seed.
+
+``.ci/run`` on a clean clone of commit c28852f, whose RTL and testbench are those of 7bc8fed, passed
+lint, elaboration, the documents, the suite (71 of 75, with the four listed cases failing), coverage
+and the formal proofs. Its mutant run reported M18, M19 and M33 as "line gone", because changes of
+this release had moved their lines. Their rows were pointed at the new line numbers, and the three
+were rerun alone and killed. The whole ``.ci/run`` was not repeated after that change to the table.

@@ -79,7 +79,9 @@ Individual targets: `make lint`, `make elab`, `make test`, `make unit-<name>`, `
 `make top-ber`, `make top-jitter`, `make top-recovery`, `make top-margins` and
 `make top-random SEEDS=N` sit outside `make ci`. In `make ci` the suite runs once on coverage
 builds, which serve both `make test` and `make coverage`, while the formal proofs run beside it.
-CI_TIME `make synth` takes the full-size design, while `make pnr` lays out every unit of `bgm_top`
+`.ci/run` on a clean clone took 35 minutes on 8 cores that it shared with the BER target and three
+layout runs: 32 minutes for the suite with coverage, with the formal proofs (9 minutes) beside it,
+and 2 minutes for the mutants. `make synth` takes the full-size design, while `make pnr` lays out every unit of `bgm_top`
 one by one, or by its sub-units, from the same configuration and SDC in `syn/`, because the full design
 is far past 40,000 cells (see `syn/README.rst`). The bench's constraint solver needs `z3` at run time,
 which `.ci/run` installs with the other tools.
@@ -100,11 +102,12 @@ every frame in its payload, so the stimulus of a seed differs from that of earli
 | The same at 10 Mbps | at most 2 | 1.60 / 1.56 / 1.50 (met) | `make top-jitter` |
 | The same at 90 Mbps | at most 2 | 1.55 / 1.26 / 1.31 (met) | `make top-jitter` |
 | Lock and frame sync after a 100 µs dropout, 16 seeds per rate | within 0.5 ms, spanning frames flagged | 61 of 64 (not met). 4, 10 and 90 Mbps pass every seed, with worst returns of 83.5, 147.9 and 363.8 µs. At 1 Mbps the worst return is 78.5 µs, but in seeds 0 and 15 the first frame after the onset is lost with no flag, and seed 3 is not locked when the dropout begins | `make top-recovery` |
-BER_ROWS
-| Default test suite | all pass | SUITE_ROW | `make test` |
-| Hand-written RTL line and branch coverage | 90 % | COV_ROW | `make coverage` |
-| Formal proofs | all proved | FORMAL_ROW | `make formal` |
-| Mutants | 30, at most two waived | MUTANT_ROW | `make mutants` |
+| Eb/N0 at BER 1e-3, 10 Mbps, 200,000 bits or more per point | within 0.5 dB of the float model | 7.45 dB against 7.29 dB (met) | `make top-ber` |
+| Eb/N0 at BER 1e-3, 90 Mbps, 200,000 bits or more per point | within 0.5 dB of the float model | 7.41 dB against 7.14 dB (met) | `make top-ber` |
+| Default test suite | all pass | 71 of 75 pass (17 unit tests, 46 directed and 12 random top-level cases). The 4 failing cases are listed in `dv/known_issues.txt` | `make test` |
+| Hand-written RTL line and branch coverage | 90 % | 98.3 % of lines and 97.3 % of branches, with the three generated constant tables excluded (each with its reason in `dv/coverage/exclusions.txt`). All 32 cover points of the test plan hit | `make coverage` |
+| Formal proofs | all proved | acq_ctrl bounds proved unbounded (17 assertions), NCO continuity by induction at depth 4, ring order by induction at depth 3 (38 assertions) and bounded at depth 32, ring data bounded at depth 24, epoch carry at 4-bit indices proved unbounded and bounded at depth 24, covers reached | `make formal` |
+| Mutants | 30, at most two waived | 29 killed, 1 waived (M07, equivalent after reset, `dv/mutants/waivers.tsv`). M18, M19 and M33 were reported "line gone" in the CI run because their lines had moved, so their rows now give the new line numbers and the three were rerun alone (all killed) | `make mutants` |
 | Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | 11 of 28 layout units pass: `bgm_ted` (12,653 cells) and `bgm_timing_fifo_19` (7,667 cells) from this round, and nine from earlier releases whose sources this release changes in comments at most. The pass of `bgm_framesync` no longer stands, because its logic has changed (not met, see `syn/README.rst`) | `make pnr` |
 
 `make synth`, `make gate-xreset` and `make gate-top` were not run on this RTL, so the cell count,
@@ -182,7 +185,7 @@ Missed targets and checks
 - Layout (`make pnr`): 11 of the 28 layout units pass (see the table and `syn/README.rst`). The other
   units were stopped unfinished or not started, and the C0 filter took 11.6 GB in detailed routing.
   `bgm_farrow` runs with two probe outputs fewer than this RTL.
-- `make synth`, `make gate-xreset`, `make gate-top` and BER_MISSING were not run on this RTL.
+- `make synth`, `make gate-xreset` and `make gate-top` were not run on this RTL.
 
 Failing cases (`dv/known_issues.txt`)
 
