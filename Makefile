@@ -181,10 +181,16 @@ $(TOP_TB): $(TOP_F) $(TOP_SRCS) $(TOP_TB_F) $(filter %.sv,$(shell cat $(TOP_TB_F
 # rebuilds it while other cases run.
 TOP_DEP = $(if $(SUITE_RUN),| $(TOP_TB),$(TOP_TB))
 
+# A case that sets tim_lock_band is also judged on its strobe record after the bench: the strobe error
+# at the first timing lock must lie in the settled band of the timing section.
+TIM_BAND = if grep -q '"tim_lock_band": *true' dv/tests/cases/$(1).json; then \
+  $(PYTHON) dv/model/targets.py band dv/tests/cases/$(1).json $(2); fi
+
 top-%: $(TOP_DEP)
 	$(PYTHON) dv/model/case.py dv/tests/cases/$*.json $(BUILD)/top/$*
 	cd $(BUILD)/top/$* && $(TOP_RUN) > run.log 2>&1; \
 	  status=$$?; tail -8 run.log; grep -q "TEST PASSED" run.log && [ $$status -eq 0 ]
+	@$(call TIM_BAND,$*,$(BUILD)/top/$*)
 
 # Every default case, $(JOBS) at a time. The cases run the built model directly rather than through
 # top-<case>, so that parallel jobs never rebuild it side by side.
@@ -224,14 +230,21 @@ $(BUILD)/model/yardstick.json: $(wildcard dv/model/*.py)
 
 top-targets: top-acq top-falselock top-jitter top-ber top-recovery
 
+# ACQ_SEEDS picks the seed set of top-acq. Set 0 is the reference set, and every other set draws all
+# of its links and onsets apart from it, into a folder of its own. Each run leaves its exit status
+# beside its log, so that the judge can tell a finished run from one that was cut short.
+ACQ_SEEDS  ?= 0
+TARGET_SET  = $(if $(filter top-acq,$@),$(ACQ_SEEDS),0)
+TARGET_DIR  = $(BUILD)/top/$@$(if $(filter-out 0,$(TARGET_SET)),-set$(TARGET_SET))
+
 top-ber: $(BUILD)/model/yardstick.json
 top-acq top-falselock top-ber top-jitter top-recovery: $(TOP_TB)
-	rm -rf $(BUILD)/top/$@
-	$(PYTHON) dv/model/targets.py write $(@:top-%=%) $(BUILD)/top/$@
-	@ls -d $(BUILD)/top/$@/*/ | xargs -P $(JOBS) -I{} sh -c \
+	rm -rf $(TARGET_DIR)
+	$(PYTHON) dv/model/targets.py write $(@:top-%=%) $(TARGET_DIR) $(TARGET_SET)
+	@ls -d $(TARGET_DIR)/*/ | xargs -P $(JOBS) -I{} sh -c \
 	  'cd {} && ../../obj/Vtb_bgm_top +verilator+rand+reset+2 +case=. \
-	  $(if $(filter top-jitter,$@),+phase_dump=phase.bin) > run.log 2>&1; true'
-	$(PYTHON) dv/model/targets.py judge $(@:top-%=%) $(BUILD)/top/$@
+	  $(if $(filter top-jitter,$@),+phase_dump=phase.bin) > run.log 2>&1; echo $$? > run.rc'
+	$(PYTHON) dv/model/targets.py judge $(@:top-%=%) $(TARGET_DIR) $(TARGET_SET)
 
 # The two 1 Mbps cases whose verdict moved with one step of the DC corner, each on 8 further
 # seeds. Every run must pass.

@@ -75,7 +75,8 @@ Case folders
    * - ``expect.txt``
      - The checks the scoreboard applies to this case
    * - ``bench.txt``
-     - Sample count, backpressure percentage, seed, drain time and status poll interval
+     - Sample count, backpressure percentage, seed, drain time, status poll interval and, when the case
+       sets one, the lock-bit poll interval
 
 All times in the files are in samples, that is clocks from the first streamed sample. Nothing of the
 folder is committed. The cases themselves are small JSON files in ``dv/tests/cases``.
@@ -100,6 +101,10 @@ classes and one interface with a clocking block, and it reads the case folder gi
 - A status monitor polls ``STATUS`` and ``IRQ_STATUS`` every 5 µs and records the controller state,
   and the estimate and NCO frequency at the first PULLIN and the first TRACK. The bench enables every
   interrupt and never clears one, so ``o_irq`` must be high once any status bit is.
+- A case without a signal can set ``lock_poll_us`` under ``bench``. A second poller then reads
+  ``STATUS`` at that interval through the whole run, and every ``STATUS`` read of either poller must
+  show ``CAR_LOCK`` and ``TIM_LOCK`` clear. The run prints the first 20 reads that show a lock bit and
+  fails at the end with their count. It also fails when the poller made no read.
 - When a case asks for it, the status monitor's record is also checked against the state bounds:
   no timed state may be seen in consecutive polls for longer than its timeout plus one poll
   interval. Since a poll can miss a short exit and re-entry, a run of polls only bounds the time in
@@ -428,7 +433,8 @@ Test plan
        frames afterwards
    * - Noise alone
      - ``noise_2ms``
-     - No TRACK and no ``IRQ_STATUS.LOCK`` in 2 ms, with blind retries every 300 µs
+     - No TRACK and no ``IRQ_STATUS.LOCK`` in 2 ms, with blind retries every 300 µs. ``STATUS`` is
+       also read every 10 µs, and no read may show ``CAR_LOCK`` or ``TIM_LOCK``.
    * - Disable in mid-traffic, access in the first cycle after it
      - ``disable_10m``
      - ``CTRL`` read in the cycle after the write shows ``ENABLE`` clear and the close running, open
@@ -490,6 +496,19 @@ Test plan
      - The link of seed 15 of the 1 Mbps recovery set without its dropout: 151 kHz, -1.1 kHz/s,
        2,048-point estimate. TRACK within 2.5 ms of the onset, the first frame after the onset
        delivered, good frames, every timed state within its bound.
+   * - Handover from PULLIN to VERIFY at 4 Mbps and 5 dB
+     - ``acq_verify_handover_4m_s7``, ``acq_verify_handover_4m_s8``
+     - The links of seeds 7 and 8 of the reference set of ``make top-acq``, each alone. TRACK within
+       2.5 ms of the onset, the first frame after the onset delivered and no bit lost, BER below 5 %.
+       After the bench, the strobe error at the first timing lock must lie in the settled band of
+       ±0.125 bit (see the measured targets).
+   * - Verify fallback at 4 Mbps and 5 dB
+     - ``acq_verify_fallback_4m``
+     - The link of seed 3 of the same set in a longer run, with a 100 µs dropout that starts 20 µs
+       into VERIFY, checked to be seen there. VERIFY loses lock, and the fallback must show REACQUIRE
+       by 100 µs after the end of the dropout. TRACK must then follow within 2.5 ms of the end of the dropout,
+       whether through REACQUIRE or a new estimate. Every frame spanning the dropout flagged, no bit
+       lost after the onset unless ``GAP`` reports it, every timed state within its bound.
    * - Dropouts against marker positions
      - ``dropout_markers_1m``, ``dropout_markers_10m``
      - 12 dB, two 100 µs dropouts in TRACK, 0.8 to 1 ms apart. The first ends at bit 16 of a frame's
@@ -526,9 +545,7 @@ Test plan
      - ``random-1`` to ``random-12``
      - The random checks above, with the checks of the directed cases
 
-Of these, ``loop_residual_1m``, ``acq_pullin_1m``, the three ``detect_carrier`` cases and
-``tim_lock_window_10m`` fail on the RTL as committed and are listed with their reasons in
-``dv/known_issues.txt``.
+The cases that fail on the RTL as committed are listed with their reasons in ``dv/known_issues.txt``.
 
 Event case results
 ~~~~~~~~~~~~~~~~~~
@@ -594,58 +611,6 @@ check needs the strict raw check to have placed those beats, and a case without 
 fails. A raw beat now takes a flag raised up to ``FLAG_LAG`` bits after it, so the flag of a loss
 reaches about 290 bits back at every rate. At 1 Mbps that covers the whole window of 290 µs before
 the loss in which the case expects 18 checked beats, which is why both 1 Mbps cases fail.
-
-``make top-acq`` was not run as a whole. Seeds 0, 1, 3, 5, 8, 10 and 12 were run alone with the
-strobe record and judged by the functions of ``dv/model/targets.py``:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 18 22 22 24
-
-   * - Seed
-     - Acquisition
-     - Error at first lock
-     - Mean of the last 1,000 strobes
-     - Timing check
-   * - 0
-     - pass
-     - +0.233 bit
-     - +0.046 bit
-     - fail
-   * - 1
-     - fail (frame 1 with 468 bit errors)
-     - +0.056 bit
-     - +0.046 bit
-     - pass
-   * - 3
-     - pass
-     - +0.057 bit
-     - +0.032 bit
-     - pass
-   * - 5
-     - pass
-     - +0.127 bit
-     - +0.035 bit
-     - fail
-   * - 8
-     - pass
-     - +0.181 bit
-     - +0.004 bit
-     - fail
-   * - 10
-     - pass
-     - −0.030 bit
-     - +0.030 bit
-     - pass
-   * - 12
-     - pass
-     - −0.098 bit
-     - +0.040 bit
-     - pass
-
-A positive error is a late strobe. Seeds 8 and 10 change controller state at the same samples and
-set timing lock in the same clock, 161 µs into PULLIN. Seed 8 is outside the band there and seed 10
-inside it.
 
 Cover points
 ------------
@@ -804,17 +769,16 @@ them in parallel and judges the logs.
      - 10 and 90 Mbps with 200 kHz and 3 kHz/s at Eb/N0 of 5, 6, 7 and 8 dB, at least 200,000 bits per
        point. The Eb/N0 at BER 1e-3 is interpolated and must be within 0.5 dB of the float model's.
    * - ``make top-acq``
-     - 16 seeds at 4 Mbps and 5 dB, offsets uniform in ±200 kHz and ramps in ±3 kHz/s, 2,048-point
-       estimate. A seed passes with TRACK within 2.5 ms of the true onset and the first frame after the
-       onset delivered. 15 of 16 must pass. In every seed the strobe error at the first strobe under
-       timing lock must also lie within the settled band of ±0.125 bit, and so must the mean error of
-       the last 1,000 strobes of the run. A seed with no strobe record, no timing lock or too few
-       strobes after it fails.
+     - 16 seeds at 4 Mbps and 5 dB, offsets uniform in ±200 kHz and ramps in ±3 kHz/s, random phase
+       and timing offset, 2,048-point estimate, 1,024-bit frames. ``ACQ_SEEDS`` picks the seed set (see
+       below). A seed passes when it meets all three conditions below, and a set passes at 15 of 16.
    * - ``make top-jitter``
      - 1, 10 and 90 Mbps at 5, 7 and 10 dB, 60,000 bits per point. The phase-error variance in track
        must be within 2 times B_L·T/(Eb/N0), with B_L·T = 0.005 as programmed.
    * - ``make top-falselock``
-     - 16 seeds of 2 ms of noise with blind retries every 300 µs. All 16 must stay out of TRACK.
+     - 16 seeds of 2 ms of noise with blind retries every 300 µs. All 16 must stay out of TRACK, and
+       ``STATUS`` is read every 10 µs as well as by the status monitor. No read may show ``CAR_LOCK``
+       or ``TIM_LOCK``, because software must never see a lock on noise.
    * - ``make top-recovery``
      - A 100 µs dropout in TRACK at 1, 4, 10 and 90 Mbps, 16 seeds each, at 10 dB with offsets
        uniform in ±200 kHz and ramps in ±3 kHz/s. Every seed must show TRACK with carrier, timing
@@ -840,6 +804,163 @@ The recovery runs poll ``STATUS`` every 5 µs, which is the resolution of the re
 must also show TRACK with all three locks at the last poll before the dropout, so a seed that is still
 acquiring fails rather than passing unmeasured. Each run goes on for twice the bound after the signal
 returns, plus one frame and its flag lag, so that a late return is still measured.
+
+Acquisition seed sets
+~~~~~~~~~~~~~~~~~~~~~
+
+Set 0, the default, is the reference set of the README. Seed k (0 to 15) has the noise and payload
+seed 1000 + k and its onset at 430 + 10·k µs. The offset, ramp, phase and timing offset are drawn in
+that order from one NumPy generator seeded with 2024. ``make top-acq ACQ_SEEDS=n`` with n from 1 to 9
+runs set n into ``build/top/top-acq-setn``. Its noise and payload seeds are 1000 + 100·n + k, its link
+comes from a generator seeded with 2024 + n, and each onset is moved off the 10 µs grid of set 0 by
+1 to 9 µs, drawn from a generator seeded with 2100 + n. No draw of a later set repeats one of set 0.
+Set 1 is held back for the check of a design change: no change is tuned on it, and its results are
+not recorded in the repository.
+
+The judge reads each seed's folder and fails the seed unless all of these hold:
+
+- The bench run ended with exit status 0 and ``TEST PASSED``. Each run writes its exit status to
+  ``run.rc`` beside ``run.log``, so a missing log, a missing status (a run cut short by a kill or a
+  time-out) or a crash fails the seed. The bench itself requires TRACK by 2.5 ms after the true
+  onset and that every frame from the first after the onset is delivered, good or flagged, with no
+  loss that ``GAP`` or ``ABORT`` does not report.
+- The first poll in TRACK, from the bench log, lies within 2.5 ms of the onset. The judge prints this
+  time for every seed.
+- The strobe error at the first strobe under timing lock lies in the settled band of ±0.125 bit of
+  the timing section, and so does the mean error of the last 1,000 strobes of the run, which checks
+  the measurement itself. A seed without a strobe record, without timing lock or with too few strobes
+  after it fails.
+
+The strobe record is written by ``dv/tb/bgm_tb_timlock.sv``, which the bench binds into ``bgm_top``
+under ``BGM_TIM_RECORD`` (set in ``dv/tb/files.f``). It holds ``probe_tim_index``, ``probe_tim_frac``
+and ``probe_tim_lock`` for every strobe. The judge places each strobe on the input time axis as
+(index + frac/2^16)·D + D − 1 − g, with g the group delay of the decimator from the frontend section
+(66.5 input samples at D = 16), and takes its distance to the nearest bit centre of the model. The
+convention that ring sample j is completed by input sample j·D + D − 1 is ours, and the specification
+does not give the origin of the ring index. In the 14 seeds of set 0 that reached TRACK, the mean
+error of the last 1,000 strobes was +0.020 to +0.077 bit, so a fixed offset of a few hundredths of a
+bit may remain in every figure. A directed case that sets ``tim_lock_band`` in its expectations is
+judged the same way after the bench, by ``targets.py band``, both in ``make top-<case>`` and in the
+coverage runs of the suite.
+
+Removing one seed's log, removing the exit status of two others, writing exit status 139 beside a
+complete log and removing one seed folder failed exactly those five seeds in a copy of the set 0 run
+below, while the other seeds kept their verdicts.
+
+Set 0 was run on the RTL and testbench of commit 5612975, three seeds at a time beside other
+simulations and layout runs. 13 of 16 seeds passed, so the target is not met. The errors are in bits,
+and a positive error is a late strobe.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 18 16 16 28
+
+   * - Seed
+     - Verdict
+     - TRACK after the onset
+     - Error at first lock
+     - Mean of the last 1,000 strobes
+     - Reason of a failure
+   * - 0
+     - pass
+     - 2.17 ms
+     - +0.010
+     - +0.046
+     -
+   * - 1
+     - pass
+     - 2.09 ms
+     - +0.113
+     - +0.046
+     -
+   * - 2
+     - pass
+     - 2.08 ms
+     - +0.037
+     - +0.061
+     -
+   * - 3
+     - pass
+     - 2.07 ms
+     - +0.017
+     - +0.032
+     -
+   * - 4
+     - pass
+     - 2.00 ms
+     - −0.035
+     - +0.027
+     -
+   * - 5
+     - pass
+     - 1.99 ms
+     - +0.109
+     - +0.035
+     -
+   * - 6
+     - pass
+     - 1.98 ms
+     - −0.046
+     - +0.020
+     -
+   * - 7
+     - fail
+     - never
+     - −0.278
+     - −0.108
+     - Carrier lock lost 21 µs into VERIFY. REACQUIRE for 426 µs, a second VERIFY lost after
+       15 µs, and a new estimate from 2.52 ms after the onset, which the run of 3.6 ms cannot
+       finish. No frame delivered. Timing error at lock outside the band
+   * - 8
+     - fail
+     - never
+     - +0.097
+     - −0.037
+     - Timing lock lost 64 µs into VERIFY. REACQUIRE for 64 µs, a second VERIFY lost after 13 µs,
+       and a new estimate from 2.07 ms after the onset, which the run cannot finish. No frame
+       delivered
+   * - 9
+     - pass
+     - 1.90 ms
+     - −0.055
+     - +0.030
+     -
+   * - 10
+     - pass
+     - 1.94 ms
+     - −0.098
+     - +0.030
+     -
+   * - 11
+     - pass
+     - 2.12 ms
+     - −0.054
+     - +0.029
+     -
+   * - 12
+     - pass
+     - 1.98 ms
+     - +0.095
+     - +0.040
+     -
+   * - 13
+     - fail
+     - 2.10 ms
+     - −0.155
+     - +0.077
+     - Timing error at lock outside the band
+   * - 14
+     - pass
+     - 1.96 ms
+     - +0.046
+     - +0.045
+     -
+   * - 15
+     - pass
+     - 1.95 ms
+     - +0.039
+     - +0.042
+     -
 
 Float model results
 -------------------
@@ -912,16 +1033,6 @@ are the following.
    * - ``replay_epoch``, bmc
      - 4-bit indices
      - bmc, 24
-
-The strobe record of ``make top-acq`` is written by ``dv/tb/bgm_tb_timlock.sv``, which the bench binds
-into ``bgm_top`` under ``BGM_TIM_RECORD`` (set in ``dv/tb/files.f``). It holds ``probe_tim_index``,
-``probe_tim_frac`` and ``probe_tim_lock`` for every strobe. The judge places each strobe on the input
-time axis as (index + frac/2^16)·D + D − 1 − g, with g the group delay of the decimator from the
-frontend section (66.5 input samples at D = 16), and takes its distance to the nearest bit centre of
-the model. The convention that ring sample j is completed by input sample j·D + D − 1 is ours, and
-the specification does not give the origin of the ring index. Over seven seeds the mean error of
-the last 1,000 strobes was +0.004 to +0.046 bit, so the offset is right to within about three input
-samples (0.03 bit at 4 Mbps).
 
 The 40-bit index of the ring is not reduced in the ``replay`` setup. Its wrap is covered by the
 induction of the prove task, and for the epoch carry by ``replay_epoch``, whose index width is a

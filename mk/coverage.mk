@@ -75,6 +75,7 @@ cov-top-%: $(COV_TOP_DEP)
 	$(PYTHON) dv/model/case.py dv/tests/cases/$*.json $(COV_DIR)/top/$*
 	cd $(COV_DIR)/top/$* && $(TOP_RUN) > run.log 2>&1; \
 	  status=$$?; tail -8 run.log; grep -q "TEST PASSED" run.log && [ $$status -eq 0 ]
+	@$(call TIM_BAND,$*,$(COV_DIR)/top/$*)
 
 # The draw leaves a data file of its own, which the run must replace.
 cov-top-random-%: $(COV_TOP_DEP)

@@ -286,6 +286,8 @@ def main(case_path, folder):
         out.write("seed %d\n" % bench.get("seed", case["seed"]))
         out.write("drain %d\n" % int(round(bench.get("drain_us", 50) * US)))
         out.write("poll %d\n" % int(round(bench.get("poll_us", 5) * US)))
+        if bench.get("lock_poll_us"):
+            out.write("lock_poll %d\n" % int(round(bench["lock_poll_us"] * US)))
         out.write("raw %d\n" % case.get("raw_mode", 0))
         if bench.get("random", 0):
             out.write("random 1\n")

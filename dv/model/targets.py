@@ -1,9 +1,9 @@
 #!/usr/bin/env python3
 """Seeded case sets for the measured targets, and their verdicts from the bench logs.
 
-Usage: targets.py write|judge acq|falselock|ber|jitter|recovery FOLDER
+Usage: targets.py write|judge acq|falselock|ber|jitter|recovery FOLDER [SET]
+       targets.py band CASE.json FOLDER
 """
-import glob
 import json
 import os
 import re
@@ -55,11 +55,22 @@ RATE_SETUP = {
 # The BER and jitter sets only count a good frame over its error bound, because a timing slip at
 # 5 dB is part of what they measure and would otherwise end the run before the BER is reported.
 
-def acq_cases():
-    rng = np.random.default_rng(2024)
+# Set 0 is the reference set of the README. Every later set draws its link from its own generator,
+# takes its own noise seeds and moves each onset off the 10 us grid of set 0 by 1 to 9 us.
+ACQ_SETS = 10
+
+
+def acq_cases(draw=0):
+    if not 0 <= draw < ACQ_SETS:
+        raise ValueError("acquisition seed set %d outside 0 to %d" % (draw, ACQ_SETS - 1))
+    rng = np.random.default_rng(2024 + draw)
+    shift = np.random.default_rng(2100 + draw)
     for seed in SEEDS:
+        onset = 430 + 10 * seed
+        if draw:
+            onset += round(float(shift.uniform(1.0, 9.0)), 1)
         yield "seed%02d" % seed, {
-            "seed": 1000 + seed, "rate_bps": 4e6, "duration_us": 3600, "onset_us": 430 + 10 * seed,
+            "seed": 1000 + 100 * draw + seed, "rate_bps": 4e6, "duration_us": 3600, "onset_us": onset,
             "ebn0_db": 5.0, "freq_hz": float(rng.uniform(-200e3, 200e3)), "ramp_hz_s": float(rng.uniform(-3e3, 3e3)),
             "phase_deg": float(rng.uniform(0, 360)), "timing_offset": float(rng.uniform(0, 1)),
             "frame_len": 1024, "est_points": 2048, "bench": {"poll_us": 1},
@@ -71,7 +82,8 @@ def falselock_cases():
     for seed in SEEDS:
         yield "seed%02d" % seed, {
             "seed": 2000 + seed, "rate_bps": 4e6, "duration_us": 2000, "onset_us": None, "ebn0_db": 5.0,
-            "est_points": 2048, "to_presence_us": 300, "expect": {"no_lock": True}}
+            "est_points": 2048, "to_presence_us": 300, "bench": {"lock_poll_us": 10},
+            "expect": {"no_lock": True}}
 
 
 def ber_cases():
@@ -124,9 +136,9 @@ SETS = {"acq": acq_cases, "falselock": falselock_cases, "ber": ber_cases, "jitte
         "recovery": recovery_cases}
 
 
-def write(kind, folder):
+def write(kind, folder, draw=0):
     os.makedirs(folder, exist_ok=True)
-    for name, case in SETS[kind]():
+    for name, case in (acq_cases(draw) if kind == "acq" else SETS[kind]()):
         sub = os.path.join(folder, name)
         os.makedirs(sub, exist_ok=True)
         with open(os.path.join(sub, "case.json"), "w") as out:
@@ -146,13 +158,32 @@ def run_result(sub):
             "bits": int(ber.group(2)) if ber else 0}
 
 
-def judge_count(folder, need):
-    subs = sorted(glob.glob(os.path.join(folder, "seed*")))
-    passed = [os.path.basename(s) for s in subs if run_result(s)["passed"]]
-    for s in subs:
-        print("%s %s" % (os.path.basename(s), "pass" if os.path.basename(s) in passed else "FAIL"))
-    print("%d of %d seeds passed, %d needed" % (len(passed), len(subs), need))
-    return len(passed) >= need and len(subs) == len(SEEDS)
+def run_outcome(sub):
+    """Whether the bench run of a seed ended, and passed, with a note on why not. A run counts as
+    ended only with its exit status beside the log, so a log cut short by a crash, a kill or a
+    time-out fails as well as a missing one."""
+    log = os.path.join(sub, "run.log")
+    if not os.path.exists(log):
+        return False, "no run log"
+    text = open(log).read()
+    rc_path = os.path.join(sub, "run.rc")
+    rc = open(rc_path).read().strip() if os.path.exists(rc_path) else ""
+    if not rc:
+        return False, "run cut short (no exit status)"
+    if rc != "0" or "TEST PASSED" not in text:
+        errors = re.findall(r"^(?:ERROR: |%Fatal|%Error).*$", text, re.M)
+        return False, "run failed (exit %s): %s" % (rc, "; ".join(errors[:3]) if errors else "no TEST PASSED")
+    return True, "run passed"
+
+
+def judge_count(folder, names, need):
+    passed = 0
+    for name in names:
+        good, note = run_outcome(os.path.join(folder, name))
+        passed += good
+        print("%s %s, %s" % (name, "pass" if good else "FAIL", note))
+    print("%d of %d seeds passed, %d needed" % (passed, len(names), need))
+    return passed >= need
 
 
 def decimator_delay(d):
@@ -191,25 +222,63 @@ def timing_at_lock(sub, case):
     return float(error[locked[0]]), settled, "ok"
 
 
-def judge_acq(folder):
-    ok = judge_count(folder, 15)
-    cases = dict(acq_cases())
+def track_delay_us(sub):
+    """Time from the true onset to the first poll that shows TRACK, from the bench log."""
+    path = os.path.join(sub, "run.log")
+    text = open(path).read() if os.path.exists(path) else ""
+    seen = re.search(r"first TRACK seen at sample (\d+) \(onset (\d+)\)", text)
+    if not seen:
+        return None
+    return (int(seen.group(1)) - int(seen.group(2))) / program.F_CLK * 1e6
+
+
+def judge_acq(folder, draw=0):
+    """A seed passes when its run passes (TRACK within the bound, and every frame from the first after
+    the onset delivered, good or flagged), and its strobe error at the first timing lock and over the
+    last strobes of the run lies in the settled band. The set passes at 15 seeds of 16."""
+    cases = dict(acq_cases(draw))
+    passed = 0
     worst = 0.0
     for name in sorted(cases):
-        error, settled, note = timing_at_lock(os.path.join(folder, name), cases[name])
+        sub = os.path.join(folder, name)
+        run_ok, note = run_outcome(sub)
+        delay = track_delay_us(sub)
+        track_ok = delay is not None and delay <= cases[name]["expect"]["lock_within_us"]
+        error, settled, tim_note = timing_at_lock(sub, cases[name])
         if error is None:
-            print("%s: timing error at lock: %s: FAIL" % (name, note))
-            ok = False
-            continue
-        worst = max(worst, abs(error))
-        good = abs(error) <= TIM_LOCK_BAND_BITS
-        settled_good = settled is not None and abs(settled) <= TIM_LOCK_BAND_BITS
-        print("%s: timing error at lock %+.3f bit, at the end %s, band %.3f: %s" % (
-            name, error, "not measured" if settled is None else "%+.3f bit" % settled,
-            TIM_LOCK_BAND_BITS, "pass" if good and settled_good else "FAIL"))
-        ok = ok and good and settled_good
+            tim_ok = False
+            tim_text = "timing error at lock not measured (%s)" % tim_note
+        else:
+            worst = max(worst, abs(error))
+            tim_ok = abs(error) <= TIM_LOCK_BAND_BITS and settled is not None and \
+                abs(settled) <= TIM_LOCK_BAND_BITS
+            tim_text = "error at lock %+.3f bit, at the end %s" % (
+                error, "not measured" if settled is None else "%+.3f bit" % settled)
+        good = run_ok and track_ok and tim_ok
+        passed += good
+        print("%s %s: %s, TRACK %s, %s%s" % (
+            name, "pass" if good else "FAIL", note,
+            "never seen" if delay is None else "%.0f us after the onset" % delay,
+            tim_text, " (outside the %.3f bit band)" % TIM_LOCK_BAND_BITS if error is not None and not tim_ok
+            else ""))
     print("timing error at lock: worst %.3f bit over the measured seeds" % worst)
-    return ok
+    print("%d of %d seeds passed, 15 needed" % (passed, len(cases)))
+    return passed >= 15
+
+
+def judge_band(case_path, folder):
+    """The strobe error at the first timing lock of one directed case, against the settled band."""
+    with open(case_path) as f:
+        case = json.load(f)
+    error, settled, note = timing_at_lock(folder, case)
+    if error is None:
+        print("timing error at lock: %s: FAIL" % note)
+        return False
+    good = abs(error) <= TIM_LOCK_BAND_BITS and settled is not None and abs(settled) <= TIM_LOCK_BAND_BITS
+    print("timing error at lock %+.3f bit, at the end %s, band %.3f bit: %s" % (
+        error, "not measured" if settled is None else "%+.3f bit" % settled, TIM_LOCK_BAND_BITS,
+        "pass" if good else "FAIL"))
+    return good
 
 
 def judge_ber(folder):
@@ -327,11 +396,11 @@ def judge_recovery(folder):
     return ok
 
 
-def judge(kind, folder):
+def judge(kind, folder, draw=0):
     if kind == "acq":
-        return judge_acq(folder)
+        return judge_acq(folder, draw)
     if kind == "falselock":
-        return judge_count(folder, 16)
+        return judge_count(folder, [name for name, _ in falselock_cases()], 16)
     if kind == "ber":
         return judge_ber(folder)
     if kind == "recovery":
@@ -340,10 +409,13 @@ def judge(kind, folder):
 
 
 if __name__ == "__main__":
+    if sys.argv[1] == "band":
+        sys.exit(0 if judge_band(sys.argv[2], sys.argv[3]) else 1)
     action, kind, folder = sys.argv[1:4]
+    draw = int(sys.argv[4]) if len(sys.argv) > 4 else 0
     if action == "write":
-        write(kind, folder)
+        write(kind, folder, draw)
     else:
-        verdict = judge(kind, folder)
+        verdict = judge(kind, folder, draw)
         print("target %s: %s" % (kind, "MET" if verdict else "NOT MET"))
         sys.exit(0 if verdict else 1)

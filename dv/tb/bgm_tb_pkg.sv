@@ -81,6 +81,7 @@ package bgm_tb_pkg;
     int        seed;
     int        drain;
     int        poll;
+    int        lock_poll    = 0;  // STATUS read interval of the lock-bit check, 0 for none
     longint    onset        = -1;
     bit        random_mode  = 0;
     bit        raw          = 0;
@@ -127,6 +128,7 @@ package bgm_tb_pkg;
           "seed":    seed = int'(at);
           "drain":   drain = int'(at);
           "poll":    poll = int'(at);
+          "lock_poll": lock_poll = int'(at);
           "random":  random_mode = at != 0;
           "raw":     raw = at != 0;
           "quiet":   quiet = at;
@@ -1018,6 +1020,11 @@ package bgm_tb_pkg;
     int                      random_ops;
     int                      refused_ops;
 
+    // Lock-bit check on noise
+    int                      lock_reads;
+    int                      lock_seen;
+    longint                  lock_first = -1;
+
     function new(string dir, virtual bgm_tb_if tb_vif);
       tc = new;
       tc.load(dir);
@@ -1213,6 +1220,7 @@ package bgm_tb_pkg;
               status[STATUS_FRAME_LOCK]
           );
         poll.add(smp.index, status);
+        if (tc.lock_poll > 0) check_lock_bits(status);
         if (poll.est_at < 0 && status[STATUS_STATE_LSB+:3] == ST_PULLIN) begin
           poll.est_at = smp.index;
           apb.read(REG_EST_FREQ, poll.est_freq);
@@ -1241,6 +1249,39 @@ package bgm_tb_pkg;
         if (tc.random_mode && smp.index < tc.quiet && ($urandom % 2) == 0) random_access();
       end
     endtask
+
+    // LOCK BITS ON NOISE
+    // A case without a signal must never read CAR_LOCK or TIM_LOCK set. Every STATUS read of this
+    // poll and of the status monitor is checked, and the first reads with a lock bit are printed.
+    function void check_lock_bits(logic [31:0] status);
+      lock_reads++;
+      if (!status[STATUS_CAR_LOCK] && !status[STATUS_TIM_LOCK]) return;
+      lock_seen++;
+      if (lock_first < 0) lock_first = smp.index;
+      if (lock_seen <= 20)
+        $display("[%0d] lock bit on noise: STATUS %08h, %s, carrier %0d timing %0d", smp.index, status,
+                 state_name(status), status[STATUS_CAR_LOCK], status[STATUS_TIM_LOCK]);
+    endfunction
+
+    task run_lock_poll();
+      logic [31:0] status;
+      if (tc.lock_poll <= 0) return;
+      forever begin
+        #(longint'(tc.lock_poll) * CLOCK_PS);
+        if (finished) break;
+        apb.read(REG_STATUS, status);
+        check_lock_bits(status);
+      end
+    endtask
+
+    function void lock_poll_report();
+      if (tc.lock_poll <= 0) return;
+      $display("lock poll: %0d STATUS reads, %0d with CAR_LOCK or TIM_LOCK set", lock_reads, lock_seen);
+      if (lock_reads == 0) tb_error("lock poll: STATUS was never read");
+      else if (lock_seen > 0)
+        tb_error($sformatf("lock poll: %0d of %0d STATUS reads show a lock bit, the first at sample %0d",
+                           lock_seen, lock_reads, lock_first));
+    endfunction
 
     // RANDOM MODE: REGISTER ACCESSES
     task check_read(logic [APB_AW-1:0] addr, logic [31:0] value);
@@ -1892,6 +1933,7 @@ package bgm_tb_pkg;
       sb.streaming = 1;
       fork
         run_poll();
+        run_lock_poll();
         run_actions();
         events.run(apb, smp);
       join_none
@@ -1911,6 +1953,7 @@ package bgm_tb_pkg;
       apb_vif.cb.tready <= 1'b0;
       finished = 1;
       final_checks();
+      lock_poll_report();
       if (tc.random_mode) random_checks();
       if (error_count > 0) $fatal(1, "%0d errors", error_count);
     endtask
