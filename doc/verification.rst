@@ -509,6 +509,13 @@ Test plan
        by 100 µs after the end of the dropout. TRACK must then follow within 2.5 ms of the end of the dropout,
        whether through REACQUIRE or a new estimate. Every frame spanning the dropout flagged, no bit
        lost after the onset unless ``GAP`` reports it, every timed state within its bound.
+   * - New estimate after the verify fallback at 4 Mbps and 5 dB
+     - ``acq_verify_fallback_estimate_4m``
+     - ``acq_verify_fallback_4m`` with a second 100 µs dropout 20 µs into the VERIFY that follows
+       REACQUIRE, checked to be seen there. No fallback is left, so the loss must start a new
+       estimate within 100 µs of the end of the dropout, and TRACK must follow within 2.5 ms of that
+       end. The other checks are those of ``acq_verify_fallback_4m``, so a lost replay head must be
+       reported by ``GAP`` on the first frame delivered after it.
    * - Dropouts against marker positions
      - ``dropout_markers_1m``, ``dropout_markers_10m``
      - 12 dB, two 100 µs dropouts in TRACK, 0.8 to 1 ms apart. The first ends at bit 16 of a frame's
@@ -546,6 +553,39 @@ Test plan
      - The random checks above, with the checks of the directed cases
 
 The cases that fail on the RTL as committed are listed with their reasons in ``dv/known_issues.txt``.
+
+The acquisition cases and ``noise_2ms`` with its lock poll were run alone on the RTL of commit
+5612975:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Case
+     - Result
+     - Seen
+   * - ``acq_verify_handover_4m_s7``
+     - fail
+     - As seed 7 of ``make top-acq``: no TRACK and no frame, timing lock set at −0.278 bit
+   * - ``acq_verify_handover_4m_s8``
+     - fail
+     - As seed 8 of ``make top-acq``: no TRACK and no frame. Timing lock set at +0.097 bit, inside
+       the band
+   * - ``acq_verify_fallback_4m``
+     - pass
+     - REACQUIRE 22 µs after the dropout starts, VERIFY 136 µs and TRACK 236 µs after it ends
+       without a new estimate. Frames 7 and 8 flagged, all 20 frames from the first after the onset
+       delivered
+   * - ``acq_verify_fallback_estimate_4m``
+     - fail
+     - The second VERIFY loses lock 20 µs into the second dropout and starts a new estimate. TRACK
+       follows 1.96 ms after the end of that dropout and 4.19 ms after the onset. The replay head is
+       lost (``CNT_HEAD_LOST`` reads 1) and frames 1 to 5 are missing, but frame 6, the first
+       delivered, has no ``GAP``
+   * - ``noise_2ms``
+     - fail
+     - ``CAR_LOCK`` reads 1 in PRESENCE in 4 of 612 ``STATUS`` reads, from 5 to 15 µs after the
+       first sample
 
 Event case results
 ~~~~~~~~~~~~~~~~~~
@@ -961,6 +1001,16 @@ and a positive error is a late strobe.
      - +0.039
      - +0.042
      -
+
+Lock bits on noise
+~~~~~~~~~~~~~~~~~~
+
+``make top-falselock`` with the lock poll was run on the RTL of commit 5612975. 13 of 16 seeds
+passed, so the target is not met. No seed reached PULLIN or TRACK. Seed 3 read ``CAR_LOCK`` in
+PRESENCE in 6 reads between 5 and 20 µs after the first sample. Seeds 10 and 11 read it in
+ESTIMATE after the blind retry, at 532 µs (one read) and from 467 to 472 µs (three reads), that is
+166 µs and more after ESTIMATE began and long after the carrier lock window had filled. ``TIM_LOCK``
+was never read set.
 
 Float model results
 -------------------
