@@ -123,19 +123,19 @@ package bgm_tb_pkg;
           fd, "%s %d", key, at
       ) == 2) begin
         case (key)
-          "samples": samples = at;
-          "ready":   ready = int'(at);
-          "seed":    seed = int'(at);
-          "drain":   drain = int'(at);
-          "poll":    poll = int'(at);
+          "samples":   samples = at;
+          "ready":     ready = int'(at);
+          "seed":      seed = int'(at);
+          "drain":     drain = int'(at);
+          "poll":      poll = int'(at);
           "lock_poll": lock_poll = int'(at);
-          "random":  random_mode = at != 0;
-          "raw":     raw = at != 0;
-          "quiet":   quiet = at;
-          "window":  window = int'(at);
-          "rate":    rate = at;
-          "dlog2":   dlog2 = int'(at);
-          default:   $fatal(1, "bench.txt: unknown key %s", key);
+          "random":    random_mode = at != 0;
+          "raw":       raw = at != 0;
+          "quiet":     quiet = at;
+          "window":    window = int'(at);
+          "rate":      rate = at;
+          "dlog2":     dlog2 = int'(at);
+          default:     $fatal(1, "bench.txt: unknown key %s", key);
         endcase
       end
       $fclose(fd);
@@ -1259,8 +1259,16 @@ package bgm_tb_pkg;
       lock_seen++;
       if (lock_first < 0) lock_first = smp.index;
       if (lock_seen <= 20)
-        $display("[%0d] lock bit on noise: STATUS %08h, %s, carrier %0d timing %0d", smp.index, status,
-                 state_name(status), status[STATUS_CAR_LOCK], status[STATUS_TIM_LOCK]);
+        $display(
+            "[%0d] lock bit on noise: STATUS %08h, %s, carrier %0d timing %0d",
+            smp.index,
+            status,
+            state_name(
+                status
+            ),
+            status[STATUS_CAR_LOCK],
+            status[STATUS_TIM_LOCK]
+        );
     endfunction
 
     task run_lock_poll();
@@ -1276,11 +1284,16 @@ package bgm_tb_pkg;
 
     function void lock_poll_report();
       if (tc.lock_poll <= 0) return;
-      $display("lock poll: %0d STATUS reads, %0d with CAR_LOCK or TIM_LOCK set", lock_reads, lock_seen);
+      $display("lock poll: %0d STATUS reads, %0d with CAR_LOCK or TIM_LOCK set", lock_reads,
+               lock_seen);
       if (lock_reads == 0) tb_error("lock poll: STATUS was never read");
       else if (lock_seen > 0)
-        tb_error($sformatf("lock poll: %0d of %0d STATUS reads show a lock bit, the first at sample %0d",
-                           lock_seen, lock_reads, lock_first));
+        tb_error($sformatf(
+                 "lock poll: %0d of %0d STATUS reads show a lock bit, the first at sample %0d",
+                 lock_seen,
+                 lock_reads,
+                 lock_first
+                 ));
     endfunction
 
     // RANDOM MODE: REGISTER ACCESSES
