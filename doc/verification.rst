@@ -883,9 +883,10 @@ bit may remain in every figure. A directed case that sets ``tim_lock_band`` in i
 judged the same way after the bench, by ``targets.py band``, both in ``make top-<case>`` and in the
 coverage runs of the suite.
 
-Removing one seed's log, removing the exit status of two others, writing exit status 139 beside a
-complete log and removing one seed folder failed exactly those five seeds in a copy of the set 0 run
-below, while the other seeds kept their verdicts.
+In a copy of the set 0 run below we removed one seed's log, cut another's log to its first ten lines
+and removed its exit status, removed the exit status of a third, wrote exit status 139 beside the
+complete log of a fourth and removed the folder of a fifth. The judge failed exactly those five seeds,
+and the other seeds kept their verdicts.
 
 Set 0 was run on the RTL and testbench of commit 5612975, three seeds at a time beside other
 simulations and layout runs. 13 of 16 seeds passed, so the target is not met. The errors are in bits,
