@@ -21,7 +21,9 @@ The model lives in ``dv/model`` (Python 3.11, NumPy and SciPy).
   dropouts (signal removed, noise kept), saturating bursts (the whole input raised by a level in dB),
   AWGN from the first sample at a given Eb/N0, a static DC offset on I and Q (``dc_offset``, as
   fractions of full scale, added at the converter from the first sample) and the 12-bit ADC with its
-  overrange flag.
+  overrange flag. A blank (``blanks``, start and length) replaces the converter output with exact
+  zeros on I and Q, without noise or DC and with the overrange flag low, as a down-converter sends
+  when it loses its antenna chain.
 - ``receiver.py`` is a float receiver of the same architecture: decimation to 4 to 8 samples per bit,
   the square-and-DFT coarse estimate, a cubic Farrow resampler to 4 samples per bit, derotation, the
   Laurent C0 matched filter, the Costas loop with the every-sample detector in pull-in and the per-bit
@@ -74,6 +76,8 @@ Case folders
      - True onset, dropouts, fades, bursts, phase jumps, frequency steps and rate changes
    * - ``expect.txt``
      - The checks the scoreboard applies to this case
+   * - ``blank_checks.txt``
+     - Start, end and checks of every blank (empty without one)
    * - ``bench.txt``
      - Sample count, backpressure percentage, seed, drain time and status poll interval
 
@@ -109,8 +113,9 @@ classes and one interface with a clocking block, and it reads the case folder gi
 - The scoreboard takes the hard bit of each soft value (sign bit, negative is 1), matches every received
   frame against the transmitted payloads and checks order, loss, duplication, status and counters.
 
-A frame is flagged when any of ``TUSER[8:0]`` on its last beat is set. Every received frame is
-identified by the number in its first 32 bits. A number that fails its CRC is not used, and the frame is
+A frame is flagged when any of ``TUSER[8:0]`` or ``TUSER.SKIP`` (bit 12) on its last beat is set,
+so a frame with SKIP is never good. Every received frame is identified by the number in its first
+32 bits. A number that fails its CRC is not used, and the frame is
 then taken to be the next one expected. Because the field has a Hamming distance of 4, up to three wrong
 bits never turn one frame number into another. A good frame must have the length of its transmitted
 frame and must not repeat a frame already delivered good or come before one already identified by its
@@ -127,20 +132,25 @@ sum of these as its mean, at a probability of 1e-6 per frame. It is 0 for every 
 ``make top-ber`` and ``make top-jitter`` set ``frame_bound`` false and only count the frames over
 their bound, because a timing slip at 5 dB is part of what they measure.
 
-Transmitted frames between two delivered ones may be missing only as follows:
+A transmitted frame that is missing between two delivered frames, good or flagged, must be reported
+in one of these ways:
 
-- after a hardware reset, a soft reset or a disable, at any rate,
-- when a flagged frame was delivered since the last good frame, or the frame that follows the loss is
-  flagged,
-- across a commit, only when a frame with ``GAP`` reports the loss (the acquisition samples of the old
-  configuration that the rewind never replays),
-- in a case whose onset lies in the run at 4 Mbps or below, every frame from the first after the onset
-  must arrive, good or flagged. There a loss is accepted only after a reset or close, or when a frame
-  with ``GAP`` follows it or one with ``ABORT`` (delivery lost) came before it.
+- a hardware reset, a soft reset or a disable came between them,
+- the later frame carries ``SKIP`` (a frame synchronizer search passed over it) or ``GAP`` (samples
+  were dropped, for example the acquisition samples of the old configuration that a rewind never
+  replays after a commit),
+- the earlier frame, or an unidentified frame between the two, carries ``ABORT``.
 
-The last rule is the ring's "no bit lost" at the onset, and it applies to flagged frames as well.
-At higher rates matching starts at the first frame received, since the ring holds less than the
-acquisition time (1.46 ms at 10 Mbps) or is not used (D = 1).
+A missing frame is found by the frame numbers in the payload. In a case whose onset lies in the run at
+4 Mbps or below, the same rule covers the frames from the first after the onset up to the first
+delivered frame. This is the ring's "no bit lost" at the onset. At higher rates matching starts at
+the first frame received, since the ring holds less than the acquisition time (1.46 ms at 10 Mbps) or
+is not used (D = 1).
+
+At the end of every case the bench reads ``CNT_FRAME_SKIP``. It counts each search past its limit
+once, and the SKIP of that search reaches the next delivered frame, so the count less the frames
+delivered with ``SKIP`` since the last hardware reset must be 0 or 1. A nonzero count needs
+``IRQ_STATUS.FRAME_SKIP`` set. A read answered with ``PSLVERR`` fails the case.
 
 Assertions in the bench module check that a beat is held with ``TDATA``, ``TLAST`` and ``TUSER``
 stable until ``TREADY`` and that ``TVALID``,
@@ -169,6 +179,28 @@ end:
   more beats may change form, a shorter one keeps the last. A beat of a run that does not fit is a
   wrong bit without a flag. Unlike the alignment above, it does not forgive wrong beats that follow a
   flagged one.
+
+The blank bench (``dv/tb/bgm_tb_blank.sv``, also included in the package) reads
+``blank_checks.txt`` and checks each blank at the end of the run:
+
+- The poll before the blank shows TRACK with carrier, timing and frame lock.
+- A blank at least as long as the loss-of-signal bound of the timing section (``blank_loss_us``)
+  must show lock low and HOLD at a poll within the bound. A shorter blank need not end the lock.
+- Locks and frame sync must return within the case's bound (``blank_return_us``) of the end of the
+  blank. The return is the first poll from which TRACK with carrier, timing and frame lock holds up
+  to the next blank or the end of the run.
+- Every delivered bit sent from the start of the blank until lock returns must be flagged. Lock
+  returns at the first poll after the blank that shows TRACK with carrier and timing lock. The bits
+  sent up to the poll before it, less 16 bits for the path from the input to the ring read, were
+  read without lock. When a rewind is seen, the bits after the blank are replayed under lock, so
+  then only the blank itself counts. In framed mode no frame holding such a bit, its trailing
+  marker included, may come out good. In raw mode no unflagged beat placed by the strict raw check
+  may hold such a bit, and an unflagged beat delivered within 320 bits of the stretch that the check
+  could not place fails the case.
+- ``CNT_LOCK_LOSS`` must be at least the number of blanks that outlast the bound, and at least the
+  number of HOLD stretches seen in the polls. ``CNT_TIMEOUT`` must count a HOLD timeout for each
+  blank that outlasts the bound plus ``TO_HOLD``. The matching ``IRQ_STATUS`` bits must have been
+  seen.
 
 With ``+phase_dump=FILE`` the bench writes the ring read index and NCO phase of every sample that
 carries ``probe_nco_phase_valid``. The jitter target compares this phase with the true carrier phase of
@@ -518,6 +550,18 @@ Test plan
        be sent at or before the first bit of the loss. After a carrier step the phase error passes
        45° 2.5 bits later, so lock loss, HOLD and the send time of the first flagged bit must come
        within 130.5 bits of the step. No wrong beat may go out without a flag before the first flag.
+   * - Blanked input, exact zeros at the converter output
+     - ``blank_framed_1m``, ``blank_raw_1m``, ``blank_framed_10m``, ``blank_raw_10m``,
+       ``blank_framed_90m``, ``blank_raw_90m``
+     - 12 dB, a 100 µs blank in TRACK and, once locks and frame sync are back, a blank longer than the
+       loss-of-signal bound plus ``TO_HOLD`` (1,900 µs at 1 Mbps, 600 µs at 10 and 90 Mbps). Lock loss
+       and HOLD within the bound wherever the blank outlasts it, every bit from the start of each
+       blank until lock returns flagged, ``CNT_LOCK_LOSS`` and ``CNT_TIMEOUT``, locks and frame sync
+       back within 0.5 ms of the short blank and within 4 ms (1 Mbps) or 2 ms of the long one
+   * - Frames passed over in a search
+     - every framed case
+     - Every missing frame reported by ``SKIP``, ``GAP`` or ``ABORT``, ``CNT_FRAME_SKIP`` at most one
+       above the frames delivered with ``SKIP``
    * - ``TIM_LOCK_CFG.WINDOW`` below its range
      - ``tim_lock_window_10m``
      - In TRACK, writes of ``WINDOW`` 7 and 0 must get ``PSLVERR`` and read back unchanged, a write of

@@ -18,10 +18,10 @@ US = gmsk.F_CLK * 1e-6  # clocks per microsecond
 
 # Bit positions of TUSER, IRQ_STATUS and STATUS, and the controller state codes
 USER_BITS = {"ABORT": 0, "SLIP": 1, "MISSED": 2, "OVR": 3, "GAP": 4, "LOWQ": 5, "PARITY": 6, "EXCURSION": 7,
-             "NOTRACK": 8}
+             "NOTRACK": 8, "SKIP": 12}
 IRQ_BITS = {"LOCK": 0, "LOCK_LOSS": 1, "SLIP": 2, "OVERFLOW": 3, "OVR_BURST": 4, "FRAME_LOCK": 5, "FRAME_LOSS": 6,
             "FALSE_LOCK": 7, "EST_FAIL": 8, "TIMEOUT": 9, "EST_DONE": 10, "HEAD_LOST": 11, "COMMIT_DONE": 12,
-            "CLOSE_DONE": 13}
+            "CLOSE_DONE": 13, "FRAME_SKIP": 14}
 STATUS_BITS = {"PRESENCE": 3, "CAR_LOCK": 4, "TIM_LOCK": 5, "FRAME_LOCK": 6, "BUSY": 7, "COMMIT_BUSY": 8,
                "REWIND": 9}
 STATES = {"IDLE": 0, "PRESENCE": 1, "ESTIMATE": 2, "PULLIN": 3, "VERIFY": 4, "TRACK": 5, "HOLD": 6, "REACQUIRE": 7}
@@ -123,6 +123,7 @@ def main(case_path, folder):
     rows = write_frames(folder, case, segments, chan, total)
     write_stream(folder, segments, total)
     scenario.write_event_checks(folder, case, segments, rows)
+    scenario.write_blank_checks(folder, case, segments)
 
     # REGISTER PROGRAMMING
     with open(os.path.join(folder, "writes.txt"), "w") as out:
@@ -184,6 +185,8 @@ def main(case_path, folder):
         events.append((int(round(j["at_us"] * US)), "phase_jump %d" % j["deg"]))
     for b in case.get("bursts", []):
         events.append((int(round(b["at_us"] * US)), "burst %d" % int(round((b["at_us"] + b["length_us"]) * US))))
+    for b in case.get("blanks", []):
+        events.append((int(round(b["at_us"] * US)), "blank %d" % int(round((b["at_us"] + b["length_us"]) * US))))
     for f in case.get("freq_steps", []):
         events.append((int(round(f["at_us"] * US)), "freq_step %d" % f["hz"]))
     for r in case.get("rate_changes", []):

@@ -34,8 +34,8 @@ def _raised_cosine(t, start, length, ramp):
 
 
 class Channel:
-    """Carrier offset and ramp, phase jumps, fades, dropouts, bursts, AWGN, a static DC offset and
-    the 12-bit ADC.
+    """Carrier offset and ramp, phase jumps, fades, dropouts, bursts, AWGN, a static DC offset,
+    blanking and the 12-bit ADC.
 
     Times are in seconds from the first streamed sample.
     """
@@ -53,6 +53,7 @@ class Channel:
         self.fades = params.get("fades", [])
         self.dropouts = params.get("dropouts", [])
         self.bursts = params.get("bursts", [])
+        self.blanks = params.get("blanks", [])
         # Fractions of full scale on I and Q, added at the converter after the burst gain
         dc_i, dc_q = params.get("dc_offset", (0.0, 0.0))
         self.dc = FULL_SCALE * complex(dc_i, dc_q)
@@ -71,10 +72,17 @@ class Channel:
             depth = 1.0 - 10.0 ** (-fade["depth_db"] / 20.0)
             shape = _raised_cosine(t, fade["at_us"] * 1e-6, fade["length_us"] * 1e-6, fade.get("ramp_us", 10.0) * 1e-6)
             g *= 1.0 - depth * shape
-        for drop in self.dropouts:
+        for drop in self.dropouts + self.blanks:
             start = drop["at_us"] * 1e-6
             g[(t >= start) & (t < start + drop["length_us"] * 1e-6)] = 0.0
         return g
+
+    def blanked(self, t):
+        out = np.zeros(t.size, dtype=bool)
+        for blank in self.blanks:
+            start = blank["at_us"] * 1e-6
+            out |= (t >= start) & (t < start + blank["length_us"] * 1e-6)
+        return out
 
     def burst_gain(self, t):
         g = np.ones_like(t)
@@ -87,7 +95,11 @@ class Channel:
         """Received complex samples in LSB (float) for unit-amplitude baseband."""
         signal = self.amplitude * baseband * self.gain(t) * present * np.exp(1j * self.carrier_phase(t))
         noise = self.sigma / np.sqrt(2.0) * (self.rng.standard_normal(t.size) + 1j * self.rng.standard_normal(t.size))
-        return (signal + noise) * self.burst_gain(t) + self.dc
+        out = (signal + noise) * self.burst_gain(t) + self.dc
+
+        # A down-converter that loses its antenna chain sends exact zeros, without noise or DC
+        out[self.blanked(t)] = 0.0
+        return out
 
 
 def quantize(x):

@@ -14,7 +14,7 @@ REG = {
     "RING_LEVEL": 0x048,
     "CNT_SLIP": 0x080, "CNT_LOCK_LOSS": 0x084, "CNT_FRAME_GOOD": 0x088, "CNT_FRAME_FLAGGED": 0x08C,
     "CNT_OVERFLOW": 0x090, "CNT_HEAD_LOST": 0x094, "CNT_FALSE_LOCK": 0x098, "CNT_EST_FAIL": 0x09C,
-    "CNT_TIMEOUT": 0x0A0, "CNT_OVR_BURST": 0x0A4,
+    "CNT_TIMEOUT": 0x0A0, "CNT_OVR_BURST": 0x0A4, "CNT_FRAME_SKIP": 0x0A8,
     "DECIM": 0x100, "DC_CFG": 0x104, "BURST_CFG": 0x108, "AGC_TARGET": 0x10C, "AGC_RATE": 0x110,
     "PRES_CFG": 0x114, "EST_CFG": 0x118, "EST_SHIFT": 0x11C, "EST_BINS": 0x120, "EST_THRESH": 0x124,
     "FARROW_RATIO": 0x140, "NCO_SCALE": 0x144, "RATE_RATIO": 0x148, "CAR_GAIN_PULL": 0x14C,
@@ -247,7 +247,7 @@ def controller_writes(cfg):
 def startup(cfg):
     """Every write from reset to enable, as (offset, value)."""
     writes = datapath_writes(cfg) + controller_writes(cfg)
-    writes.append(("IRQ_ENABLE", (1 << 14) - 1))
+    writes.append(("IRQ_ENABLE", (1 << 15) - 1))
     writes.append(("CTRL", CTRL_COMMIT))
     writes.append(("CTRL", CTRL_ENABLE))
     return [(REG[name], value & 0xFFFFFFFF) for name, value in writes]

@@ -8,6 +8,7 @@ import program
 
 DEFAULT_MARKER = 0x1ACFFC1D
 DEFAULT_MARKER_LEN = 32
+READ_LATENCY_BITS = 16  # input to ring read in live operation, at most, with room to spare
 
 
 class Segment:
@@ -123,7 +124,7 @@ def samples(case, segments, chan, chunk=channel.CHUNK):
 
 def _fade_depth_db(case, t):
     """Attenuation of the fades alone, in dB, at times t in seconds."""
-    chan = channel.Channel(dict(case, dropouts=[]), case["rate_bps"], np.random.default_rng(0))
+    chan = channel.Channel(dict(case, dropouts=[], blanks=[]), case["rate_bps"], np.random.default_rng(0))
     return -20.0 * np.log10(np.maximum(chan.gain(t), 1e-6))
 
 
@@ -182,5 +183,31 @@ def write_event_checks(folder, case, segments, rows):
     for at_us, reg, value in spec.get("readback", []):
         lines.append("readback %d %03x %08x" % (to_sample(at_us * 1e-6), program.REG[reg], value))
     with open(os.path.join(folder, "event_checks.txt"), "w") as out:
+        out.write("".join(line + "\n" for line in lines))
+    return lines
+
+
+def write_blank_checks(folder, case, segments):
+    """Blank checks of bgm_tb_blank.sv, in samples. The loss-of-signal bound applies to a blank at
+    least as long as the bound, and a HOLD timeout must follow when it also outlasts the bound
+    plus TO_HOLD."""
+    spec = case.get("event_checks", {})
+    lines = []
+    to_sample = lambda seconds: int(round(seconds * gmsk.F_CLK))
+    marker = segments[0].marker_len * segments[0].bit_period * gmsk.F_CLK if segments else 0
+    blanks = case.get("blanks", [])
+    if blanks:
+        bound = spec.get("blank_loss_us")
+        to_hold = dict(program.controller_writes(case))["TO_HOLD"]
+        latency = to_sample(READ_LATENCY_BITS / case["rate_bps"])
+        for blank, back_us in zip(blanks, spec["blank_return_us"], strict=True):
+            start = to_sample(blank["at_us"] * 1e-6)
+            end = to_sample((blank["at_us"] + blank["length_us"]) * 1e-6)
+            loss = bound is not None and blank["length_us"] >= bound
+            timeout = loss and blank["length_us"] >= bound + to_hold
+            lines.append("blank %d %d %d %d %d %d %d" % (start, end, to_sample(bound * 1e-6) if loss else -1,
+                                                         int(timeout), to_sample(back_us * 1e-6), latency,
+                                                         int(round(marker))))
+    with open(os.path.join(folder, "blank_checks.txt"), "w") as out:
         out.write("".join(line + "\n" for line in lines))
     return lines

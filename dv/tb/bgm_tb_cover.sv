@@ -116,7 +116,7 @@ module bgm_tb_cover (
   c_clean_rewind_status :
   cover property (@(posedge clk) status_read && tb_if.prdata[STATUS_REWIND]);
   c_clean_rewind_frame :
-  cover property (@(posedge clk) frame_end && rewound_r && tb_if.tuser[USER_FAULT_W-1:0] == '0);
+  cover property (@(posedge clk) frame_end && rewound_r && (tb_if.tuser & bgm_tb_pkg::USER_FLAGS) == '0);
 
   // FRAME STATUS
   c_soft_reset_user_abort :

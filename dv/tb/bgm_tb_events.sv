@@ -127,7 +127,7 @@ class bgm_event_board;
     for (int k = 0; k < BITS_PER_BEAT; k++) bits[k] = data[SOFT_W*k+SOFT_W-1];
     rb_at.push_back(at);
     rb_bits.push_back(bits);
-    rb_flagged.push_back(|user[USER_FAULT_W-1:0] || last);
+    rb_flagged.push_back(|(user & USER_FLAGS) || last);
     rb_last.push_back(last);
     rb_pos.push_back(-1);
     rb_wrong.push_back(0);

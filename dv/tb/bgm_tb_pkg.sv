@@ -26,6 +26,12 @@ package bgm_tb_pkg;
   localparam logic [15:0] SEQ_POLY = 16'h1021;
   localparam longint COMMIT_LIMIT = 1_080_000;  // 3 ms
 
+  // Frame skip report. The register package may not name it yet, so the bench holds its own copy.
+  localparam int USER_SKIP_BIT = 12;
+  localparam logic [AXIS_UW-1:0] USER_FLAGS = 16'h11FF;  // bits 8:0 and SKIP mark a flagged frame
+  localparam logic [APB_AW-1:0] CNT_FRAME_SKIP_ADDR = 12'h0A8;
+  localparam int IRQ_FRAME_SKIP_BIT = 14;
+
   // REPORTING
   int error_count = 0;
 
@@ -404,7 +410,7 @@ package bgm_tb_pkg;
     longint               at;
 
     function bit flagged();
-      return |user[USER_FAULT_W-1:0];
+      return |(user & USER_FLAGS);
     endfunction
 
     function int bits();
@@ -519,7 +525,7 @@ package bgm_tb_pkg;
 
     function void beat(logic [AXIS_DW-1:0] data, logic last, logic [AXIS_UW-1:0] user,
                        longint at);
-      bit flagged = |user[USER_FAULT_W-1:0];
+      bit flagged = |(user & USER_FLAGS);
       beats++;
       if (!user[USER_RAW]) tb_error($sformatf("[%0d] raw beat without RAW, TUSER %04h", at, user));
       if (last != user[USER_ABORT])
@@ -729,6 +735,7 @@ package bgm_tb_pkg;
   endclass
 
   `include "bgm_tb_events.sv"
+  `include "bgm_tb_blank.sv"
 
   // SCOREBOARD
   // Frames are identified by the number the model writes at the head of each payload. A frame whose
@@ -738,10 +745,7 @@ package bgm_tb_pkg;
     int      expected;  // index of the next transmitted frame
     int      last_numbered;  // highest frame identified by its number
     bit      licence;  // hardware reset, soft reset or disable since the last delivered frame
-    bit      flag_since;  // flagged frame since the last good frame
-    bit      gap_since;  // frame with GAP since the last good frame
     bit      abort_since;  // frame with ABORT since the last delivered frame
-    bit      commit_since;  // commit since the last good frame
     bit      streaming;
     bit      seen_any;
     int      good;
@@ -764,6 +768,7 @@ package bgm_tb_pkg;
     int      slip_since_reset;
     int      notrack_since_reset;
     int      gap_since_reset;
+    int      skip_since_reset;
     longint  soft_sum;
     longint  soft_count;
     longint  soft_zero;
@@ -824,29 +829,22 @@ package bgm_tb_pkg;
       return -1;
     endfunction
 
-    // Transmitted frames between the last delivered one and this one that never arrived. A skip
-    // needs a reset or close, or a flagged frame after the loss; across a commit that frame must
-    // carry GAP. From the onset at 4 Mbps or below nothing may be skipped, flagged or not, unless
-    // a frame with GAP or ABORT reports the loss.
+    // Transmitted frames between the last delivered one and this one that never arrived. Apart
+    // from a reset or close, only SKIP or GAP on this frame or ABORT on the one before may report
+    // them. From the onset at 4 Mbps or below this holds before the first delivered frame too.
     function void check_skip(bgm_rx_frame rx, int j);
-      bit gap_now = rx.user[USER_GAP] || gap_since;
-      bit excused = licence;
-      string why;
-      if (!excused && align_onset) begin
-        excused = gap_now || abort_since;
-        why = "with no reset, close, GAP or ABORT before it";
-      end else if (!excused && commit_since) begin
-        excused = gap_now;
-        why = "across a commit with no frame carrying GAP";
-      end else if (!excused) begin
-        excused = flag_since || rx.flagged();
-        why = "without a flagged frame";
-      end
-      if (excused) return;
+      bit reported = rx.user[USER_SKIP_BIT] || rx.user[USER_GAP] || abort_since;
+      int missing = 0;
+      for (int k = expected; k < j; k++) missing += int'(tc.frames[k].complete);
+      if (rx.user[USER_SKIP_BIT])
+        $display("[%0d] frame %0d carries SKIP, %0d complete frames missing before it", rx.at, j,
+                 missing);
+      if (licence || reported || missing == 0) return;
       for (int k = expected; k < j; k++) begin
         if (tc.frames[k].complete) begin
-          tb_error($sformatf("[%0d] frame %0d lost %s (next delivered frame is %0d)", rx.at, k,
-                             why, j));
+          tb_error($sformatf(
+                   "[%0d] frame %0d lost with no reset or close, no SKIP or GAP on frame %0d and no ABORT before it",
+                   rx.at, k, j));
           break;
         end
       end
@@ -865,17 +863,13 @@ package bgm_tb_pkg;
       slip_since_reset = 0;
       notrack_since_reset = 0;
       gap_since_reset = 0;
+      skip_since_reset = 0;
       if (streaming) licence = 1;
     endfunction
 
     // A soft reset or disable may lose the frames in flight
     function void allow_gap();
       licence = 1;
-    endfunction
-
-    // A commit loses no frame unless the block reports it with GAP
-    function void note_commit();
-      commit_since = 1;
     endfunction
 
     function void soft_stats(bgm_rx_frame rx);
@@ -895,7 +889,7 @@ package bgm_tb_pkg;
         if (!align_onset) expected = j;
       end
       seen_any = 1;
-      if (!rx.flagged() || align_onset || commit_since) check_skip(rx, j);
+      check_skip(rx, j);
       if (numbered && j > last_numbered) last_numbered = j;
       if (j >= expected) expected = j + 1;
       licence = 0;
@@ -912,6 +906,7 @@ package bgm_tb_pkg;
       if (rx.user[USER_SLIP]) slip_since_reset++;
       if (rx.user[USER_NOTRACK]) notrack_since_reset++;
       if (rx.user[USER_GAP]) gap_since_reset++;
+      if (rx.user[USER_SKIP_BIT]) skip_since_reset++;
       j = identify(rx, numbered);
       if (numbered) how = "by number";
       else how = "by position";
@@ -929,8 +924,6 @@ package bgm_tb_pkg;
           end
           delivered(rx, j, numbered);
         end
-        flag_since = 1;
-        if (rx.user[USER_GAP]) gap_since = 1;
         if (rx.user[USER_ABORT]) abort_since = 1;
         return;
       end
@@ -964,9 +957,6 @@ package bgm_tb_pkg;
       matched_good[j] = 1;
       bits_checked += longint'(tc.frames[j].bits);
       bit_errors += longint'(errs);
-      flag_since = 0;
-      gap_since = 0;
-      commit_since = 0;
     endfunction
 
     function void report();
@@ -1000,6 +990,7 @@ package bgm_tb_pkg;
     bgm_scoreboard           sb;
     bgm_status_poll          poll;
     bgm_event_board          events;
+    bgm_blank_board          blanks;
     virtual bgm_tb_if        apb_vif;
     logic             [31:0] irq_seen;
     bit                      streaming;
@@ -1033,6 +1024,7 @@ package bgm_tb_pkg;
       poll = new;
       events = new(tc);
       sink.events = events;
+      blanks = new(tc);
       irq_seen = '0;
       void'($urandom(tc.seed));
     endfunction
@@ -1175,7 +1167,6 @@ package bgm_tb_pkg;
               keep_latest(12'(act.arg0), act.arg1);
             end
             write_reg(12'(act.arg0), act.arg1);
-            if (12'(act.arg0) == REG_CTRL && act.arg1[CTRL_COMMIT]) sb.note_commit();
           end
           "slot":       run_slot(longint'(act.arg0));
           "backpressure": run_stall(longint'(act.arg0), longint'(act.arg1));
@@ -1261,7 +1252,7 @@ package bgm_tb_pkg;
                                enabled));
         end
         REG_STATUS: reserved = 32'hFFFF_E000;
-        REG_IRQ_STATUS: reserved = 32'hFFFF_C000;
+        REG_IRQ_STATUS: reserved = 32'hFFFF_8000;
         REG_FREQ_FRAC: reserved = 32'hFF00_0000;
         REG_AGC_GAIN, REG_EBN0: reserved = 32'hFFFF_0000;
         REG_RING_LEVEL: begin
@@ -1317,6 +1308,7 @@ package bgm_tb_pkg;
     endfunction
 
     function bit mapped(logic [APB_AW-1:0] addr);
+      if (addr == CNT_FRAME_SKIP_ADDR) return 1;
       if (addr[1:0] != 0) return 0;
       for (int n = 0; n < 16 + NUM_COUNTERS + NUM_WORDS; n++) if (readable(n) == addr) return 1;
       return 0;
@@ -1441,7 +1433,6 @@ package bgm_tb_pkg;
       apb.read(REG_CNT_FRAME_GOOD, good_before);
       $display("[%0d] gains commit", smp.index);
       write_reg(REG_CTRL, (32'd1 << CTRL_ENABLE) | (32'd1 << CTRL_COMMIT));
-      sb.note_commit();
       apb.access(1, REG_CTRL,
                  (32'd1 << CTRL_ENABLE) | (32'd1 << CTRL_COMMIT) | (32'd1 << CTRL_CLEAR_COUNTERS),
                  4'hF, value, err);
@@ -1868,6 +1859,31 @@ package bgm_tb_pkg;
                  sb.flagged_since_reset
                  ));
       events.final_checks(poll);
+      blanks.final_checks(poll, events, sb);
+      blanks.check_counters(apb, poll, irq_seen);
+      check_skip_count();
+    endtask
+
+    // Each search past the limit counts once, and its SKIP reaches the next delivered frame, so the
+    // count leads the frames with SKIP by at most the one still pending
+    task check_skip_count();
+      logic [31:0] count;
+      logic [31:0] irq;
+      bit err;
+      apb.access(0, CNT_FRAME_SKIP_ADDR, '0, 4'hF, count, err);
+      if (err) begin
+        tb_error("CNT_FRAME_SKIP read answered PSLVERR");
+        return;
+      end
+      apb.read(REG_IRQ_STATUS, irq);
+      $display("CNT_FRAME_SKIP = %0d, %0d frames with SKIP since reset", count,
+               sb.skip_since_reset);
+      if (longint'(count) < longint'(sb.skip_since_reset) ||
+          longint'(count) > longint'(sb.skip_since_reset) + 1)
+        tb_error($sformatf("CNT_FRAME_SKIP = %0d with %0d frames delivered with SKIP", count,
+                           sb.skip_since_reset));
+      if (count != 0 && !irq[IRQ_FRAME_SKIP_BIT])
+        tb_error($sformatf("CNT_FRAME_SKIP = %0d but IRQ_STATUS.FRAME_SKIP clear", count));
     endtask
 
     task run();
