@@ -639,6 +639,48 @@ fails. A raw beat now takes a flag raised up to ``FLAG_LAG`` bits after it, so t
 reaches about 290 bits back at every rate. At 1 Mbps that covers the whole window of 290 µs before
 the loss in which the case expects 18 checked beats, which is why both 1 Mbps cases fail.
 
+The six blank cases were run alone on the RTL of commit 5612975, which has no ``CNT_FRAME_SKIP``
+yet, so every case also failed on the ``PSLVERR`` of that read. Apart from that read, five pass. Lock
+fell within the loss-of-signal bound in every blank that outlasts it, and no bit from the start of a
+blank went out unflagged. Times are from 1 µs polls (0.5 µs at 90 Mbps).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Case
+     - Result
+     - Seen
+   * - ``blank_framed_1m``
+     - pass
+     - 100 µs blank: lock held, one frame over it flagged, back at once. 1,900 µs blank: lock loss
+       and HOLD after 207.3 µs (bound 1,536 µs), REACQUIRE, an estimate, back 1,187.2 µs after the
+       blank
+   * - ``blank_raw_1m``
+     - fail
+     - 100 µs blank: lock held, its bits flagged. 1,900 µs blank: lock loss and HOLD after 194.1 µs,
+       but the estimate after REACQUIRE runs over the end of the blank and fails, and the controller
+       stays in PRESENCE to the end of the run, 4.2 ms after the blank
+   * - ``blank_framed_10m``
+     - pass
+     - Lock loss and HOLD after 18.7 and 20.0 µs (bound 153.6 µs), back after 11.5 and 453.7 µs
+   * - ``blank_raw_10m``
+     - pass
+     - Lock loss and HOLD after 21.7 and 26.1 µs, back after 11.5 and 142.8 µs, 6,132 beats with no
+       wrong one unflagged
+   * - ``blank_framed_90m``
+     - pass
+     - Lock loss and HOLD after 3.5 and 2.9 µs (bound 17.1 µs), back after 27.7 and 1,269.8 µs, the
+       second through an estimate
+   * - ``blank_raw_90m``
+     - pass
+     - Lock loss and HOLD after 3.0 and 2.9 µs, back after 24.0 and 988.3 µs, 34,180 beats with no
+       wrong one unflagged
+
+On this RTL exact zeros at the input did not hold lock in any of these runs, so the cases do not
+reproduce a frozen carrier detector. In ``blank_raw_1m`` the STATUS polls in PRESENCE after the
+failed estimate show ``CAR_LOCK`` and ``TIM_LOCK`` set.
+
 ``make top-acq`` was not run as a whole. Seeds 0, 1, 3, 5, 8, 10 and 12 were run alone with the
 strobe record and judged by the functions of ``dv/model/targets.py``:
 
@@ -989,3 +1031,12 @@ lint, elaboration, the documents, the suite (71 of 75, with the four listed case
 and the formal proofs. Its mutant run reported M18, M19 and M33 as "line gone", because changes of
 this release had moved their lines. Their rows were pointed at the new line numbers, and the three
 were rerun alone and killed. The whole ``.ci/run`` was not repeated after that change to the table.
+
+The missing-frame rule and the ``CNT_FRAME_SKIP`` check were run on the RTL of commit 5612975, which
+does not build the counter or ``SKIP`` yet. ``clean_1m``, ``clean_4m``, ``clean_10m``, ``clean_90m``,
+``dropout_markers_1m``, ``dropout_markers_10m``, ``dropout_4m``, ``backpressure_overrun_10m``,
+``corner_rate_change_4m``, ``review_commit_pullin_4m``, ``review_commit_verify_4m``,
+``loop_late_onset_1m``, ``soft_reset_10m``, ``hw_reset_10m`` and ``random-1`` to ``random-6`` failed
+on the ``PSLVERR`` of that read alone. ``acq_pullin_1m`` also fails the missing-frame rule, because
+frame 1 is lost with no report, besides its listed faults. Until the counter is built every case
+fails on that read.
