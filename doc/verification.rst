@@ -681,6 +681,11 @@ On this RTL exact zeros at the input did not hold lock in any of these runs, so 
 reproduce a frozen carrier detector. In ``blank_raw_1m`` the STATUS polls in PRESENCE after the
 failed estimate show ``CAR_LOCK`` and ``TIM_LOCK`` set.
 
+To see that the blank checks can fail, ``clean_10m`` and ``detect_los_10m`` were run with a check
+of a 50 µs blank in TRACK that the stimulus does not hold, with a loss bound of 100 µs. Both failed
+on the lock loss and HOLD, ``clean_10m`` also on its good frame over the stretch and on
+``CNT_LOCK_LOSS``, and ``detect_los_10m`` on 64 unflagged beats in the stretch and on the return.
+
 ``make top-acq`` was not run as a whole. Seeds 0, 1, 3, 5, 8, 10 and 12 were run alone with the
 strobe record and judged by the functions of ``dv/model/targets.py``:
 
