@@ -298,3 +298,46 @@ acquisition at 1 Mbps.
        fails on most seeds, on this RTL and on the RTL before it (verification plan). No fix is
        built.
      - ``make top-margins``
+   * - A3
+     - ``make top-acq`` gave 14 of 16. Seeds 7 and 8 lost lock in VERIFY and never reached TRACK. At
+       the PULLIN to VERIFY step both loops changed detector at once, and the timing loop kept the
+       pull-in integrator, which carried the pattern noise of the square-law detector: the strobe
+       ran 455 to 585 ppm off the bit rate in VERIFY in seeds 7, 8 and 13. Seed 8 entered VERIFY at
+       +0.06 bit and lost timing lock at +0.20 bit one window later. Seed 7 entered at −0.25 bit
+       after a pull-in that ran 1,000 ppm slow, and carrier lock fell after 21 µs while the carrier
+       phase error stayed within 6°.
+     - high
+     - The loops move to their track detectors one after the other. ``o_gear`` is also high in
+       PULLIN and REACQUIRE while carrier lock holds, so the timing loop takes the active-arm
+       detector while the carrier keeps the every-sample detector, and the carrier takes the per-bit
+       detector at VERIFY. The timing integrator restarts from the nominal rate when the first
+       active-arm entry leaves its FIFO. Controller and timing sections.
+     - ``make top-acq`` (16 of 16, TRACK 1.99 to 2.19 ms after the onset, none through REACQUIRE),
+       ``make unit-acq_ctrl`` (``o_gear`` in every cycle, track gear seen in PULLIN and
+       REACQUIRE), ``make unit-timing`` (rate back at nominal 24 strobes after the switch, strobe
+       moved by 0.019 bit)
+   * - A4
+     - Timing lock was set while the loop ran on the square-law detector, which wanders by up to
+       0.2 bit within a window at 5 dB. In ``make top-acq`` seed 7 set lock at −0.278 bit and seed
+       13 at −0.155 bit, outside the ±0.125 bit settled band of the timing section.
+     - medium
+     - The timing unit holds its lock detector clear while ``i_gear`` is low, so lock is set only by
+       a full window judged on the active-arm detector. Timing lock is no longer reported in
+       PRESENCE or ESTIMATE. Timing section.
+     - ``make top-acq`` (worst error at the first timing lock 0.088 bit), the assertion
+       ``a_lock_track_only`` in ``bgm_timing``
+   * - A5
+     - After the verify fallback, REACQUIRE did not reach TRACK. In seed 7 the timing integrator
+       that the failed pull-in had wound up was kept, and the strobe ran 1,700 ppm slow for all of
+       REACQUIRE (426 µs), which the pull-in loop did not undo. Both lock levels of the
+       failed VERIFY were still set, so REACQUIRE went back to VERIFY on them: seed 7 on the old
+       timing lock as soon as the carrier relocked, seed 8 on the old carrier lock while the
+       carrier phase error passed 45°. Each then lost lock within 15 µs and started an estimate, which
+       takes 1.77 ms at 2,048 points and ends after the run.
+     - high
+     - A loss of carrier lock takes the timing loop back to the square-law detector and clears
+       timing lock, and the next carrier lock restarts the timing integrator and needs a fresh
+       timing window (rows A3 and A4). A carrier lock that is held while the carrier slips is not
+       caught before VERIFY, and the estimate after a second loss is not shortened.
+     - ``make unit-acq_ctrl``. No top-level case forces the fallback on this RTL, because seeds 7
+       and 8 no longer lose lock in VERIFY.

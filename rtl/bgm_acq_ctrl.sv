@@ -658,6 +658,17 @@ module bgm_acq_ctrl
   logic ev_false_lock_r;
   logic ev_est_fail_r;
   logic ev_timeout_r;
+  logic gear_r;
+  logic gear_nxt;
+
+  // TRACK GEAR
+  // The timing loop takes its track detector as soon as the carrier is locked in PULLIN or
+  // REACQUIRE, while the carrier keeps its every-sample detector until VERIFY. The active-arm
+  // detector needs the carrier phase and the per-bit Costas detector needs a settled strobe, so
+  // the loops change one after the other. With the every-sample detector the track gains make a
+  // carrier loop close to the pull-in one.
+  assign gear_nxt = state_nxt inside {ST_VERIFY, ST_TRACK, ST_HOLD} ||
+      (state_nxt inside {ST_PULLIN, ST_REACQUIRE} && i_car_lock);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -691,6 +702,7 @@ module bgm_acq_ctrl
       fallback_left_r <= '0;
       load_wait_r     <= '0;
       epoch_held_r    <= 1'b0;
+      gear_r          <= 1'b0;
     end else begin
       state_r         <= state_nxt;
       tick_count_r    <= tick_count_nxt;
@@ -722,6 +734,7 @@ module bgm_acq_ctrl
       fallback_left_r <= fallback_left_nxt;
       load_wait_r     <= load_wait_nxt;
       epoch_held_r    <= epoch_held_nxt;
+      gear_r          <= gear_nxt;
     end
   end
 
@@ -748,7 +761,7 @@ module bgm_acq_ctrl
   assign o_deliver       = (state_r == ST_TRACK && !rewind_req_r) || state_r == ST_HOLD;
   assign o_track         = state_r == ST_TRACK;
   assign o_car_mode      = state_r == ST_VERIFY || state_r == ST_TRACK || state_r == ST_HOLD;
-  assign o_gear          = o_car_mode;
+  assign o_gear          = gear_r;
   assign o_freeze        = state_r == ST_HOLD;
   assign o_tim_freeze    = state_r inside {ST_IDLE, ST_PRESENCE, ST_ESTIMATE, ST_HOLD};
   assign o_replay_hold   = replay_hold_r;
@@ -863,8 +876,12 @@ module bgm_acq_ctrl
   else $error("estimator started while busy");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == ST_PULLIN |-> !o_car_mode && !o_gear && !o_deliver)
+    state_r == ST_PULLIN |-> !o_car_mode && !o_deliver)
   else $error("PULLIN outputs");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r inside {ST_IDLE, ST_PRESENCE, ST_ESTIMATE} |-> !o_gear)
+  else $error("track gear before PULLIN");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_timeout |-> $past(timeout))
   else $error("timeout event without a timeout");

@@ -97,13 +97,33 @@ module bgm_timing
       .o_empty(fifo_empty)
   );
 
+  // HANDOVER TO THE TRACK DETECTOR
+  // The integrator restarts from nominal when the first active-arm entry leaves the FIFO. At
+  // 5 dB the pull-in integrator carries the pattern noise of the square-law detector, several
+  // hundred ppm, far above any rate offset of the signal, and the track loop needs about a
+  // thousand bits to work it off while the strobe leaves the settled band.
+  logic head_track_r;
+  logic handover;
+  logic rate_reset;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      head_track_r <= 1'b0;
+    end else if (issue) begin
+      head_track_r <= head.track;
+    end
+  end
+
+  assign handover   = issue && head.track && !head_track_r;
+  assign rate_reset = i_rate_reset || handover;
+
   // RESAMPLER
   bgm_farrow u_farrow (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_clear       (i_clear),
       .i_ratio       (ratio_r),
-      .i_rate_reset  (i_rate_reset),
+      .i_rate_reset  (rate_reset),
       .i_rd_count    (i_rd_count),
       .i_rd_smp0     (i_rd_smp0),
       .i_rd_smp1     (i_rd_smp1),
@@ -185,10 +205,17 @@ module bgm_timing
   );
 
   // LOCK DETECTOR
+  // Lock is judged only while the loop runs on the active-arm detector. The pull-in loop wanders
+  // by up to 0.2 bit at 5 dB, so a window mean inside the phase test says little about the strobe
+  // at the end of the window.
+  logic lock_clear;
+
+  assign lock_clear = i_clear || !i_gear;
+
   bgm_timing_lock u_lock (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_clear (i_clear),
+      .i_clear (lock_clear),
       .i_valid (sq_valid),
       .i_hold  (i_replay_hold),
       .i_strobe(sq_strobe),
@@ -206,6 +233,10 @@ module bgm_timing
   a_loop_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) issue |-> !fifo_empty)
   else $error("timing loop has more than TIM_LOOP_DELAY samples in flight");
+
+  a_lock_track_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_gear |=> !o_lock)
+  else $error("timing lock outside the track gear");
 
   a_epoch_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_epoch |=> !o_epoch || $past(

@@ -40,10 +40,12 @@ Ports
      - the ``bgm_car_corr_t`` for the sample on ``i_nco_valid``, zero where no error was computed
    * - ``i_mode``
      - in
-     - 0: every-sample detector (PULLIN). 1: per-bit detector at the strobe (VERIFY, TRACK, HOLD).
+     - 0: every-sample detector (PULLIN, REACQUIRE). 1: per-bit detector at the strobe (VERIFY,
+       TRACK, HOLD).
    * - ``i_gear``
      - in
-     - 0: pull-in gains. 1: track gains.
+     - 0: pull-in gains. 1: track gains. The controller also sets it in PULLIN and REACQUIRE while
+       carrier lock holds, with the every-sample detector.
    * - ``i_freeze``
      - in
      - all corrections are zero (HOLD)
@@ -428,7 +430,12 @@ linear loop. For a 10-bit delay ``loop_gains.py`` gives 1.18 times the design va
 1.42 times at 0.01 and 2.27 times at 0.02, and a damping of 1 instead of 0.707 does not reduce it.
 We keep the track bandwidth at or below 0.01.
 
-Pull-in uses the every-sample detector at B_L·T = 0.008 with ζ = 1 (``program.py``). We tried other
+Pull-in uses the every-sample detector at B_L·T = 0.008 with ζ = 1 (``program.py``). Once the carrier
+is locked in PULLIN or REACQUIRE, the controller selects the track gains while the every-sample
+detector stays in use, so that the timing loop can move to its active-arm detector first
+(controller section). The detector then updates four times a bit at 0.60·K_D, and the track gains
+of the reset values give 1.24 times the proportional and 1.30 times the integral gain of the
+pull-in gains, so the loop stays near its pull-in design until VERIFY. We tried other
 settings in ``loop_gains.py`` with the pull-in and Doppler runs of ``gen.py``. Designed on the
 0.60·K_D slope, B_L·T = 0.02 does not settle reliably at 10 dB and below. With ζ = 0.707 at B_L·T = 0.01 the
 loop frequency overshoots further, and at 1 Mbit/s it is still moving when track starts 150 bits in,

@@ -69,7 +69,7 @@ States and outputs
    * - PULLIN (3)
      - 0
      - 0
-     - 0
+     - lock
      - 0
      - 0
      - 0
@@ -105,7 +105,7 @@ States and outputs
    * - REACQUIRE (7)
      - 0
      - 0
-     - 0
+     - lock
      - 0
      - 0
      - 0
@@ -114,12 +114,38 @@ States and outputs
 
 ``o_state`` carries the state code and is read back in ``STATUS.STATE``.
 
+Every output except ``o_gear`` is decoded from the state register. ``o_gear`` is registered from
+the next state and ``i_car_lock``: it is high in VERIFY, TRACK and HOLD, and in PULLIN and
+REACQUIRE while ``i_car_lock`` is high ("lock" in the table). It selects the track gains of both
+loops and the active-arm detector of the timing loop, while ``o_car_mode`` selects the per-bit
+Costas detector.
+
+The two loops therefore move to their track detectors one after the other. The active-arm timing
+detector needs the carrier phase (its slope falls as cos 2φ of the carrier error), and the per-bit
+Costas detector and the carrier lock detector need a settled strobe. The every-sample Costas
+detector needs no strobe, and the square-law timing detector needs no carrier phase. Once the
+carrier locks in PULLIN or REACQUIRE, the timing loop moves to the active-arm detector, its
+integrator restarts from the nominal rate and its lock detector starts a fresh window (timing
+section). Timing lock, and with it the step to VERIFY, then comes from a window judged on that
+detector, and the carrier moves to its per-bit detector only at VERIFY. With the every-sample
+detector the track gains of the carrier give 1.24 times the proportional and 1.30 times the
+integral gain of the pull-in gains at the reset values, so the carrier loop stays close to its
+pull-in design until VERIFY. If carrier lock falls in PULLIN or REACQUIRE, the timing loop returns
+to the square-law detector.
+
+When both loops changed at the PULLIN to VERIFY step, the timing loop took over the pull-in
+integrator, which at 5 dB carries several hundred ppm of pattern noise from the square-law
+detector. The track loop could not remove it within the verify window, and the strobe ran out of
+the settled band. In ``make top-acq`` seed 8 entered VERIFY at +0.06 bit with the strobe running
+549 ppm fast and lost timing lock 64 µs later at +0.20 bit. Seed 7 entered at −0.25 bit after its
+pull-in had run 1,000 ppm slow, and carrier lock fell 21 µs into VERIFY while the carrier phase
+error stayed within 6°, so the contrast of the carrier lock detector fell with the strobe error.
+
 ``o_freeze`` goes to the carrier unit and ``o_tim_freeze`` to the timing unit. The timing integrator is
 held from IDLE until PULLIN, so the Farrow runs at ``FARROW_RATIO`` while the controller waits for
 presence and the estimate. Noise and the AGC transient at the signal onset then cannot wind the
 integrator up. In the 10 Mbps top-level case a clipped onset had moved the rate by 0.7 %, and pull-in
-needed more than 1 ms to undo it. The proportional path stays active, so timing lock can already be reached in
-ESTIMATE. ``o_nco_est_load`` also zeroes the timing integrator, so every pull-in from a new estimate
+needed more than 1 ms to undo it. ``o_nco_est_load`` also zeroes the timing integrator, so every pull-in from a new estimate
 starts at the nominal rate. The carrier loop runs free before PULLIN, and the estimate load then sets
 its frequency. Holding the carrier as well would delay its phase lock to PULLIN, and the frequency
 transient of that late pull-in is still decaying in TRACK, where the excursion detector flags it.
@@ -528,6 +554,10 @@ VERIFY follows at once, and its loss of lock must go to REACQUIRE and then to TR
 the next epoch two losses must go to REACQUIRE and the third must run the estimate. The controller whose rate epoch cleared the flag
 fails the bench.
 
+``o_gear`` is checked in every cycle against the model, which registers it from the next state and
+``i_car_lock``. The random inputs toggle carrier lock in every state, and the bench fails unless the
+track gear is seen in PULLIN or REACQUIRE.
+
 The bench fails on the controller without the verify check, and on the controller without the
 rescaled reference. Then 150,000 cycles of random inputs and 50,000 cycles of steady lock with
 periodic estimates run with resets in mid-traffic and a random ``RATE_RATIO``. The bench fails if any
@@ -544,14 +574,16 @@ The multiplier checks every product against the simulator's own 64-bit product i
      - Result
      - Target
    * - Cycle model, directed walk and random inputs
-     - passed, with 274 false locks, 17 ramp preloads and 525 verify fallbacks
+     - passed, with 274 false locks, 17 ramp preloads, 525 verify fallbacks and 901 cycles of
+       track gear in PULLIN or REACQUIRE
      - ``make unit-acq_ctrl``
    * - Bounds, group bound, multiplier ownership, replay hold, the rescale after a load and the ramp load, 17 assertions
      - proved, unbounded
      - ``make formal``
    * - Acquisition at 4 Mbps and 5 dB, 16 seeds
-     - 16 of 16 in TRACK within 2.5 ms (1.90 to 2.29 ms after the onset). Seeds 0 and 15 take the
-       verify fallback and reach TRACK 2.17 and 2.01 ms after the onset.
+     - 16 of 16 in TRACK within 2.5 ms (1.99 to 2.19 ms after the onset), none through the verify
+       fallback, timing error at the first timing lock within ±0.088 bit. The RTL before the
+       staged handover gave 14 of 16 on the same seeds.
      - ``make top-acq``
    * - Default top-level cases
      - 18 of 18 passed

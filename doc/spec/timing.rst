@@ -41,7 +41,8 @@ Ports
    * - ``i_gear``
      - in
      - 0: square-law detector and pull-in gains. 1: active-arm detector and track gains. The
-       controller sets it in VERIFY, TRACK and HOLD, where the carrier is locked.
+       controller sets it in VERIFY, TRACK and HOLD, and in PULLIN and REACQUIRE while carrier
+       lock holds.
    * - ``i_freeze``
      - in
      - integrator held (IDLE, PRESENCE, ESTIMATE and HOLD)
@@ -53,7 +54,7 @@ Ports
      - integrator set to zero, so the rate returns to FARROW_RATIO (pulse with each estimate load)
    * - ``o_lock``
      - out
-     - timing lock level
+     - timing lock level, low while ``i_gear`` is low
    * - ``o_rate``
      - out
      - FARROW_RATIO plus the loop integrator, UQ2.30 input samples per output sample
@@ -143,6 +144,16 @@ before it is used.
 The controller pulses it on entry to PULLIN, after the integrator has been held, so every entry then
 in flight carries the hold flag.
 
+The unit also zeroes ν itself at the handover to the track detector, in the clock in which the
+first entry made by the active-arm detector leaves the FIFO after one made by the square-law
+detector. At 5 dB the pull-in integrator carries the pattern noise of the square-law detector. In
+``make top-acq`` the strobe ran 455 to 585 ppm off the bit rate in VERIFY in three seeds, far
+more than the rate offsets of the signal, and the track loop at B_L·T = 0.001 needs about a
+thousand bits to remove such an offset while the strobe leaves the settled band. A real rate
+offset is learned again by the track loop. The 200 ppm offset of the unit test leaves the strobe
+within about 0.03 bit of its place while it does so. Up to four pull-in entries already in the
+gain stages still add to ν after the restart.
+
 The C0 filter is outside the unit, so the loop must have at most K − 4 samples in flight from an
 ``o_smp`` sample to its push. At one sample per clock that is 8 clocks in this unit (from
 ``i_c0_valid`` to the push), the NCO latency of 5 and the carrier's C0 latency of 9, 22 in all.
@@ -153,11 +164,18 @@ Error detectors
 ^^^^^^^^^^^^^^^
 
 ``bgm_ted`` runs two detectors on every C0 sample and passes on the error of the one selected by
-``i_gear`` with that sample. The square-law detector serves PULLIN, where the carrier phase is not yet
-known. The active-arm detector serves VERIFY, TRACK and HOLD. Both keep their histories and the
-square-law average running whichever is selected, and both have their zero at the C0 peak (in the
-NumPy replica of the unit test the two zeros agree within 0.0001 bit), so a change of detector steps
-neither ν nor the fraction.
+``i_gear`` with that sample. The square-law detector serves pull-in, before the carrier is locked.
+The active-arm detector serves PULLIN and REACQUIRE once the carrier is locked, and VERIFY, TRACK
+and HOLD. Both keep their histories and the square-law average running whichever is selected, and
+both have their zero at the C0 peak (in the NumPy replica of the unit test the two zeros agree
+within 0.0001 bit), so a change of detector does not step the fraction. The integrator restarts at
+the handover (see Loop corrections).
+
+The lock detector is held in its clear state while ``i_gear`` is low, so timing lock is set only
+by a full window judged while the loop runs on the active-arm detector. The square-law loop at 5 dB
+wanders by up to 0.2 bit within a window, so a window mean that passes the phase test says little
+about the strobe at its end. In ``make top-acq`` seeds 7 and 13 set lock on that loop at −0.276
+and −0.155 bit.
 
 The three products of a bit (the active-arm term and the two parts of the square-law term) are made
 by one multiplier one, three and four clocks after the strobe sample enters. Strobes are at least

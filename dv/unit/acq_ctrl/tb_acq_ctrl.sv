@@ -171,6 +171,8 @@ module tb_acq_ctrl;
   int                        m_load_wait;  // cycles until a rate epoch may follow an estimate load
   logic                      m_epoch_held;
   int                        fallbacks = 0;
+  logic                      m_gear;  // track gear, registered from the next state
+  int                        early_gears = 0;  // cycles with the track gear in PULLIN or REACQUIRE
 
   function automatic logic signed [31:0] sat(longint value);
     if (value > 64'sd2147483647) return 32'sh7FFF_FFFF;
@@ -218,6 +220,7 @@ module tb_acq_ctrl;
     m_replay_hold  = 1'b0;
     m_load_wait    = 0;
     m_epoch_held   = 1'b0;
+    m_gear         = 1'b0;
   endtask
 
   task automatic m_step();
@@ -538,6 +541,8 @@ module tb_acq_ctrl;
       if (tick && m_timer < 65535) m_timer++;
     end
 
+    m_gear   = next inside {ST_VERIFY, ST_TRACK, ST_HOLD} ||
+        (next inside {ST_PULLIN, ST_REACQUIRE} && car_lock);
     m_pres_d = presence && m_state != ST_IDLE;
     m_want   = want;
     m_run    = run;
@@ -569,7 +574,8 @@ module tb_acq_ctrl;
         fail("o_deliver");
       if (track !== (m_state == ST_TRACK)) fail("o_track");
       if (car_mode !== (m_state inside {ST_VERIFY, ST_TRACK, ST_HOLD})) fail("o_car_mode");
-      if (gear !== (m_state inside {ST_VERIFY, ST_TRACK, ST_HOLD})) fail("o_gear");
+      if (gear !== m_gear) fail("o_gear");
+      if (gear && m_state inside {ST_PULLIN, ST_REACQUIRE}) early_gears++;
       if (freeze !== (m_state == ST_HOLD)) fail("o_freeze");
       if (tim_freeze !== (m_state inside {ST_IDLE, ST_PRESENCE, ST_ESTIMATE, ST_HOLD}))
         fail("o_tim_freeze");
@@ -1566,11 +1572,11 @@ module tb_acq_ctrl;
         transitions[ST_HOLD][ST_TRACK] == 0 || transitions[ST_HOLD][ST_REACQUIRE] == 0 ||
         transitions[ST_REACQUIRE][ST_VERIFY] == 0 || transitions[ST_REACQUIRE][ST_ESTIMATE] == 0)
       $fatal(1, "a transition of the state table was never taken");
-    if (false_locks == 0 || ramp_loads < 10 || fallbacks < 10)
-      $fatal(1, "false locks %0d, ramp loads %0d, verify fallbacks %0d", false_locks, ramp_loads,
-             fallbacks);
-    $display("false locks %0d, ramp preloads %0d, verify fallbacks %0d", false_locks, ramp_loads,
-             fallbacks);
+    if (false_locks == 0 || ramp_loads < 10 || fallbacks < 10 || early_gears == 0)
+      $fatal(1, "false locks %0d, ramp loads %0d, verify fallbacks %0d, early track gear %0d",
+             false_locks, ramp_loads, fallbacks, early_gears);
+    $display("false locks %0d, ramp preloads %0d, verify fallbacks %0d, %0d cycles of track gear in PULLIN or REACQUIRE",
+             false_locks, ramp_loads, fallbacks, early_gears);
     $display("transitions seen:");
     for (int a = 0; a < 8; a++) begin
       for (int b = 0; b < 8; b++) begin

@@ -440,6 +440,7 @@ module tb_timing;
     real p2_sum = 0.0;
     logic lock_a;
     logic [31:0] rate_hold;
+    logic [31:0] rate_handover;
     logic [31:0] rate_ovr;
     read_samples({stem, "_in.txt"}, in_count);
     fd = $fopen({stem, "_cfg.txt"}, "r");
@@ -491,7 +492,11 @@ module tb_timing;
     switch_at = strobe_err.size();
     gear = 1'b1;
 
-    // The change of detector must move neither the fraction nor the integrator
+    // The change of detector restarts the integrator at the nominal rate once the first
+    // active-arm entry has passed the loop delay, and must not move the fraction. The track loop
+    // then learns the 200 ppm again, which moves the strobe by up to about 0.03 bit.
+    wait (strobe_err.size() >= switch_at + 24);
+    rate_handover = rate;
     wait (strobe_err.size() >= switch_at + 400);
     mean_before = 0.0;
     mean_after  = 0.0;
@@ -499,12 +504,17 @@ module tb_timing;
       mean_before += strobe_err[switch_at-300+k] / 300.0;
       mean_after  += strobe_err[switch_at+100+k] / 300.0;
     end
-    $display("detector switch: mean strobe error %.4f bit before, %.4f bit after, rate moved %.2e",
-             mean_before, mean_after, real'($signed(rate - rate_switch)) / real'(rate_switch));
-    if (fabs(mean_after - mean_before) > 0.02)
+    $display(
+        "detector switch: mean strobe error %.4f bit before, %.4f bit after, rate %.2e from nominal before and %.2e after the handover",
+        mean_before, mean_after,
+        real'($signed(rate_switch - rcfg.farrow_ratio)) / real'(rcfg.farrow_ratio),
+        real'($signed(rate_handover - rcfg.farrow_ratio)) / real'(rcfg.farrow_ratio));
+    if (fabs(mean_after - mean_before) > 0.05)
       $fatal(1, "strobe moved by %.4f bit at the detector switch", mean_after - mean_before);
-    if (fabs(real'($signed(rate - rate_switch)) / real'(rate_switch)) > 5e-5)
-      $fatal(1, "rate stepped at the detector switch");
+    if (fabs(real'($signed(rate_switch - rcfg.farrow_ratio)) / real'(rcfg.farrow_ratio)) < 1e-4)
+      $fatal(1, "pull-in loop did not learn the rate offset before the switch");
+    if (fabs(real'($signed(rate_handover - rcfg.farrow_ratio)) / real'(rcfg.farrow_ratio)) > 5e-5)
+      $fatal(1, "integrator not restarted at the handover to the track detector");
 
     // Hold the integrator for a while
     freeze = 1'b1;
