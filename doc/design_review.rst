@@ -308,24 +308,29 @@ acquisition at 1 Mbps.
        phase error stayed within 6°.
      - high
      - The loops move to their track detectors one after the other. ``o_gear`` is also high in
-       PULLIN and REACQUIRE while carrier lock holds, so the timing loop takes the active-arm
-       detector while the carrier keeps the every-sample detector, and the carrier takes the per-bit
-       detector at VERIFY. The timing integrator restarts from the nominal rate when the first
-       active-arm entry leaves its FIFO. Controller and timing sections.
-     - ``make top-acq`` (16 of 16, TRACK 1.99 to 2.19 ms after the onset, none through REACQUIRE),
+       PULLIN and REACQUIRE while carrier lock holds. The timing loop then takes the active-arm
+       detector once a window of its square-law loop has passed the lock tests, while the carrier
+       keeps the every-sample detector, and the carrier takes the per-bit detector at VERIFY. The
+       timing integrator restarts from the nominal rate when the first active-arm entry leaves its
+       FIFO. Controller and timing sections.
+     - ``make top-acq`` (16 of 16, TRACK 2.02 to 2.29 ms after the onset, none through REACQUIRE),
        ``make unit-acq_ctrl`` (``o_gear`` in every cycle, track gear seen in PULLIN and
        REACQUIRE), ``make unit-timing`` (rate back at nominal 24 strobes after the switch, strobe
-       moved by 0.019 bit)
+       moved by 0.021 bit). ``make top-doppler_1m`` now fails, and
+       ``make top-review_reacquire_dropout_4m`` no longer finds VERIFY in the 20 µs its dropout
+       was placed for (``dv/known_issues.txt``).
    * - A4
      - Timing lock was set while the loop ran on the square-law detector, which wanders by up to
        0.2 bit within a window at 5 dB. In ``make top-acq`` seed 7 set lock at −0.278 bit and seed
        13 at −0.155 bit, outside the ±0.125 bit settled band of the timing section.
      - medium
-     - The timing unit holds its lock detector clear while ``i_gear`` is low, so lock is set only by
-       a full window judged on the active-arm detector. Timing lock is no longer reported in
-       PRESENCE or ESTIMATE. Timing section.
-     - ``make top-acq`` (worst error at the first timing lock 0.088 bit), the assertion
-       ``a_lock_track_only`` in ``bgm_timing``
+     - The lock detector is cleared at the handover to the active-arm detector, and ``o_lock`` of
+       the timing unit is low until then, so lock is set only by a full window judged on that
+       detector. Timing lock is no longer reported in PRESENCE or ESTIMATE. Timing section.
+     - ``make top-acq`` (worst error at the first timing lock 0.104 bit), the assertions
+       ``a_lock_track_only`` and ``a_fresh_window`` in ``bgm_timing``. The fresh window adds up
+       to 256 bits before timing lock, which costs ``make top-doppler_1m`` its 2 ms bound (timing
+       section).
    * - A5
      - After the verify fallback, REACQUIRE did not reach TRACK. In seed 7 the timing integrator
        that the failed pull-in had wound up was kept, and the strobe ran 1,700 ppm slow for all of
@@ -339,5 +344,7 @@ acquisition at 1 Mbps.
        timing lock, and the next carrier lock restarts the timing integrator and needs a fresh
        timing window (rows A3 and A4). A carrier lock that is held while the carrier slips is not
        caught before VERIFY, and the estimate after a second loss is not shortened.
-     - ``make unit-acq_ctrl``. No top-level case forces the fallback on this RTL, because seeds 7
-       and 8 no longer lose lock in VERIFY.
+     - ``make unit-acq_ctrl``. In ``make top-acq`` no seed takes the fallback any more. In
+       ``make top-review_reacquire_dropout_4m`` (30 dB) lock is lost in the dropout, and REACQUIRE
+       reaches VERIFY at 1,732 µs and TRACK at 2,033 µs. That case now fails only its check of the
+       VERIFY time (``dv/known_issues.txt``).

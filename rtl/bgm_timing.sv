@@ -98,13 +98,30 @@ module bgm_timing
   );
 
   // HANDOVER TO THE TRACK DETECTOR
+  // With the track gear the loop moves to the active-arm detector once a window of the
+  // square-law loop has passed the lock tests, so that the slow track loop starts near the bit
+  // centre. The lock detector then starts a fresh window, and lock is reported only on the
+  // active-arm loop.
   // The integrator restarts from nominal when the first active-arm entry leaves the FIFO. At
   // 5 dB the pull-in integrator carries the pattern noise of the square-law detector, several
   // hundred ppm, far above any rate offset of the signal, and the track loop needs about a
   // thousand bits to work it off while the strobe leaves the settled band.
+  logic track_r;  // loop on the active-arm detector
+  logic lock_raw;
+  logic track_start;
   logic head_track_r;
   logic handover;
   logic rate_reset;
+
+  assign track_start = i_gear && lock_raw && !track_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || !i_gear) begin
+      track_r <= 1'b0;
+    end else if (track_start) begin
+      track_r <= 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -157,7 +174,7 @@ module bgm_timing
       .i_clear    (i_clear),
       .i_valid    (i_c0_valid),
       .i_smp      (i_c0),
-      .i_track    (i_gear),
+      .i_track    (track_r),
       .o_valid    (ted_valid),
       .o_strobe   (ted_strobe),
       .o_settle   (ted_settle),
@@ -205,12 +222,12 @@ module bgm_timing
   );
 
   // LOCK DETECTOR
-  // Lock is judged only while the loop runs on the active-arm detector. The pull-in loop wanders
-  // by up to 0.2 bit at 5 dB, so a window mean inside the phase test says little about the strobe
-  // at the end of the window.
+  // The pull-in loop wanders by up to 0.2 bit at 5 dB, so a window mean inside the phase test
+  // says little about the strobe at the end of the window. Its verdict only starts the handover.
   logic lock_clear;
 
-  assign lock_clear = i_clear || !i_gear;
+  assign lock_clear = i_clear || track_start;
+  assign o_lock     = lock_raw && track_r;
 
   bgm_timing_lock u_lock (
       .i_clk   (i_clk),
@@ -223,7 +240,7 @@ module bgm_timing
       .i_im    (sq_im),
       .i_mag   (sq_mag),
       .i_cfg   (lock_cfg_r),
-      .o_lock  (o_lock)
+      .o_lock  (lock_raw)
   );
 
 `ifndef SYNTHESIS
@@ -236,7 +253,11 @@ module bgm_timing
 
   a_lock_track_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_gear |=> !o_lock)
-  else $error("timing lock outside the track gear");
+  else $error("timing lock outside the track detector");
+
+  a_fresh_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_start |=> !o_lock)
+  else $error("timing lock kept over the handover");
 
   a_epoch_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_epoch |=> !o_epoch || $past(

@@ -124,10 +124,11 @@ The two loops therefore move to their track detectors one after the other. The a
 detector needs the carrier phase (its slope falls as cos 2φ of the carrier error), and the per-bit
 Costas detector and the carrier lock detector need a settled strobe. The every-sample Costas
 detector needs no strobe, and the square-law timing detector needs no carrier phase. Once the
-carrier locks in PULLIN or REACQUIRE, the timing loop moves to the active-arm detector, its
-integrator restarts from the nominal rate and its lock detector starts a fresh window (timing
-section). Timing lock, and with it the step to VERIFY, then comes from a window judged on that
-detector, and the carrier moves to its per-bit detector only at VERIFY. With the every-sample
+carrier locks in PULLIN or REACQUIRE, the timing loop moves to the active-arm detector as soon as
+a window of its square-law loop has passed the lock tests. Its integrator then restarts from the
+nominal rate and its lock detector starts a fresh window (timing section). Timing lock, and with
+it the step to VERIFY, comes only from a window judged on the active-arm detector, and the carrier
+moves to its per-bit detector only at VERIFY. With the every-sample
 detector the track gains of the carrier give 1.24 times the proportional and 1.30 times the
 integral gain of the pull-in gains at the reset values, so the carrier loop stays close to its
 pull-in design until VERIFY. If carrier lock falls in PULLIN or REACQUIRE, the timing loop returns
@@ -581,8 +582,8 @@ The multiplier checks every product against the simulator's own 64-bit product i
      - proved, unbounded
      - ``make formal``
    * - Acquisition at 4 Mbps and 5 dB, 16 seeds
-     - 16 of 16 in TRACK within 2.5 ms (1.99 to 2.19 ms after the onset), none through the verify
-       fallback, timing error at the first timing lock within ±0.088 bit. The RTL before the
+     - 16 of 16 in TRACK within 2.5 ms (2.02 to 2.29 ms after the onset), none through the verify
+       fallback, timing error at the first timing lock within ±0.104 bit. The RTL before the
        staged handover gave 14 of 16 on the same seeds.
      - ``make top-acq``
    * - Default top-level cases

@@ -40,9 +40,9 @@ Ports
        sample at its centre tap
    * - ``i_gear``
      - in
-     - 0: square-law detector and pull-in gains. 1: active-arm detector and track gains. The
-       controller sets it in VERIFY, TRACK and HOLD, and in PULLIN and REACQUIRE while carrier
-       lock holds.
+     - 0: square-law detector and pull-in gains. 1: track gear, in which the loop moves to the
+       active-arm detector and track gains (see Error detectors). The controller sets it in
+       VERIFY, TRACK and HOLD, and in PULLIN and REACQUIRE while carrier lock holds.
    * - ``i_freeze``
      - in
      - integrator held (IDLE, PRESENCE, ESTIMATE and HOLD)
@@ -54,7 +54,7 @@ Ports
      - integrator set to zero, so the rate returns to FARROW_RATIO (pulse with each estimate load)
    * - ``o_lock``
      - out
-     - timing lock level, low while ``i_gear`` is low
+     - timing lock level, set only while the loop runs on the active-arm detector
    * - ``o_rate``
      - out
      - FARROW_RATIO plus the loop integrator, UQ2.30 input samples per output sample
@@ -164,18 +164,29 @@ Error detectors
 ^^^^^^^^^^^^^^^
 
 ``bgm_ted`` runs two detectors on every C0 sample and passes on the error of the one selected by
-``i_gear`` with that sample. The square-law detector serves pull-in, before the carrier is locked.
-The active-arm detector serves PULLIN and REACQUIRE once the carrier is locked, and VERIFY, TRACK
-and HOLD. Both keep their histories and the square-law average running whichever is selected, and
-both have their zero at the C0 peak (in the NumPy replica of the unit test the two zeros agree
-within 0.0001 bit), so a change of detector does not step the fraction. The integrator restarts at
-the handover (see Loop corrections).
+the unit with that sample. The square-law detector serves pull-in, before the carrier is locked.
+The active-arm detector serves the loop from the handover on, and through VERIFY, TRACK and HOLD.
+Both keep their histories and the square-law average running whichever is selected, and both have
+their zero at the C0 peak (in the NumPy replica of the unit test the two zeros agree within
+0.0001 bit), so a change of detector does not step the fraction. The integrator restarts at the
+handover (see Loop corrections).
 
-The lock detector is held in its clear state while ``i_gear`` is low, so timing lock is set only
-by a full window judged while the loop runs on the active-arm detector. The square-law loop at 5 dB
+The handover takes place in the first clock in which ``i_gear`` is high and the lock detector
+holds lock, which it has then judged on the square-law loop. The lock detector is cleared in the
+next clock, and the unit stays on the active-arm detector until ``i_gear`` falls. ``o_lock`` is the
+lock level of the detector while the unit runs on the active-arm detector and low otherwise, so
+timing lock is set only by a full window judged on that detector. The square-law loop at 5 dB
 wanders by up to 0.2 bit within a window, so a window mean that passes the phase test says little
-about the strobe at its end. In ``make top-acq`` seeds 7 and 13 set lock on that loop at −0.276
-and −0.155 bit.
+about the strobe at its end. In ``make top-acq`` seeds 7 and 13 set lock on that loop at −0.278
+and −0.155 bit. Its verdict is still needed before the handover. The track loop is slow, and a
+handover at the first carrier lock let it start 0.49 bit off in ``make top-doppler_1m``, where the
+strobe had rested at the half-bit point through ESTIMATE, and VERIFY then came 979 µs after the
+start of PULLIN.
+
+The fresh window costs up to one window (256 bits) before timing lock, which is 256 µs at 1 Mbps.
+``make top-doppler_1m`` fails with it: the square-law loop needs about 600 µs of PULLIN to leave
+the half-bit point, and PULLIN reaches its 1 ms timeout with carrier lock held and no timing lock
+reported. It passed on the RTL before this change (verification plan, Status).
 
 The three products of a bit (the active-arm term and the two parts of the square-law term) are made
 by one multiplier one, three and four clocks after the strobe sample enters. Strobes are at least
@@ -610,8 +621,10 @@ positions, and a precoded GMSK signal (BT = 0.25, Laurent C0 filter, carrier pha
 4.6 samples per bit with a 200 ppm rate error. The bench models the ring (all presented, one per clock,
 or a pattern with gaps) and the C0 filter, and closes the loop through the unit. Its C0 model stands in
 for the locked carrier unit from sample 3,000 on: it removes the carrier phase and sets ``flags.arm``
-from the true bit index of each strobe. The loop pulls in on the square-law detector and switches to
-the active-arm detector and its gains at sample 6,000. The loop also runs with the ring at the AGC
+from the true bit index of each strobe. The loop pulls in on the square-law detector, and the track
+gear is set at sample 6,000. The unit then moves to the active-arm detector and its gains, and the
+rate must be back at FARROW_RATIO 24 strobes later, after the first active-arm entry has passed the
+loop delay. The loop also runs with the ring at the AGC
 target and the default C0 taps, the level of the full receiver. A square-law detector that clips g to
 16 bits settles half a bit off in that run. In the same run 1,000 input samples carry ``ovr`` and a
 later stretch is played 2.5 times louder, and a detector without either rule moves the rate there and
@@ -642,7 +655,7 @@ Two further checks stand apart from the loop:
      - 388.9 and 372.9 (−0.7 % and −1.0 %)
    * - corrections equal to the formula with a delay of K outputs
      - all
-     - 168,535 of 168,535, 37,904 of them nonzero
+     - 168,535 of 168,535, 37,953 of them nonzero
    * - interpolation error, ratios 1.0, 1.37, 2.0, 0.93
      - 3 LSB
      - 1.03 LSB worst
@@ -658,21 +671,25 @@ Two further checks stand apart from the loop:
    * - epoch pulses and epoch outputs per epoch
      - 1
      - 1 and 1
-   * - detector switch: change of the mean strobe error (300 bits before, 300 bits from 100 bits after)
-     - 0.02 bit
-     - 0.0084 bit (0.0043 to −0.0041)
-   * - detector switch: relative rate change over the 400 bits after it
+   * - detector switch: change of the mean strobe error (300 bits before, 300 bits from 100 bits
+       after), while the track loop learns the 200 ppm again
+     - 0.05 bit
+     - 0.021 bit (0.0043 to −0.0166)
+   * - rate before the switch, relative to FARROW_RATIO
+     - at least 1e-4
+     - 1.83e-4 to 1.85e-4
+   * - rate 24 strobes after the switch, relative to FARROW_RATIO
      - 5e-5
-     - 5.3e-6 worst
+     - 2.8e-5 worst
    * - closed loop from a 0.25-bit start error, in track: mean and rms strobe error
      - 0.04 and 0.06 bit
-     - −0.0002 and 0.0010 bit worst of four runs
+     - −0.0026 and 0.0043 bit worst of four runs
    * - the same at the AGC target through the default C0 taps
      - 0.04 and 0.06 bit
-     - 0.0008 and 0.0027 bit
+     - −0.0012 and 0.0044 bit
    * - relative rate error after 3,500 bits
      - 3e-4
-     - −5.0e-6 worst
+     - −4.7e-6 worst
    * - timing lock at the end of the first segment
      - set
      - set
