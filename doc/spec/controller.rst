@@ -117,8 +117,8 @@ States and outputs
 Every output except ``o_gear`` is decoded from the state register. ``o_gear`` is registered from
 the next state and ``i_car_lock``: it is high in VERIFY, TRACK and HOLD, and in PULLIN and
 REACQUIRE while ``i_car_lock`` is high ("lock" in the table). It selects the track gains of both
-loops and the active-arm detector of the timing loop, while ``o_car_mode`` selects the per-bit
-Costas detector.
+loops and lets the timing unit move to its active-arm detector, while ``o_car_mode`` selects the
+per-bit Costas detector.
 
 The two loops therefore move to their track detectors one after the other. The active-arm timing
 detector needs the carrier phase (its slope falls as cos 2φ of the carrier error), and the per-bit
@@ -128,11 +128,10 @@ carrier locks in PULLIN or REACQUIRE, the timing loop moves to the active-arm de
 a window of its square-law loop has passed the lock tests. Its integrator then restarts from the
 nominal rate and its lock detector starts a fresh window (timing section). Timing lock, and with
 it the step to VERIFY, comes only from a window judged on the active-arm detector, and the carrier
-moves to its per-bit detector only at VERIFY. With the every-sample
-detector the track gains of the carrier give 1.24 times the proportional and 1.30 times the
-integral gain of the pull-in gains at the reset values, so the carrier loop stays close to its
-pull-in design until VERIFY. If carrier lock falls in PULLIN or REACQUIRE, the timing loop returns
-to the square-law detector.
+moves to its per-bit detector only at VERIFY. With the every-sample detector the track gains of the
+carrier give 1.24 times the proportional and 1.30 times the integral gain of the pull-in gains at
+the reset values, so the carrier loop stays close to its pull-in design until VERIFY. If carrier
+lock falls in PULLIN or REACQUIRE, the timing loop returns to the square-law detector.
 
 When both loops changed at the PULLIN to VERIFY step, the timing loop took over the pull-in
 integrator, which at 5 dB carries several hundred ppm of pattern noise from the square-law
