@@ -298,3 +298,53 @@ acquisition at 1 Mbps.
        fails on most seeds, on this RTL and on the RTL before it (verification plan). No fix is
        built.
      - ``make top-margins``
+   * - A3
+     - ``make top-acq`` gave 14 of 16. Seeds 7 and 8 lost lock in VERIFY and never reached TRACK. At
+       the PULLIN to VERIFY step both loops changed detector at once, and the timing loop kept the
+       pull-in integrator, which carried the pattern noise of the square-law detector: the strobe
+       ran 455 to 585 ppm off the bit rate in VERIFY in seeds 7, 8 and 13. Seed 8 entered VERIFY at
+       +0.06 bit and lost timing lock at +0.20 bit one window later. Seed 7 entered at −0.25 bit
+       after a pull-in that ran 1,000 ppm slow, and carrier lock fell after 21 µs while the carrier
+       phase error stayed within 6°.
+     - high
+     - The loops move to their track detectors one after the other. ``o_gear`` is also high in
+       PULLIN and REACQUIRE while carrier lock holds. The timing loop then takes the active-arm
+       detector once a window of its square-law loop has passed the lock tests, while the carrier
+       keeps the every-sample detector, and the carrier takes the per-bit detector at VERIFY. The
+       timing integrator restarts from the nominal rate when the first active-arm entry leaves its
+       FIFO. Controller and timing sections.
+     - ``make top-acq`` (16 of 16, TRACK 2.02 to 2.29 ms after the onset, none through REACQUIRE),
+       ``make unit-acq_ctrl`` (``o_gear`` in every cycle, track gear seen in PULLIN and
+       REACQUIRE), ``make unit-timing`` (rate back at nominal 24 strobes after the switch, strobe
+       moved by 0.021 bit). ``make top-doppler_1m`` now fails, and
+       ``make top-review_reacquire_dropout_4m`` no longer finds VERIFY in the 20 µs its dropout
+       was placed for (``dv/known_issues.txt``).
+   * - A4
+     - Timing lock was set while the loop ran on the square-law detector, which wanders by up to
+       0.2 bit within a window at 5 dB. In ``make top-acq`` seed 7 set lock at −0.278 bit and seed
+       13 at −0.155 bit, outside the ±0.125 bit settled band of the timing section.
+     - medium
+     - The lock detector is cleared at the handover to the active-arm detector, and ``o_lock`` of
+       the timing unit is low until then, so lock is set only by a full window judged on that
+       detector. Timing lock is no longer reported in PRESENCE or ESTIMATE. Timing section.
+     - ``make top-acq`` (worst error at the first timing lock 0.104 bit), the assertions
+       ``a_lock_track_only`` and ``a_fresh_window`` in ``bgm_timing``. The fresh window adds up
+       to 256 bits before timing lock, which costs ``make top-doppler_1m`` its 2 ms bound (timing
+       section).
+   * - A5
+     - After the verify fallback, REACQUIRE did not reach TRACK. In seed 7 the timing integrator
+       that the failed pull-in had wound up was kept, and the strobe ran 1,700 ppm slow for all of
+       REACQUIRE (426 µs), which the pull-in loop did not undo. Both lock levels of the
+       failed VERIFY were still set, so REACQUIRE went back to VERIFY on them: seed 7 on the old
+       timing lock as soon as the carrier relocked, seed 8 on the old carrier lock while the
+       carrier phase error passed 45°. Each then lost lock within 15 µs and started an estimate, which
+       takes 1.77 ms at 2,048 points and ends after the run.
+     - high
+     - A loss of carrier lock takes the timing loop back to the square-law detector and clears
+       timing lock, and the next carrier lock restarts the timing integrator and needs a fresh
+       timing window (rows A3 and A4). A carrier lock that is held while the carrier slips is not
+       caught before VERIFY, and the estimate after a second loss is not shortened.
+     - ``make unit-acq_ctrl``. In ``make top-acq`` no seed takes the fallback any more. In
+       ``make top-review_reacquire_dropout_4m`` (30 dB) lock is lost in the dropout, and REACQUIRE
+       reaches VERIFY at 1,732 µs and TRACK at 2,033 µs. That case now fails only its check of the
+       VERIFY time (``dv/known_issues.txt``).

@@ -97,13 +97,50 @@ module bgm_timing
       .o_empty(fifo_empty)
   );
 
+  // HANDOVER TO THE TRACK DETECTOR
+  // With the track gear the loop moves to the active-arm detector once a window of the
+  // square-law loop has passed the lock tests, so that the slow track loop starts near the bit
+  // centre. The lock detector then starts a fresh window, and lock is reported only on the
+  // active-arm loop.
+  // The integrator restarts from nominal when the first active-arm entry leaves the FIFO. At
+  // 5 dB the pull-in integrator carries the pattern noise of the square-law detector, several
+  // hundred ppm, far above any rate offset of the signal, and the track loop needs about a
+  // thousand bits to work it off while the strobe leaves the settled band.
+  logic track_r;  // loop on the active-arm detector
+  logic lock_raw;
+  logic track_start;
+  logic head_track_r;
+  logic handover;
+  logic rate_reset;
+
+  assign track_start = i_gear && lock_raw && !track_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || !i_gear) begin
+      track_r <= 1'b0;
+    end else if (track_start) begin
+      track_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      head_track_r <= 1'b0;
+    end else if (issue) begin
+      head_track_r <= head.track;
+    end
+  end
+
+  assign handover   = issue && head.track && !head_track_r;
+  assign rate_reset = i_rate_reset || handover;
+
   // RESAMPLER
   bgm_farrow u_farrow (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_clear       (i_clear),
       .i_ratio       (ratio_r),
-      .i_rate_reset  (i_rate_reset),
+      .i_rate_reset  (rate_reset),
       .i_rd_count    (i_rd_count),
       .i_rd_smp0     (i_rd_smp0),
       .i_rd_smp1     (i_rd_smp1),
@@ -137,7 +174,7 @@ module bgm_timing
       .i_clear    (i_clear),
       .i_valid    (i_c0_valid),
       .i_smp      (i_c0),
-      .i_track    (i_gear),
+      .i_track    (track_r),
       .o_valid    (ted_valid),
       .o_strobe   (ted_strobe),
       .o_settle   (ted_settle),
@@ -185,10 +222,17 @@ module bgm_timing
   );
 
   // LOCK DETECTOR
+  // The pull-in loop wanders by up to 0.2 bit at 5 dB, so a window mean inside the phase test
+  // says little about the strobe at the end of the window. Its verdict only starts the handover.
+  logic lock_clear;
+
+  assign lock_clear = i_clear || track_start;
+  assign o_lock     = lock_raw && track_r;
+
   bgm_timing_lock u_lock (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_clear (i_clear),
+      .i_clear (lock_clear),
       .i_valid (sq_valid),
       .i_hold  (i_replay_hold),
       .i_strobe(sq_strobe),
@@ -196,7 +240,7 @@ module bgm_timing
       .i_im    (sq_im),
       .i_mag   (sq_mag),
       .i_cfg   (lock_cfg_r),
-      .o_lock  (o_lock)
+      .o_lock  (lock_raw)
   );
 
 `ifndef SYNTHESIS
@@ -206,6 +250,14 @@ module bgm_timing
   a_loop_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) issue |-> !fifo_empty)
   else $error("timing loop has more than TIM_LOOP_DELAY samples in flight");
+
+  a_lock_track_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_gear |=> !o_lock)
+  else $error("timing lock outside the track detector");
+
+  a_fresh_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_start |=> !o_lock)
+  else $error("timing lock kept over the handover");
 
   a_epoch_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_epoch |=> !o_epoch || $past(
