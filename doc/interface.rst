@@ -239,11 +239,16 @@ abort is shorter, and its last beat is padded with soft value 0.
    * - 11
      - RAW
      - Beat of raw mode
-   * - 15:12
+   * - 12
+     - SKIP
+     - The frame synchronizer's search before this frame passed over more delivered bits than the
+       search limit, so at least one frame before it was dropped without another report. Counted in
+       ``CNT_FRAME_SKIP``
+   * - 15:13
      - Reserved
      - Zero
 
-A frame is *flagged* when any of bits 8:0 is set, and *good* otherwise. A good frame holds exactly the
+A frame is *flagged* when any of bits 8:0 or bit 12 is set, and *good* otherwise. A good frame holds exactly the
 transmitted payload. The status of a frame includes every flag raised on its bits and on the
 ``FLAG_LAG`` = 256 bits that follow it, because some detectors decide late. A frame's last beat is
 therefore held back until 256 bits after its end have been demodulated. The bits of a frame here
@@ -260,6 +265,39 @@ the beat with TLAST.
 
 Bits are delivered only while the controller is in TRACK or HOLD. When delivery stops with a frame open,
 the frame is ended at once with ABORT, in stream order, before any later frame starts.
+
+Frames missed in search
+~~~~~~~~~~~~~~~~~~~~~~~
+
+In framed mode a frame whose leading marker the frame synchronizer does not find while it searches is
+not delivered. Such a loss is reported by ABORT on the frame before it, by GAP, or by SKIP on the next
+frame delivered, within the bounds given at the end of this section. SKIP follows a limit on the
+delivered bits that a search may pass over:
+
+::
+
+   limit = FRAME_LEN + margin,   margin = 2^(PRES_CFG.WINDOW - 2) + 4 bits
+
+with ``WINDOW`` clamped to 4 to 14 (260 bits at the reset value of 10). The margin covers the noise that
+a replay delivers ahead of the signal onset, one presence window and 16 samples at 4 or more samples per
+bit. A search passes the limit when more than ``FRAME_LEN`` + margin delivered bits lie between the
+point where it started and the first bit of the next marker it finds. A search starts when delivery
+starts or restarts after a stop, a gap or a configuration switch, at the end of each frame whose
+trailing marker is checked, and at a missed marker that loses frame lock. The frame bits after a
+marker found in search whose very next marker is then missed count as passed over, because such a
+marker is taken as false.
+
+When a search passes the limit, ``CNT_FRAME_SKIP`` counts once and ``IRQ_STATUS.FRAME_SKIP`` is set
+at that moment, before the next frame is found, and SKIP goes on the last beat of the next frame
+delivered. Between these two points the SKIP is pending. A pending SKIP survives HOLD, REACQUIRE and
+any other stop of delivery and goes on the first frame after it. A soft reset and a disable drop a
+pending SKIP, and ``CTRL.CLEAR_COUNTERS`` leaves it pending. Since a clear of the counter taken with no
+SKIP pending, ``CNT_FRAME_SKIP`` less the number of frames delivered with SKIP is therefore 0 or 1.
+
+A single frame lost right after the onset is reported only when the noise before the onset and the
+distance from the onset to that frame's marker exceed the margin, since the limit cannot tell such a
+search from a clean start. With ``FRAME_LEN - MARKER_LEN`` shorter than the margin, the second frame
+lost after a loss of frame lock can go unreported as well.
 
 Interrupt
 ---------

@@ -176,14 +176,14 @@ the Farrow) and are explained after the tables.
      - Saturation burst in progress
    * - 0x00C
      - ``IRQ_STATUS``
-     - 13:0
+     - 14:0
      - see below
      - W1C
      - 0
      - Interrupt status
    * - 0x010
      - ``IRQ_ENABLE``
-     - 13:0
+     - 14:0
      - see below
      - RW
      - 0
@@ -238,6 +238,9 @@ the Farrow) and are explained after the tables.
    * - 13
      - ``CLOSE_DONE``
      - Close sequence completed
+   * - 14
+     - ``FRAME_SKIP``
+     - A frame synchronizer search passed its limit (see ``CNT_FRAME_SKIP``)
 
 A readback returns the datapath value of the setup cycle. The NCO frequency word F_ext is 56 bits wide
 and is read as two registers, ``FREQ`` (F_ext[55:24]) and ``FREQ_FRAC`` (F_ext[23:0]). The carrier loop
@@ -363,10 +366,10 @@ Different readbacks, for example ``FREQ`` and ``RAMP``, are sampled in their own
      - TRACK to HOLD transitions
    * - 0x088
      - ``CNT_FRAME_GOOD``
-     - Frames delivered without a fault flag
+     - Frames delivered with TUSER bits 8:0 and 12 clear
    * - 0x08C
      - ``CNT_FRAME_FLAGGED``
-     - Frames delivered with a fault flag
+     - Frames delivered with any of TUSER bits 8:0 or 12 set
    * - 0x090
      - ``CNT_OVERFLOW``
      - Ring overruns
@@ -387,6 +390,12 @@ Different readbacks, for example ``FREQ`` and ``RAMP``, are sampled in their own
    * - 0x0A4
      - ``CNT_OVR_BURST``
      - Saturation bursts
+   * - 0x0A8
+     - ``CNT_FRAME_SKIP``
+     - Frame searches that passed over more delivered bits than the search limit, each once when it
+       passes it. The next frame delivered carries SKIP. A soft reset or a disable drops a SKIP that
+       has not reached a frame yet, and ``CLEAR_COUNTERS`` leaves it to reach one (see the interface
+       section on frames missed in search)
 
 .. list-table:: Writer-side shadow registers
    :header-rows: 1

@@ -2,26 +2,28 @@
 module bgm_framesync
   import bgm_pkg::*;
 (
-    input  logic            i_clk,
-    input  logic            i_rst_n,
-    input  logic            i_clear,
-    input  bgm_fcfg_t       i_fcfg,
-    input  logic            i_cfg_load,
-    input  logic            i_valid,
-    input  bgm_bit_t        i_bit,
-    input  logic            i_close_req,
-    output logic            o_closed,
-    output logic            o_beat_valid,
-    output bgm_beat_t       o_beat,
-    output logic            o_locked,
-    output logic            o_boundary,
-    output logic            o_fcfg_done,
-    output logic      [1:0] o_rotation,
-    output logic            o_slip,
-    output logic            o_frame_good,
-    output logic            o_frame_flagged,
-    output logic            o_lock_event,
-    output logic            o_loss_event
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_clear,
+    input  bgm_fcfg_t        i_fcfg,
+    input  logic             i_cfg_load,
+    input  logic             i_valid,
+    input  bgm_bit_t         i_bit,
+    input  logic             i_close_req,
+    input  logic      [15:0] i_search_margin,
+    output logic             o_closed,
+    output logic             o_beat_valid,
+    output bgm_beat_t        o_beat,
+    output logic             o_locked,
+    output logic             o_boundary,
+    output logic             o_fcfg_done,
+    output logic      [ 1:0] o_rotation,
+    output logic             o_slip,
+    output logic             o_frame_good,
+    output logic             o_frame_flagged,
+    output logic             o_lock_event,
+    output logic             o_loss_event,
+    output logic             o_skip_event
 );
 
   localparam int QUEUE_DEPTH = 32;
@@ -33,6 +35,7 @@ module bgm_framesync
   localparam int NIBBLE_W = $clog2(BITS_PER_BEAT);
   localparam int AGE_W = 7;  // saturates at 64 bits, the longest marker
   localparam int FAULT_FLAGS = USER_NOTRACK - USER_OVR + 1;
+  localparam int SEARCH_W = 18;
 
   typedef enum logic [1:0] {
     SYNC_SEARCH   = 2'd0,
@@ -116,6 +119,7 @@ module bgm_framesync
   logic                       slip_nxt;
   logic                       lock_event_nxt;
   logic                       loss_event_nxt;
+  logic                       skip_event_nxt;
 
   // QUEUE REQUESTS
   logic                       push;
@@ -203,6 +207,21 @@ module bgm_framesync
   logic                              gap_pend_r;  // gap outside any frame, for the next frame
   logic                              gap_pend_nxt;
 
+  // SEARCH LENGTH
+  logic [   SEARCH_W-1:0]            search_count_r;  // delivered bits since the last restart
+  logic                              skip_done_r;  // this search has passed the limit
+  logic                              skip_pend_r;  // SKIP waits for the next frame found
+  logic [   SEARCH_W-1:0]            skip_limit_r;
+  logic [   SEARCH_W-1:0]            search_count_nxt;
+  logic                              skip_done_nxt;
+  logic                              skip_pend_nxt;
+  logic [   SEARCH_W-1:0]            search_base;
+  logic                              skip_done_base;
+  logic [   SEARCH_W-1:0]            search_inc;
+  logic                              over_limit;
+  logic                              framed_bit;
+  logic                              search_restart;  // after this bit
+
   always_comb begin
     cfg_nxt          = cfg_r;
     byte_en_nxt      = byte_en_r;
@@ -225,12 +244,15 @@ module bgm_framesync
     hold_user_nxt    = hold_user_r;
     raw_waiting_nxt  = raw_waiting_r;
     gap_pend_nxt     = gap_pend_r;
+    skip_pend_nxt    = skip_pend_r;
 
     boundary_nxt     = 1'b0;
     fcfg_done_nxt    = 1'b0;
     slip_nxt         = 1'b0;
     lock_event_nxt   = 1'b0;
     loss_event_nxt   = 1'b0;
+    skip_event_nxt   = 1'b0;
+    search_restart   = 1'b0;
 
     push             = 1'b0;
     push_beat        = '0;
@@ -323,6 +345,18 @@ module bgm_framesync
       end
     end
 
+    // SEARCH LENGTH BEFORE THIS BIT
+    // A stream break starts the count again, and this bit is the first one counted.
+    search_base    = search_count_r;
+    skip_done_base = skip_done_r;
+    if (stop || (early_switch && !pend_raw_keep)) begin
+      search_base    = '0;
+      skip_done_base = 1'b0;
+    end
+    search_inc  = (search_base == '1) ? search_base : search_base + SEARCH_W'(1);
+    over_limit  = !skip_done_base && (search_base >= skip_limit_r);  // this bit passes the limit
+    framed_bit  = take && corr_bit.flags.dlv && !cfg_nxt.raw_mode;
+
     // MARKER FLAGS
     marker_user = bit_user;
     for (int f = 0; f < FAULT_FLAGS; f++) begin
@@ -377,20 +411,27 @@ module bgm_framesync
         if ((state_nxt == SYNC_LOCK) || (state_nxt == SYNC_FLYWHEEL)) begin
           loss_event_nxt = 1'b1;
         end
-        state_nxt  = SYNC_SEARCH;
-        fill_nxt   = '0;
+        search_restart = 1'b1;
+        state_nxt = SYNC_SEARCH;
+        fill_nxt = '0;
         nibble_nxt = '0;
-        pack_nxt   = '0;
-        user_nxt   = '0;
+        pack_nxt = '0;
+        user_nxt = '0;
       end else if (state_nxt == SYNC_SEARCH) begin
         // SEARCH
         if (corr_match && (fill_nxt >= FILL_W'(cfg_nxt.marker_len) - FILL_W'(1))) begin
           rotation_nxt = corr_form;
-          pos_nxt      = '0;
-          hits_nxt     = '0;
-          misses_nxt   = '0;
-          user_nxt     = marker_user | (gap_pend_r ? one_hot(USER_GAP) : '0);
+          pos_nxt = '0;
+          hits_nxt = '0;
+          misses_nxt = '0;
+          user_nxt = marker_user | (gap_pend_r ? one_hot(USER_GAP) : '0) |
+              ((skip_pend_r || over_limit) ? one_hot(USER_SKIP) : '0);
           gap_pend_nxt = 1'b0;
+          skip_pend_nxt = 1'b0;
+          if (over_limit) begin
+            skip_event_nxt = 1'b1;
+            skip_done_base = 1'b1;
+          end
           if (cfg_nxt.check_count == '0) begin
             state_nxt      = SYNC_LOCK;
             lock_event_nxt = 1'b1;
@@ -440,9 +481,12 @@ module bgm_framesync
 
         // The marker bounds two frames, so its flags also start the status of the next one.
         if (check) begin
-          pos_nxt      = '0;
-          boundary_nxt = locked;
-          user_nxt     = marker_user;
+          pos_nxt        = '0;
+          boundary_nxt   = locked;
+          // A marker found in SEARCH counts as the start of a frame only once its trailing
+          // marker is found, so the bits of a CHECK that fails at once stay in the count.
+          search_restart = corr_match || (state_r != SYNC_CHECK) || (hits_r != '0);
+          user_nxt       = marker_user;
           if (hold_r && !checked_r) begin
             checked_nxt = 1'b1;
           end
@@ -517,8 +561,9 @@ module bgm_framesync
         fcfg_done_nxt    = 1'b1;
         epoch_pend_nxt   = 1'b0;
         if (pend_restart) begin
-          state_nxt = SYNC_SEARCH;
-          fill_nxt  = '0;
+          state_nxt      = SYNC_SEARCH;
+          fill_nxt       = '0;
+          search_restart = 1'b1;
         end
       end
 
@@ -532,6 +577,18 @@ module bgm_framesync
           hold_nxt     = 1'b0;
         end
       end
+    end
+
+    // SEARCH LENGTH AFTER THIS BIT
+    search_count_nxt = framed_bit ? search_inc : search_base;
+    skip_done_nxt    = skip_done_base;
+    if (search_restart || cfg_nxt.raw_mode) begin
+      search_count_nxt = '0;
+      skip_done_nxt    = 1'b0;
+    end else if (framed_bit && over_limit && (state_nxt == SYNC_SEARCH)) begin
+      skip_event_nxt = 1'b1;
+      skip_done_nxt  = 1'b1;
+      skip_pend_nxt  = 1'b1;
     end
 
     // CLOSE STATUS
@@ -555,47 +612,55 @@ module bgm_framesync
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      state_r       <= SYNC_SEARCH;
-      rotation_r    <= '0;
-      pos_r         <= '0;
-      hits_r        <= '0;
-      misses_r      <= '0;
-      fill_r        <= '0;
-      epoch_pend_r  <= 1'b0;
-      open_r        <= 1'b0;
-      nibble_r      <= '0;
-      hold_r        <= 1'b0;
-      checked_r     <= 1'b0;
-      lag_r         <= '0;
-      closed_r      <= 1'b0;
-      raw_waiting_r <= '0;
-      gap_pend_r    <= 1'b0;
-      o_boundary    <= 1'b0;
-      o_fcfg_done   <= 1'b0;
-      o_slip        <= 1'b0;
-      o_lock_event  <= 1'b0;
-      o_loss_event  <= 1'b0;
+      state_r        <= SYNC_SEARCH;
+      rotation_r     <= '0;
+      pos_r          <= '0;
+      hits_r         <= '0;
+      misses_r       <= '0;
+      fill_r         <= '0;
+      epoch_pend_r   <= 1'b0;
+      open_r         <= 1'b0;
+      nibble_r       <= '0;
+      hold_r         <= 1'b0;
+      checked_r      <= 1'b0;
+      lag_r          <= '0;
+      closed_r       <= 1'b0;
+      raw_waiting_r  <= '0;
+      gap_pend_r     <= 1'b0;
+      search_count_r <= '0;
+      skip_done_r    <= 1'b0;
+      skip_pend_r    <= 1'b0;
+      o_skip_event   <= 1'b0;
+      o_boundary     <= 1'b0;
+      o_fcfg_done    <= 1'b0;
+      o_slip         <= 1'b0;
+      o_lock_event   <= 1'b0;
+      o_loss_event   <= 1'b0;
     end else begin
-      state_r       <= state_nxt;
-      rotation_r    <= rotation_nxt;
-      pos_r         <= pos_nxt;
-      hits_r        <= hits_nxt;
-      misses_r      <= misses_nxt;
-      fill_r        <= fill_nxt;
-      epoch_pend_r  <= epoch_pend_nxt;
-      open_r        <= open_nxt;
-      nibble_r      <= nibble_nxt;
-      hold_r        <= hold_nxt;
-      checked_r     <= checked_nxt;
-      lag_r         <= lag_nxt;
-      closed_r      <= closed_nxt;
-      raw_waiting_r <= raw_waiting_nxt;
-      gap_pend_r    <= gap_pend_nxt;
-      o_boundary    <= boundary_nxt;
-      o_fcfg_done   <= fcfg_done_nxt;
-      o_slip        <= slip_nxt;
-      o_lock_event  <= lock_event_nxt;
-      o_loss_event  <= loss_event_nxt;
+      state_r        <= state_nxt;
+      rotation_r     <= rotation_nxt;
+      pos_r          <= pos_nxt;
+      hits_r         <= hits_nxt;
+      misses_r       <= misses_nxt;
+      fill_r         <= fill_nxt;
+      epoch_pend_r   <= epoch_pend_nxt;
+      open_r         <= open_nxt;
+      nibble_r       <= nibble_nxt;
+      hold_r         <= hold_nxt;
+      checked_r      <= checked_nxt;
+      lag_r          <= lag_nxt;
+      closed_r       <= closed_nxt;
+      raw_waiting_r  <= raw_waiting_nxt;
+      gap_pend_r     <= gap_pend_nxt;
+      search_count_r <= search_count_nxt;
+      skip_done_r    <= skip_done_nxt;
+      skip_pend_r    <= skip_pend_nxt;
+      o_skip_event   <= skip_event_nxt;
+      o_boundary     <= boundary_nxt;
+      o_fcfg_done    <= fcfg_done_nxt;
+      o_slip         <= slip_nxt;
+      o_lock_event   <= lock_event_nxt;
+      o_loss_event   <= loss_event_nxt;
     end
   end
 
@@ -612,6 +677,12 @@ module bgm_framesync
 
   always_ff @(posedge i_clk) begin
     hold_user_r <= hold_user_nxt;
+  end
+
+  // The limit follows the active lengths and the margin one clock late. The count restarts at
+  // every switch of the lengths, so it is far below either limit in that clock.
+  always_ff @(posedge i_clk) begin
+    skip_limit_r <= SEARCH_W'(cfg_r.frame_len) + SEARCH_W'(cfg_r.marker_len) + SEARCH_W'(i_search_margin);
   end
 
   always_ff @(posedge i_clk) begin
@@ -678,6 +749,15 @@ module bgm_framesync
   a_gap_pend_search :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     gap_pend_r |-> state_r == SYNC_SEARCH);
+  a_skip_pend_search :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    skip_pend_r |-> state_r == SYNC_SEARCH);
+  a_skip_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    o_skip_event |-> skip_done_r || (search_count_r == '0));
+  a_skip_framed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    skip_event_nxt |-> framed_bit);
 `endif
 
   if (RAW_WAIT_BEATS > QUEUE_DEPTH) begin : g_raw_wait_fits

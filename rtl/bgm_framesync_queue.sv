@@ -27,7 +27,7 @@ module bgm_framesync_queue
 );
 
   localparam int AW = $clog2(DEPTH);
-  localparam int STORED_UW = USER_RAW + 1;  // upper user bits are always zero
+  localparam int STORED_UW = USER_SKIP + 1;  // upper user bits are always zero
   localparam int LATE_W = USER_NOTRACK - USER_OVR + 1;
 
   typedef struct packed {
@@ -89,8 +89,8 @@ module bgm_framesync_queue
     beat_nxt.user[USER_OVR+:LATE_W] = beat_nxt.user[USER_OVR+:LATE_W] | late_r[rd_ptr_r]
         | (i_raw_release ? i_raw_flags[USER_OVR+:LATE_W] : '0);
 
-    good_nxt    = pop && head.last && !beat_nxt.user[USER_RAW] && (beat_nxt.user[USER_FAULT_W-1:0] == '0);
-    flagged_nxt = pop && head.last && !beat_nxt.user[USER_RAW] && (beat_nxt.user[USER_FAULT_W-1:0] != '0);
+    good_nxt    = pop && head.last && !beat_nxt.user[USER_RAW] && ((beat_nxt.user & USER_FLAGGED) == '0);
+    flagged_nxt = pop && head.last && !beat_nxt.user[USER_RAW] && ((beat_nxt.user & USER_FLAGGED) != '0);
 
     if (pop && head.hold) begin
       hold_stored_nxt = 1'b0;

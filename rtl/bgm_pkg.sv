@@ -96,7 +96,10 @@ package bgm_pkg;
   localparam int USER_NOTRACK = 8;
   localparam int USER_ROT_LSB = 9;  // two bits, marker form 0 to 3
   localparam int USER_RAW = 11;
-  localparam int USER_FAULT_W = 9;  // bits 8:0 set means the frame is flagged
+  localparam int USER_SKIP = 12;  // a search before this frame passed over more than a frame
+  localparam int USER_FAULT_W = 9;  // bits 8:0
+  localparam logic [AXIS_UW-1:0] USER_FLAGGED =  // bits 8:0 and SKIP flag a frame
+      (AXIS_UW'(1) << USER_SKIP) | ((AXIS_UW'(1) << USER_FAULT_W) - AXIS_UW'(1));
 
   typedef struct packed {
     logic [AXIS_DW-1:0] data;
@@ -221,6 +224,7 @@ package bgm_pkg;
 
   // EVENTS, ONE-CYCLE PULSES INTO THE REGISTER FILE
   typedef struct packed {
+    logic frame_skip;
     logic est_done;
     logic frame_loss;
     logic frame_lock;
@@ -289,7 +293,8 @@ package bgm_pkg;
   localparam logic [APB_AW-1:0] REG_CNT_EST_FAIL = 12'h09C;
   localparam logic [APB_AW-1:0] REG_CNT_TIMEOUT = 12'h0A0;
   localparam logic [APB_AW-1:0] REG_CNT_OVR_BURST = 12'h0A4;
-  localparam int NUM_COUNTERS = 10;
+  localparam logic [APB_AW-1:0] REG_CNT_FRAME_SKIP = 12'h0A8;
+  localparam int NUM_COUNTERS = 11;
 
   localparam logic [APB_AW-1:0] REG_DECIM = 12'h100;
   localparam logic [APB_AW-1:0] REG_DC_CFG = 12'h104;
@@ -374,7 +379,8 @@ package bgm_pkg;
   localparam int IRQ_HEAD_LOST = 11;
   localparam int IRQ_COMMIT_DONE = 12;
   localparam int IRQ_CLOSE_DONE = 13;
-  localparam int NUM_IRQ = 14;
+  localparam int IRQ_FRAME_SKIP = 14;
+  localparam int NUM_IRQ = 15;
 
   localparam logic [31:0] BLOCK_ID = 32'h4247_4D4B;
 

@@ -34,6 +34,7 @@ module bgm_regs_counters
     count_event[7] = i_events.est_fail;
     count_event[8] = i_events.timeout;
     count_event[9] = i_events.ovr_burst;
+    count_event[10] = i_events.frame_skip;
   end
 
   always_comb begin
@@ -52,6 +53,7 @@ module bgm_regs_counters
     irq_event[IRQ_HEAD_LOST]   = i_events.head_lost;
     irq_event[IRQ_COMMIT_DONE] = i_commit_done;
     irq_event[IRQ_CLOSE_DONE]  = i_close_done;
+    irq_event[IRQ_FRAME_SKIP]  = i_events.frame_skip;
   end
 
   // COUNTERS

@@ -149,7 +149,7 @@ package bgm_regs_pkg;
     32'hFFFF_FFFF,  // BURST_CFG
     32'h0000_010F,  // DC_CFG
     32'h0000_0107,  // DECIM
-    32'h0000_3FFF  // IRQ_ENABLE
+    32'h0000_7FFF  // IRQ_ENABLE
   };
 
   // Reset values are set for 10 Mbps at D = 8 (4.5 samples per bit into the Farrow).

@@ -118,6 +118,7 @@ module bgm_top
   logic       fs_frame_flagged;
   logic       fs_lock_event;
   logic       fs_loss_event;
+  logic       fs_skip_event;
   logic       out_credit;
   logic       out_drained;
 
@@ -344,6 +345,12 @@ module bgm_top
   );
 
   // FRAME SYNCHRONIZER
+  // A replay mark lies at most one presence window and 16 samples before the onset, which is half
+  // the presence latency plus 8 samples. A bit takes at least 4 decimated samples.
+  logic [15:0] search_margin;
+
+  assign search_margin = (presence_latency + 16'd16) >> 3;
+
   bgm_framesync u_framesync (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
@@ -353,6 +360,7 @@ module bgm_top
     .i_valid         (bit_valid),
     .i_bit           (bit_out),
     .i_close_req     (close_req),
+    .i_search_margin (search_margin),
     .o_closed        (fs_closed),
     .o_beat_valid    (beat_valid),
     .o_beat          (beat),
@@ -364,7 +372,8 @@ module bgm_top
     .o_frame_good    (fs_frame_good),
     .o_frame_flagged (fs_frame_flagged),
     .o_lock_event    (fs_lock_event),
-    .o_loss_event    (fs_loss_event)
+    .o_loss_event    (fs_loss_event),
+    .o_skip_event    (fs_skip_event)
   );
 
   // OUTPUT
@@ -454,6 +463,7 @@ module bgm_top
     events.frame_lock    = fs_lock_event;
     events.frame_loss    = fs_loss_event;
     events.est_done      = est_done;
+    events.frame_skip    = fs_skip_event;
   end
 
   always_comb begin

@@ -30,6 +30,9 @@ Ports
    * - ``i_close_req``
      - in
      - level from the register file during soft reset and disable
+   * - ``i_search_margin``
+     - in
+     - margin of the search limit in delivered bits, 2^(``pres_window`` - 2) + 4 from the top level
    * - ``o_closed``
      - out
      - level, high while ``i_close_req`` is high and nothing is open, held or queued
@@ -57,6 +60,9 @@ Ports
    * - ``o_lock_event``, ``o_loss_event``
      - out
      - pulse on entering LOCK, pulse on losing it to a stream fault or to missed markers
+   * - ``o_skip_event``
+     - out
+     - pulse when a search passes the limit (see frames passed over in search)
 
 Every pulse is registered. A beat leaves 8 cycles after its last bit enters when the queue is empty
 (6 cycles of correlator, one of frame logic, one of queue). A raw beat leaves 8 cycles after the bit
@@ -152,6 +158,57 @@ ends is marked ABORT as well as MISSED, so the consumer sees the loss. Without i
 the first marker found, for instance to a fade over the next marker during the replay, would be
 reported by nothing more than MISSED, which a frame followed by a flywheel frame also carries.
 
+Frames passed over in search
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A search that misses a marker drops the frame behind it. When the search began at the start of
+delivery, or when the frame is the second one lost after a loss of lock (the first is covered by
+ABORT on the frame that the loss ends), no other flag reports it. We therefore count the delivered
+framed bits of each search and raise SKIP when the count shows that more than one frame went by.
+
+The search count restarts at 0 at every stream break (a stream stop, a gap, a configuration switch
+that restarts SEARCH) and at every expected marker position while the frame timing runs, hit or miss,
+with one exception. A miss in CHECK before any hit leaves the count running from the value it had
+before the marker was found in SEARCH, so the bits of a frame that a false marker started count as
+passed over. The bit that carries an immediate configuration switch is the first bit counted after
+it. A gap bit, a bit at a marker position and a bit that switches at a boundary are counted before
+their restart. Raw mode holds the count at 0.
+
+The search passes the limit on the delivered bit that brings the count above
+
+::
+
+   limit = frame_len + marker_len + margin
+
+so a marker found at that bit or later starts more than ``frame_len + margin`` bits after the
+restart. The margin is the noise that a replay can deliver ahead of the signal onset. The replay mark
+lies at most one presence window and the 16-sample pipeline allowance before the onset (front end
+section), and the decimator output has at least 4 samples per bit, so
+
+::
+
+   margin = (2^pres_window + 16) / 4 = 2^(pres_window - 2) + 4 bits
+
+with ``pres_window`` as the presence detector clamps it (4 to 14). The top level derives it from the
+presence latency as (``o_latency`` + 16) / 8. At the suggested window of 2^10 the margin is 260 bits.
+A clean start therefore raises nothing. The bits before its first marker are at most the noise of the
+replay plus one frame.
+
+A search passes the limit once. In that bit ``o_skip_event`` pulses and SKIP becomes pending. The next
+marker found in SEARCH takes the pending SKIP into the status of the frame it starts, and a marker
+found in the bit that passes the limit takes it directly. When a search passes the limit while in
+CHECK before any hit, the pulse comes with the miss that returns it to SEARCH, and no pulse comes if
+the check hits. Because of this, the number of pulses since a clear, less the number of delivered
+frames with SKIP, is always 0 or 1.
+
+A pending SKIP is kept across stream stops, gaps and configuration switches, so after a loss of
+delivery (HOLD to REACQUIRE) it goes on the next frame found, as a pending gap does. ``i_clear`` drops it
+with the rest of the state, so a soft reset or a disable that clears the datapath loses a pending SKIP,
+while ``CTRL.CLEAR_COUNTERS`` does not touch it. A single frame lost at the start of delivery is
+reported only when the noise before it and the distance from the onset to its marker add up to more
+than the margin. With a margin longer than ``frame_len - marker_len``, one frame lost after a loss of
+lock is covered by the ABORT of the frame before it and the next one lost may go unreported.
+
 Frame format
 ^^^^^^^^^^^^
 
@@ -189,8 +246,11 @@ TUSER is zero on all beats but the last of a packet. The last beat carries:
    * - 11
      - RAW
      - 0 on framed beats
+   * - 12
+     - SKIP
+     - the search before the frame passed the limit, or a SKIP from an earlier search was pending
 
-Bits 8:0 decide between ``o_frame_good`` and ``o_frame_flagged``.
+Bits 8:0 and bit 12 decide between ``o_frame_good`` and ``o_frame_flagged``.
 
 Status window and the hold rule
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -6,6 +6,7 @@ import numpy as np
 
 FLAG_LAG = 256
 BITS_PER_BEAT = 8
+SKIP_MARGIN = 96
 RAW_WAIT_BEATS = FLAG_LAG // BITS_PER_BEAT
 
 # Flag bits of bgm_flags_t, LSB first
@@ -17,7 +18,9 @@ U_ABORT, U_SLIP, U_MISSED, U_OVR, U_GAP, U_LOWQ, U_PARITY, U_EXC, U_NOTRACK = (
     1 << k for k in range(9))
 U_ROT_LSB = 9
 U_RAW = 1 << 11
-FAULT_MASK = (1 << 9) - 1
+U_SKIP = 1 << 12
+FAULT_MASK = ((1 << 9) - 1) | U_SKIP
+SEARCH_MAX = (1 << 18) - 1
 
 
 def flag_user(flags):
@@ -49,11 +52,12 @@ class Cfg:
 class Model:
     """Bit-serial reference of the frame synchronizer."""
 
-    def __init__(self, cfg):
+    def __init__(self, cfg, margin):
         self.cfg = cfg
         self.pend = cfg
+        self.margin = margin
         self.out = []  # beats as [data, last, user]
-        self.events = dict(lock=0, loss=0, slip=0, done=0, boundary=0)
+        self.events = dict(lock=0, loss=0, slip=0, done=0, boundary=0, skip=0)
         self.restart_all()
 
     def restart_all(self):
@@ -71,6 +75,13 @@ class Model:
         self.held = None
         self.waiting = []  # raw beats still taking the flags of later bits
         self.gap_pend = False  # a gap with no frame open, reported on the next frame
+        self.skip_pend = False  # a search passed the limit, reported on the next frame found
+        self.restart_search()
+        self.restart = False
+
+    def restart_search(self):
+        self.search = 0  # delivered framed bits since the search count restarted
+        self.skip_done = False
 
     # Output helpers
     def push(self, nibbles, last, user):
@@ -118,6 +129,7 @@ class Model:
         self.epoch_pend = False
         keep_raw = self.cfg.raw and self.pend.raw
         if not keep_raw:
+            self.restart_search()
             self.waiting = []
             self.close_open()
             self.uncheck_missed()
@@ -131,6 +143,7 @@ class Model:
 
     # Stream stop (close request or a bit that may not be delivered)
     def stop(self, loss):
+        self.restart_search()
         self.waiting = []
         self.close_open()
         if self.held is not None:
@@ -190,6 +203,10 @@ class Model:
         held_before = self.held
         check = False
         cfg = self.cfg
+        self.restart = False
+        framed = not cfg.raw
+        count = min(self.search + 1, SEARCH_MAX)
+        over = framed and not self.skip_done and count > cfg.frame + cfg.length + self.margin
         if cfg.raw:
             for index in self.waiting:
                 self.out[index][2] |= user
@@ -215,6 +232,7 @@ class Model:
             if self.locked():
                 self.events['loss'] += 1
             self.break_stream()
+            self.restart = True
         else:
             self.hist.append(1 if soft < 0 else 0)
             self.hist = self.hist[-64:]
@@ -229,6 +247,12 @@ class Model:
                     self.misses = 0
                     self.user = self.marker_user() | (U_GAP if self.gap_pend else 0)
                     self.gap_pend = False
+                    if self.skip_pend or over:
+                        self.user |= U_SKIP
+                    self.skip_pend = False
+                    if over:
+                        self.events['skip'] += 1
+                        self.skip_done = True
                     if cfg.check == 0:
                         self.state = 'LOCK'
                         self.events['lock'] += 1
@@ -266,6 +290,15 @@ class Model:
             self.cfg = self.pend
             if restart:
                 self.break_stream()
+                self.restart = True
+        if framed:
+            self.search = count
+        if self.restart or self.cfg.raw:
+            self.restart_search()
+        elif framed and over and not self.skip_done and self.state == 'SEARCH':
+            self.events['skip'] += 1
+            self.skip_done = True
+            self.skip_pend = True
         if held_before is not None and self.held is held_before:
             held_before['user'] |= user
             held_before['lag'] += 1
@@ -279,6 +312,8 @@ class Model:
         first_check = held is not None and not held['checked']
         if first_check:
             held['checked'] = True
+        # A CHECK that fails at its first marker leaves its bits in the search count.
+        self.restart = self.best_form() is not None or self.state != 'CHECK' or self.hits != 0
         self.user = self.marker_user()
         form = self.best_form()
         if form is not None:
@@ -381,6 +416,7 @@ def build(rng):
     s = Stream(rng)
 
     s.control('P', cfg1.packed())
+    s.control('M', SKIP_MARGIN)
     s.control('R')
     s.noise(100)
 
@@ -532,6 +568,73 @@ def build(rng):
     for _ in range(3):
         s.frame(cfg1)
 
+    # Searches against the limit of frame_len + margin bits before a marker start, each after a
+    # stream break. The first marker starts exactly at the limit and raises nothing, the second
+    # one bit past it.
+    limit = cfg1.frame + SKIP_MARGIN
+    s.control('Q', (0, 0))
+    s.noise(3, 0)
+    s.noise(limit)
+    for _ in range(4):
+        s.frame(cfg1)
+    s.control('Q', (0, 0))
+    s.noise(3, 0)
+    s.noise(limit + 1)
+    for _ in range(4):
+        s.frame(cfg1)
+    s.control('Q', (1, 1))
+
+    # A missed first marker after delivery starts
+    s.noise(3, 0)
+    s.noise(200)
+    s.frame(cfg1, marker_errors=range(0, 32, 3))
+    for _ in range(4):
+        s.frame(cfg1)
+    s.control('Q', (1, 1))
+
+    # A marker missed after the loss of lock. The frame before the loss carries ABORT for the
+    # frame after it, and the next one lost is reported by SKIP.
+    for k in range(5):
+        s.frame(cfg1, marker_errors=range(k % 3, 32, 3) if k < 4 else ())
+    for _ in range(3):
+        s.frame(cfg1)
+    s.control('Q', (1, 1))
+
+    # A CHECK that fails at its first marker keeps its bits in the count, so the frame after it
+    # is reported.
+    s.noise(3, 0)
+    s.noise(50)
+    s.frame(cfg1)
+    s.frame(cfg1, marker_errors=range(0, 32, 3))
+    for _ in range(4):
+        s.frame(cfg1)
+    s.control('Q', (1, 1))
+
+    # SKIP is kept across a stop of delivery and goes on the next frame found
+    s.noise(3, 0)
+    s.noise(limit + cfg1.length + 200)
+    s.noise(20, 0)
+    s.noise(70)
+    for _ in range(4):
+        s.frame(cfg1)
+    s.control('Q', (1, 1))
+
+    # A pending SKIP is dropped by a close and a clear
+    s.noise(3, 0)
+    s.noise(limit + cfg1.length + 50)
+    s.control('C')
+    s.noise(30)
+    for _ in range(4):
+        s.frame(cfg1)
+    s.control('Q', (1, 0))
+    s.control('M', 2 * SKIP_MARGIN)
+    s.noise(3, 0)
+    s.noise(limit + SKIP_MARGIN)
+    for _ in range(3):
+        s.frame(cfg1)
+    s.control('Q', (0, 0))
+    s.control('M', SKIP_MARGIN)
+
     # Random soak on one framing: marker errors, rotations, flags, drops, gaps and switches
     cfg1d = Cfg(cfg1.marker, 32, 32 + 512, tol=1, check=0, fly=1)
     choices = (cfg1, cfg1b, cfg1d, cfg3)
@@ -568,8 +671,23 @@ def build(rng):
 def run_model(ops):
     model = None
     pending = None
+    margin = 0
+    skips = 0
+    skip_frames = 0
     for op, value, _ in ops:
-        if op == 'P':
+        if op == 'M':
+            margin = value
+            if model is not None:
+                model.margin = value
+        elif op == 'Q':
+            # Directed SKIP counts since the last mark, as the search rule gives them
+            got = model.events['skip'] - skips
+            got_frames = sum(1 for _, last, user in model.out if last and user & U_SKIP) - skip_frames
+            if (got, got_frames) != value:
+                sys.exit(f'gen: {got} SKIP events and {got_frames} SKIP frames where {value} belong')
+            skips += got
+            skip_frames += got_frames
+        elif op == 'P':
             fields = Cfg(value >> 38, (value >> 31) & 0x7F, (value >> 15) & 0xFFFF,
                          (value >> 9) & 0x3F, (value >> 5) & 0xF, (value >> 1) & 0xF, value & 1)
             pending = fields
@@ -577,7 +695,7 @@ def run_model(ops):
                 model.pend = fields
         elif op == 'R':
             if model is None:
-                model = Model(pending)
+                model = Model(pending, margin)
             else:
                 model.reset()
         elif op == 'L':
@@ -604,7 +722,8 @@ def main():
 
     with open(os.path.join(folder, 'stim.txt'), 'w') as f:
         for op, value, spacing in ops:
-            f.write(f'{op} {value:x} {spacing:x}\n')
+            if op != 'Q':
+                f.write(f'{op} {value:x} {spacing:x}\n')
     with open(os.path.join(folder, 'expect.txt'), 'w') as f:
         for data, last, user in model.out:
             f.write(f'{data:08x} {last:x} {user:04x}\n')
@@ -615,7 +734,7 @@ def main():
     ev = model.events
     with open(os.path.join(folder, 'events.txt'), 'w') as f:
         f.write(f"{len(model.out):x} {ev['lock']:x} {ev['loss']:x} {ev['slip']:x} {ev['done']:x} "
-                f"{ev['boundary']:x} {good:x} {flagged:x}\n")
+                f"{ev['boundary']:x} {good:x} {flagged:x} {ev['skip']:x}\n")
     frames = sum(1 for b in model.out if b[1])
     print(f'gen: {len(ops)} ops, {len(model.out)} beats, {frames} closing beats, '
           f'good {good}, flagged {flagged}, events {ev}')

@@ -7,26 +7,28 @@ module tb_framesync;
   localparam int CLOSE_TIMEOUT = 2000;
 
   // DUT
-  logic            clk = 1'b0;
-  logic            rst_n;
-  logic            clear;
-  bgm_fcfg_t       fcfg;
-  logic            cfg_load;
-  logic            valid;
-  bgm_bit_t        bit_in;
-  logic            close_req;
-  logic            closed;
-  logic            beat_valid;
-  bgm_beat_t       beat;
-  logic            locked;
-  logic            boundary;
-  logic            fcfg_done;
-  logic      [1:0] rotation;
-  logic            slip;
-  logic            frame_good;
-  logic            frame_flagged;
-  logic            lock_event;
-  logic            loss_event;
+  logic             clk = 1'b0;
+  logic             rst_n;
+  logic             clear;
+  bgm_fcfg_t        fcfg;
+  logic             cfg_load;
+  logic             valid;
+  bgm_bit_t         bit_in;
+  logic             close_req;
+  logic      [15:0] search_margin;
+  logic             closed;
+  logic             beat_valid;
+  bgm_beat_t        beat;
+  logic             locked;
+  logic             boundary;
+  logic             fcfg_done;
+  logic      [ 1:0] rotation;
+  logic             slip;
+  logic             frame_good;
+  logic             frame_flagged;
+  logic             lock_event;
+  logic             loss_event;
+  logic             skip_event;
 
   always #1 clk = ~clk;
 
@@ -39,6 +41,7 @@ module tb_framesync;
       .i_valid        (valid),
       .i_bit          (bit_in),
       .i_close_req    (close_req),
+      .i_search_margin(search_margin),
       .o_closed       (closed),
       .o_beat_valid   (beat_valid),
       .o_beat         (beat),
@@ -50,15 +53,17 @@ module tb_framesync;
       .o_frame_good   (frame_good),
       .o_frame_flagged(frame_flagged),
       .o_lock_event   (lock_event),
-      .o_loss_event   (loss_event)
+      .o_loss_event   (loss_event),
+      .o_skip_event   (skip_event)
   );
 
   // EXPECTED BEATS
-  logic  [31:0] exp_data       [$];
-  logic         exp_last       [$];
-  logic  [15:0] exp_user       [$];
-  int           exp_events     [8];
-  int           got_events     [8];
+  logic  [31:0] exp_data                                                      [$];
+  logic         exp_last                                                      [$];
+  logic  [15:0] exp_user                                                      [$];
+  int           exp_events                                                    [9];
+  int           got_events                                                    [9];
+  int           skip_balance = 0;  // SKIP events not yet on a delivered frame
   int           beat_count = 0;
   int           cycle = 0;
   string        dir;
@@ -83,7 +88,7 @@ module tb_framesync;
     if (fd == 0) $fatal(1, "cannot open events.txt");
     if ($fscanf(
             fd,
-            "%h %h %h %h %h %h %h %h",
+            "%h %h %h %h %h %h %h %h %h",
             exp_events[0],
             exp_events[1],
             exp_events[2],
@@ -91,8 +96,9 @@ module tb_framesync;
             exp_events[4],
             exp_events[5],
             exp_events[6],
-            exp_events[7]
-        ) != 8)
+            exp_events[7],
+            exp_events[8]
+        ) != 9)
       $fatal(1, "bad events.txt");
     $fclose(fd);
   end
@@ -114,6 +120,15 @@ module tb_framesync;
       end
       beat_count <= beat_count + 1;
     end
+    // A clear or reset drops a pending SKIP, so the balance starts again there.
+    if (!rst_n || clear) begin
+      skip_balance <= 0;
+    end else begin
+      skip_balance <= skip_balance + int'(skip_event)
+          - int'(beat_valid && beat.last && beat.user[USER_SKIP]);
+      if (skip_balance < 0 || skip_balance > 1)
+        $fatal(1, "%0d SKIP events wait for a frame at cycle %0d", skip_balance, cycle);
+    end
     if (rst_n) begin
       got_events[1] <= got_events[1] + int'(lock_event);
       got_events[2] <= got_events[2] + int'(loss_event);
@@ -122,6 +137,7 @@ module tb_framesync;
       got_events[5] <= got_events[5] + int'(boundary);
       got_events[6] <= got_events[6] + int'(frame_good);
       got_events[7] <= got_events[7] + int'(frame_flagged);
+      got_events[8] <= got_events[8] + int'(skip_event);
       if (boundary && !locked_before) $fatal(1, "boundary while not locked");
       if (closed && beat_valid) $fatal(1, "beat while closed");
     end
@@ -140,14 +156,15 @@ module tb_framesync;
     int    spacing;
     int    wait_count;
     int    ops = 0;
-    rst_n     = 1'b0;
-    clear     = 1'b0;
-    cfg_load  = 1'b0;
-    valid     = 1'b0;
-    bit_in    = '0;
-    close_req = 1'b0;
-    fcfg      = '0;
-    for (int k = 0; k < 8; k++) got_events[k] = 0;
+    rst_n         = 1'b0;
+    clear         = 1'b0;
+    cfg_load      = 1'b0;
+    valid         = 1'b0;
+    bit_in        = '0;
+    close_req     = 1'b0;
+    fcfg          = '0;
+    search_margin = '0;
+    for (int k = 0; k < 9; k++) got_events[k] = 0;
     fd = $fopen({dir, "/stim.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open stim.txt");
     while ($fscanf(
@@ -175,6 +192,11 @@ module tb_framesync;
           rst_n = 1'b0;
           idle(4);
           rst_n = 1'b1;
+          @(negedge clk);
+        end
+        "M": begin
+          idle(SETTLE_CYCLES);
+          search_margin = value[15:0];
           @(negedge clk);
         end
         "L": begin
@@ -214,10 +236,11 @@ module tb_framesync;
     end
     $fclose(fd);
     got_events[0] = beat_count;
-    $display("beats %0d lock %0d loss %0d slip %0d done %0d boundary %0d good %0d flagged %0d",
-             got_events[0], got_events[1], got_events[2], got_events[3], got_events[4],
-             got_events[5], got_events[6], got_events[7]);
-    for (int k = 0; k < 8; k++) begin
+    $display(
+        "beats %0d lock %0d loss %0d slip %0d done %0d boundary %0d good %0d flagged %0d skip %0d",
+        got_events[0], got_events[1], got_events[2], got_events[3], got_events[4], got_events[5],
+        got_events[6], got_events[7], got_events[8]);
+    for (int k = 0; k < 9; k++) begin
       if (got_events[k] != exp_events[k])
         $fatal(1, "event count %0d: got %0d, expected %0d", k, got_events[k], exp_events[k]);
     end

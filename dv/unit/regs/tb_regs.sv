@@ -250,6 +250,7 @@ module tb_regs;
 
   function automatic logic [NUM_COUNTERS-1:0] count_events();
     return {
+      events.frame_skip,
       events.ovr_burst,
       events.timeout,
       events.est_fail,
@@ -265,6 +266,7 @@ module tb_regs;
 
   function automatic logic [NUM_IRQ-1:0] irq_events(logic commit_done, logic close_done);
     return {
+      events.frame_skip,
       close_done,
       commit_done,
       events.head_lost,
@@ -904,6 +906,22 @@ module tb_regs;
     expect_read(REG_CNT_FRAME_GOOD, 32'd1);
     write(REG_CNT_FRAME_GOOD, '0);
     expect_read(REG_CNT_FRAME_GOOD, 32'd0);
+
+    // frame skip: its own counter at the end of the counter block, and interrupt bit 14
+    write(REG_IRQ_ENABLE, 32'(1) << IRQ_FRAME_SKIP);
+    pulse = '0;
+    pulse.frame_skip = 1'b1;
+    repeat (2) write_with(REG_ID, '0, pulse);
+    expect_read(REG_CNT_FRAME_SKIP, 32'd2);
+    expect_read(REG_CNT_OVR_BURST, 32'd0);
+    expect_read(REG_IRQ_STATUS, 32'(1) << IRQ_FRAME_SKIP);
+    if (!irq) $fatal(1, "FRAME_SKIP does not raise the interrupt");
+    write(REG_IRQ_STATUS, 32'(1) << IRQ_FRAME_SKIP);
+    idle(2);
+    if (irq) $fatal(1, "interrupt stays high after the FRAME_SKIP clear");
+    write(REG_CTRL, 32'(1) << CTRL_CLEAR_COUNTERS);
+    expect_read(REG_CNT_FRAME_SKIP, 32'd0);
+    write(REG_IRQ_ENABLE, '0);
 
     // read meeting an increment: the value of the setup cycle, the increment in the next read
     pulse = '0;

@@ -27,6 +27,13 @@ def expected(pkg_text):
             "BGM_C0_COEFS": ints["C0_COEFS"], "BGM_NUM_COUNTERS": ints["NUM_COUNTERS"]}
     for name, value in offsets.items():
         want["BGM_REG_" + name] = value
+    for key, value in ints.items():
+        if key.startswith("USER_") and key != "USER_FAULT_W":
+            field = key[5:-4] if key.endswith("_LSB") else key[5:]
+            width = 2 if field == "ROT" else 1
+            want["BGM_TUSER_%s_SHIFT" % field] = value
+            want["BGM_TUSER_%s_MASK" % field] = ((1 << width) - 1) << value
+    want["BGM_TUSER_FLAGGED_MASK"] = ((1 << ints["USER_FAULT_W"]) - 1) | (1 << ints["USER_SKIP"])
     for name, kind, fields in regmap.REGISTERS:
         if kind in ("CNT", "ID"):
             continue
@@ -86,7 +93,8 @@ def main():
     # The checker must reject a header with one offset, one mask and one reset value changed.
     for old, new in ((r"(#define BGM_REG_DECIM )0x100u", r"\g<1>0x104u"),
                      (r"(#define BGM_CTRL_COMMIT_MASK )0x00000004u", r"\g<1>0x00000008u"),
-                     (r"(#define BGM_TICK_DIV_RESET )0x00000168u", r"\g<1>0x00000167u")):
+                     (r"(#define BGM_TICK_DIV_RESET )0x00000168u", r"\g<1>0x00000167u"),
+                     (r"(#define BGM_TUSER_SKIP_SHIFT )12u", r"\g<1>11u")):
         broken = re.sub(old, new, header)
         if broken == header or not check(broken, pkg):
             errors.append("checker accepted a corrupted header (%s)" % old)

@@ -45,6 +45,7 @@ module tb_regs_header;
     offset["CNT_EST_FAIL"] = 32'(REG_CNT_EST_FAIL);
     offset["CNT_TIMEOUT"] = 32'(REG_CNT_TIMEOUT);
     offset["CNT_OVR_BURST"] = 32'(REG_CNT_OVR_BURST);
+    offset["CNT_FRAME_SKIP"] = 32'(REG_CNT_FRAME_SKIP);
     offset["DECIM"] = 32'(REG_DECIM);
     offset["DC_CFG"] = 32'(REG_DC_CFG);
     offset["BURST_CFG"] = 32'(REG_BURST_CFG);
