@@ -16,7 +16,7 @@ timing lock detector that came from measurements rather than from a review.
 
 The rows after C7 did not come from a review. They record faults found by top-level runs, random
 draws and measurements, and the changes made for them: Q1 in the detector, L1 and L2 in the timing
-lock detector, FS1 to FS3 in the frame synchronizer, R1 to R3 in the replay ring, and A1 and A2 in
+lock detector, FS1 to FS4 in the frame synchronizer, R1 to R3 in the replay ring, and A1 and A2 in
 acquisition at 1 Mbps.
 
 .. list-table::
@@ -247,6 +247,21 @@ acquisition at 1 Mbps.
      - The gap is kept and set on the status of the next frame that the search finds.
      - ``make unit-framesync`` (the model keeps the gap for the next frame in every gap outside a
        frame of the soak)
+   * - FS4
+     - A frame whose marker the search misses is dropped with no report when the search began at the
+       start of delivery or is the second one after a loss of frame lock. At 1 Mbps
+       ``acq_pullin_1m`` delivered frame 2 as the first frame and nothing reported frame 1.
+     - medium
+     - The frame synchronizer counts the delivered bits of each search. More than ``frame_len``
+       plus a margin of 2^(``pres_window`` - 2) + 4 bits (the replay noise ahead of the onset) before
+       the start of the next marker found counts once in ``CNT_FRAME_SKIP``, sets
+       ``IRQ_STATUS.FRAME_SKIP`` and puts SKIP (TUSER bit 12, a flag) on the next frame delivered,
+       across any stop of delivery. The bits of a CHECK that fails at its first marker count as passed
+       over. This reports the loss and does not prevent it.
+     - ``make unit-framesync`` (a marker found exactly at the limit and one bit past it, a missed first
+       marker, a marker missed after a loss, a failed CHECK, SKIP kept across a stop and dropped by a
+       close, and the count of SKIP events against SKIP frames), ``make unit-regs``,
+       ``make unit-regs_header``, ``make top-acq_pullin_1m``
    * - R1
      - A commit applied between the presence decision and TRACK moves the rewind past the samples of
        the old configuration after the mark (row C1). Their bits were lost without any report.

@@ -424,13 +424,14 @@ module bgm_framesync
           pos_nxt = '0;
           hits_nxt = '0;
           misses_nxt = '0;
+          // A pending gap or SKIP is dropped only with the first payload bit, because a stream
+          // break right after the marker ends the frame before it opens and loses its status.
           user_nxt = marker_user | (gap_pend_r ? one_hot(USER_GAP) : '0) |
               ((skip_pend_r || over_limit) ? one_hot(USER_SKIP) : '0);
-          gap_pend_nxt = 1'b0;
-          skip_pend_nxt = 1'b0;
           if (over_limit) begin
-            skip_event_nxt = 1'b1;
+            skip_event_nxt = !skip_pend_r;
             skip_done_base = 1'b1;
+            skip_pend_nxt  = 1'b1;
           end
           if (cfg_nxt.check_count == '0) begin
             state_nxt      = SYNC_LOCK;
@@ -458,6 +459,8 @@ module bgm_framesync
           pack_nxt[SOFT_W*nibble_r+:SOFT_W] = soft_out;
           user_nxt = user_nxt | bit_user;
           open_nxt = 1'b1;
+          gap_pend_nxt = 1'b0;
+          skip_pend_nxt = 1'b0;
           nibble_nxt = nibble_r + NIBBLE_W'(1);
           if (pos_r == last_payload_r) begin
             push           = 1'b1;
@@ -586,7 +589,9 @@ module bgm_framesync
       search_count_nxt = '0;
       skip_done_nxt    = 1'b0;
     end else if (framed_bit && over_limit && (state_nxt == SYNC_SEARCH)) begin
-      skip_event_nxt = 1'b1;
+      // A SKIP still pending from an earlier search also covers this one, so the count stays
+      // at most one ahead of the frames delivered with SKIP.
+      skip_event_nxt = !skip_pend_r;
       skip_done_nxt  = 1'b1;
       skip_pend_nxt  = 1'b1;
     end
@@ -746,12 +751,12 @@ module bgm_framesync
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     (state_r == SYNC_SEARCH && state_nxt != SYNC_SEARCH)
     |-> (cfg_r.frame_len - POS_W'(cfg_r.marker_len)) >= POS_W'(MIN_PAYLOAD_BITS));
-  a_gap_pend_search :
+  a_gap_pend_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    gap_pend_r |-> state_r == SYNC_SEARCH);
-  a_skip_pend_search :
+    gap_pend_r && !cfg_r.raw_mode |-> !open_r);
+  a_skip_pend_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    skip_pend_r |-> state_r == SYNC_SEARCH);
+    skip_pend_r && !cfg_r.raw_mode |-> !open_r);
   a_skip_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     o_skip_event |-> skip_done_r || (search_count_r == '0));

@@ -182,8 +182,8 @@ The search passes the limit on the delivered bit that brings the count above
 
 so a marker found at that bit or later starts more than ``frame_len + margin`` bits after the
 restart. The margin is the noise that a replay can deliver ahead of the signal onset. The replay mark
-lies at most one presence window and the 16-sample pipeline allowance before the onset (front end
-section), and the decimator output has at least 4 samples per bit, so
+lies at most one presence window and the 16-sample pipeline allowance before the onset (Front end,
+Signal presence), and the decimator output has at least 4 samples per bit, so
 
 ::
 
@@ -194,12 +194,12 @@ presence latency as (``o_latency`` + 16) / 8. At the suggested window of 2^10 th
 A clean start therefore raises nothing. The bits before its first marker are at most the noise of the
 replay plus one frame.
 
-A search passes the limit once. In that bit ``o_skip_event`` pulses and SKIP becomes pending. The next
+A search passes the limit once. For that bit ``o_skip_event`` pulses and SKIP becomes pending. The next
 marker found in SEARCH takes the pending SKIP into the status of the frame it starts, and a marker
-found in the bit that passes the limit takes it directly. When a search passes the limit while in
-CHECK before any hit, the pulse comes with the miss that returns it to SEARCH, and no pulse comes if
-the check hits. Because of this, the number of pulses since a clear, less the number of delivered
-frames with SKIP, is always 0 or 1.
+found in the bit that passes the limit takes it directly. A count that passes the limit during a CHECK
+before any hit pulses with the miss that returns the search to SEARCH, and not at all if the check
+hits. The number of pulses since ``i_clear``, less the number of delivered frames with SKIP, is
+therefore always 0 or 1.
 
 A pending SKIP is kept across stream stops, gaps and configuration switches, so after a loss of
 delivery (HOLD to REACQUIRE) it goes on the next frame found, as a pending gap does. ``i_clear`` drops it

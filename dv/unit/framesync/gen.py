@@ -245,14 +245,14 @@ class Model:
                     self.pos = 0
                     self.hits = 0
                     self.misses = 0
+                    # The pending flags stay until the frame opens with its first payload bit.
                     self.user = self.marker_user() | (U_GAP if self.gap_pend else 0)
-                    self.gap_pend = False
                     if self.skip_pend or over:
                         self.user |= U_SKIP
-                    self.skip_pend = False
                     if over:
-                        self.events['skip'] += 1
+                        self.events['skip'] += 0 if self.skip_pend else 1
                         self.skip_done = True
+                        self.skip_pend = True
                     if cfg.check == 0:
                         self.state = 'LOCK'
                         self.events['lock'] += 1
@@ -268,6 +268,8 @@ class Model:
                     self.nibbles.append(negate(soft) if flip else soft)
                     self.user |= user
                     self.open = True
+                    self.gap_pend = False
+                    self.skip_pend = False
                     if self.pos == payload_len:
                         index = self.push(self.nibbles, 1, 0)
                         self.held = dict(index=index, user=self.user | (self.rot << U_ROT_LSB),
@@ -296,7 +298,7 @@ class Model:
         if self.restart or self.cfg.raw:
             self.restart_search()
         elif framed and over and not self.skip_done and self.state == 'SEARCH':
-            self.events['skip'] += 1
+            self.events['skip'] += 0 if self.skip_pend else 1
             self.skip_done = True
             self.skip_pend = True
         if held_before is not None and self.held is held_before:
@@ -615,6 +617,22 @@ def build(rng):
     s.noise(limit + cfg1.length + 200)
     s.noise(20, 0)
     s.noise(70)
+    for _ in range(4):
+        s.frame(cfg1)
+    s.control('Q', (1, 1))
+
+    # A second search past the limit while a SKIP is pending adds no count
+    for _ in range(2):
+        s.noise(3, 0)
+        s.noise(limit + cfg1.length + 10)
+    s.noise(3, 0)
+    for _ in range(4):
+        s.frame(cfg1)
+    s.control('Q', (1, 1))
+    s.noise(3, 0)
+    s.noise(limit + cfg1.length + 10)
+    s.noise(3, 0)
+    s.noise(limit + 1)
     for _ in range(4):
         s.frame(cfg1)
     s.control('Q', (1, 1))
