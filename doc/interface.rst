@@ -289,7 +289,8 @@ marker is taken as false.
 
 When a search passes the limit, ``CNT_FRAME_SKIP`` counts once and ``IRQ_STATUS.FRAME_SKIP`` is set
 at that moment, before the next frame is found, and SKIP goes on the last beat of the next frame
-delivered. Between these two points the SKIP is pending. A pending SKIP survives HOLD, REACQUIRE and
+delivered. Between these two points the SKIP is pending, and a further search that passes the limit
+adds no count because the one SKIP reports all the frames lost before that frame. A pending SKIP survives HOLD, REACQUIRE and
 any other stop of delivery and goes on the first frame after it. A soft reset and a disable drop a
 pending SKIP, and ``CTRL.CLEAR_COUNTERS`` leaves it pending. Since a clear of the counter taken with no
 SKIP pending, ``CNT_FRAME_SKIP`` less the number of frames delivered with SKIP is therefore 0 or 1.

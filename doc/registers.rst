@@ -393,7 +393,7 @@ Different readbacks, for example ``FREQ`` and ``RAMP``, are sampled in their own
    * - 0x0A8
      - ``CNT_FRAME_SKIP``
      - Frame searches that passed over more delivered bits than the search limit, each once when it
-       passes it. The next frame delivered carries SKIP. A soft reset or a disable drops a SKIP that
+       passes it and only while no SKIP is pending. The next frame delivered carries SKIP. A soft reset or a disable drops a SKIP that
        has not reached a frame yet, and ``CLEAR_COUNTERS`` leaves it to reach one (see the interface
        section on frames missed in search)
 

@@ -221,6 +221,7 @@ module bgm_framesync
   logic                              over_limit;
   logic                              framed_bit;
   logic                              search_restart;  // after this bit
+  logic                              skip_pend_now;  // pending before any new SKIP of this bit
 
   always_comb begin
     cfg_nxt          = cfg_r;
@@ -531,6 +532,13 @@ module bgm_framesync
             if (state_nxt == SYNC_SEARCH && hold_r && !checked_r) begin
               hold_user_nxt[USER_ABORT] = 1'b1;
             end
+
+            // A frame started by a false marker gives its SKIP back to the search, which goes on
+            // counting its bits, so the SKIP goes out once, on the next real frame.
+            if (!search_restart && hold_r && !checked_r && hold_user_r[USER_SKIP]) begin
+              hold_user_nxt[USER_SKIP] = 1'b0;
+              skip_pend_nxt            = 1'b1;
+            end
           end
         end
       end
@@ -583,6 +591,7 @@ module bgm_framesync
     end
 
     // SEARCH LENGTH AFTER THIS BIT
+    skip_pend_now    = skip_pend_r || skip_pend_nxt;
     search_count_nxt = framed_bit ? search_inc : search_base;
     skip_done_nxt    = skip_done_base;
     if (search_restart || cfg_nxt.raw_mode) begin
@@ -591,7 +600,7 @@ module bgm_framesync
     end else if (framed_bit && over_limit && (state_nxt == SYNC_SEARCH)) begin
       // A SKIP still pending from an earlier search also covers this one, so the count stays
       // at most one ahead of the frames delivered with SKIP.
-      skip_event_nxt = !skip_pend_r;
+      skip_event_nxt = !skip_pend_now;
       skip_done_nxt  = 1'b1;
       skip_pend_nxt  = 1'b1;
     end

@@ -198,8 +198,13 @@ A search passes the limit once. For that bit ``o_skip_event`` pulses and SKIP be
 marker found in SEARCH takes the pending SKIP into the status of the frame it starts, and a marker
 found in the bit that passes the limit takes it directly. A count that passes the limit during a CHECK
 before any hit pulses with the miss that returns the search to SEARCH, and not at all if the check
-hits. The number of pulses since ``i_clear``, less the number of delivered frames with SKIP, is
-therefore always 0 or 1.
+hits. A search that passes the limit while a SKIP is still pending does not pulse, since the pending
+SKIP reports its frames as well. The number of pulses since ``i_clear``, less the number of delivered
+frames with SKIP, is therefore always 0 or 1.
+
+The pending SKIP, like a pending gap, is dropped only when the frame opens with its first payload
+bit. A stream break in the bit after the marker ends that frame before it opens, so nothing is
+delivered for it, and the flag then waits for the next frame found.
 
 A pending SKIP is kept across stream stops, gaps and configuration switches, so after a loss of
 delivery (HOLD to REACQUIRE) it goes on the next frame found, as a pending gap does. ``i_clear`` drops it
@@ -424,3 +429,17 @@ With ABORT on the frame before a loss to a missed marker, ``make unit-framesync`
 of frame 2 during the replay, frame 1 (the first found) comes out with MISSED and ABORT, and frame 2
 is not delivered. ``review_reacquire_dropout_4m`` fails as it does without the change, with TRACK
 never reached. The other top cases have not been run on this change.
+
+The search limit was checked with ``make unit-framesync``. The model counts the delivered bits of
+each search from the rules above, and the bench drives ``i_search_margin`` (96 bits in that stream),
+compares SKIP on every last beat and the count of ``o_skip_event`` pulses, and fails when the pulses
+run more than one ahead of the frames delivered with SKIP. Directed sections, each after a stream
+break, check that a marker starting exactly ``frame_len`` + margin bits after the break raises nothing
+and that one starting one bit later is flagged, and they cover a missed first marker after delivery
+starts, a marker missed after a loss of lock, a CHECK that fails at its first marker, SKIP kept across a
+``dlv`` stop, SKIP dropped by a close, a larger margin that absorbs the same search, and a second
+search past the limit while a SKIP is pending. The default stream (14,372 beats, 12 SKIP pulses) and
+seeds 1 to 8 pass. A model rule checked by the generator itself asserts the number of SKIP pulses and
+SKIP frames of each directed section. Injected faults in the limit compare (one bit late), in the
+count restart at a failed CHECK, in the pending flag and in the pulse while a SKIP is pending were
+each caught.

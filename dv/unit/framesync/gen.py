@@ -346,6 +346,10 @@ class Model:
                 self.misses += 1
             if self.state == 'SEARCH' and first_check:
                 held['user'] |= U_ABORT
+            # A frame that a false marker started hands its SKIP back to the search.
+            if not self.restart and first_check and held['user'] & U_SKIP:
+                held['user'] &= ~U_SKIP
+                self.skip_pend = True
         self.pos = 0
 
 
