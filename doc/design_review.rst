@@ -257,7 +257,9 @@ acquisition at 1 Mbps.
        the start of the next marker found counts once in ``CNT_FRAME_SKIP``, sets
        ``IRQ_STATUS.FRAME_SKIP`` and puts SKIP (TUSER bit 12, a flag) on the next frame delivered,
        across any stop of delivery. The bits of a CHECK that fails at its first marker count as passed
-       over. This reports the loss and does not prevent it.
+       over, and a SKIP that such a frame took moves on to the next one. A search that passes the
+       limit while a SKIP is pending adds no count, so the count runs at most one ahead of the
+       frames delivered with SKIP. This reports the loss and does not prevent it.
      - ``make unit-framesync`` (a marker found exactly at the limit and one bit past it, a missed first
        marker, a marker missed after a loss, a failed CHECK, SKIP kept across a stop and dropped by a
        close, and the count of SKIP events against SKIP frames), ``make unit-regs``,

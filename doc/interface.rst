@@ -285,7 +285,8 @@ point where it started and the first bit of the next marker it finds. A search s
 starts or restarts after a stop, a gap or a configuration switch, at the end of each frame whose
 trailing marker is checked, and at a missed marker that loses frame lock. The frame bits after a
 marker found in search whose very next marker is then missed count as passed over, because such a
-marker is taken as false.
+marker is taken as false. That frame is delivered with MISSED and ABORT, and a SKIP it had taken
+moves on to the next frame delivered.
 
 When a search passes the limit, ``CNT_FRAME_SKIP`` counts once and ``IRQ_STATUS.FRAME_SKIP`` is set
 at that moment, before the next frame is found, and SKIP goes on the last beat of the next frame

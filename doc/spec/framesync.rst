@@ -198,7 +198,10 @@ A search passes the limit once. For that bit ``o_skip_event`` pulses and SKIP be
 marker found in SEARCH takes the pending SKIP into the status of the frame it starts, and a marker
 found in the bit that passes the limit takes it directly. A count that passes the limit during a CHECK
 before any hit pulses with the miss that returns the search to SEARCH, and not at all if the check
-hits. A search that passes the limit while a SKIP is still pending does not pulse, since the pending
+hits. The frame that the false marker started goes out with MISSED and ABORT. When it had taken a
+pending SKIP, the miss clears SKIP from its status and makes it pending again, so the SKIP goes out
+once, on the next frame found. Without this the count could run two ahead while that frame waits out
+its flag window. A search that passes the limit while a SKIP is still pending does not pulse, since the pending
 SKIP reports its frames as well. The number of pulses since ``i_clear``, less the number of delivered
 frames with SKIP, is therefore always 0 or 1.
 
@@ -380,7 +383,7 @@ Limits
 Verification
 ^^^^^^^^^^^^
 
-``make unit-framesync`` runs a bit-serial Python model (``gen.py``) over one stream of about 114,000
+``make unit-framesync`` runs a bit-serial Python model (``gen.py``) over one stream of about 146,000
 bits, sent with gaps of 2 to 6 clocks and in bursts at one bit per clock, and compares each beat, its
 TLAST and TUSER, and the counts of all event pulses. The stream covers all four forms, markers at exactly
 the tolerance and one bit beyond it for two tolerances, slips and a slip pair flagged by PARITY, check
@@ -392,8 +395,8 @@ raw beats with late flags on bits 256 and 257 after them and a close with raw be
 switches while locked (marker change and threshold change), in CHECK, at a gap with an epoch pending and
 from and to raw mode, an immediate load, close requests in mid-frame and with a frame held, ``i_clear``
 and hardware reset in mid-traffic. It ends with 120 frames of random marker errors, rotation changes,
-flags, ``dlv`` drops, gaps and configuration switches. Result: 11,811 beats and all event counts match.
-Seeds 1 to 8 of ``gen.py`` also pass (11,438 to 12,567 beats each). Injected faults in the saturation,
+flags, ``dlv`` drops, gaps and configuration switches. Result: 14,372 beats and all event counts match.
+Seeds 1 to 20 of ``gen.py`` also pass (13,747 to 15,600 beats each). Injected faults in the saturation,
 the tolerance compare, the lag count, the alternate-form parity, the thresholds, the slip flag, the
 switch rules, the stream-break count, the hold gate, the release on a switch to raw mode, the abort
 status, the close handshake, the boundary pulse and the loss event were each caught before the marker
@@ -433,13 +436,16 @@ never reached. The other top cases have not been run on this change.
 The search limit was checked with ``make unit-framesync``. The model counts the delivered bits of
 each search from the rules above, and the bench drives ``i_search_margin`` (96 bits in that stream),
 compares SKIP on every last beat and the count of ``o_skip_event`` pulses, and fails when the pulses
-run more than one ahead of the frames delivered with SKIP. Directed sections, each after a stream
-break, check that a marker starting exactly ``frame_len`` + margin bits after the break raises nothing
+run more than one ahead of the frames delivered with SKIP. The stream above contains directed
+sections for this, each after a stream break. They check that a marker starting exactly ``frame_len`` + margin bits after the break raises nothing
 and that one starting one bit later is flagged, and they cover a missed first marker after delivery
 starts, a marker missed after a loss of lock, a CHECK that fails at its first marker, SKIP kept across a
 ``dlv`` stop, SKIP dropped by a close, a larger margin that absorbs the same search, and a second
-search past the limit while a SKIP is pending. The default stream (14,372 beats, 12 SKIP pulses) and
-seeds 1 to 8 pass. A model rule checked by the generator itself asserts the number of SKIP pulses and
-SKIP frames of each directed section. Injected faults in the limit compare (one bit late), in the
-count restart at a failed CHECK, in the pending flag and in the pulse while a SKIP is pending were
-each caught.
+search past the limit while a SKIP is pending, once in the middle of a search and once in the bit
+of a marker. The generator stops when the model gives a section another number of SKIP pulses or
+SKIP frames than the section expects. The default stream has 12 SKIP pulses, and it and seeds 1 to
+20 pass. Before the SKIP of a false-marker frame went back to the search, seed 1 failed on two
+pulses ahead of the SKIP frames, and before a pending SKIP covered later searches, seed 6 failed the
+same way. Injected faults in the limit compare (one bit late), in the count restart at a failed
+CHECK, in the pending flag and in the pulse while a SKIP is pending (in the bit of a marker and
+elsewhere) were each caught.
