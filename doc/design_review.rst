@@ -263,7 +263,8 @@ acquisition at 1 Mbps.
      - ``make unit-framesync`` (a marker found exactly at the limit and one bit past it, a missed first
        marker, a marker missed after a loss, a failed CHECK, SKIP kept across a stop and dropped by a
        close, and the count of SKIP events against SKIP frames), ``make unit-regs``,
-       ``make unit-regs_header``, ``make top-acq_pullin_1m``
+       ``make unit-regs_header``, ``make top-acq_pullin_1m`` (frame 2 carries SKIP, and the case is
+       listed as failing), the clean cases at 1, 4, 10 and 90 Mbps (no SKIP)
    * - R1
      - A commit applied between the presence decision and TRACK moves the rewind past the samples of
        the old configuration after the mark (row C1). Their bits were lost without any report.

@@ -280,8 +280,9 @@ delivered bits that a search may pass over:
 
 with ``WINDOW`` clamped to 4 to 14 (260 bits at the reset value of 10). The margin covers the noise that
 a replay delivers ahead of the signal onset, one presence window and 16 samples at 4 or more samples per
-bit. A search passes the limit when more than ``FRAME_LEN`` + margin delivered bits lie between the
-point where it started and the first bit of the next marker it finds. A search starts when delivery
+bit. A search passes the limit when more than ``FRAME_LEN`` + margin delivered bits go by, from the
+point where it started, before the first bit of a marker that it finds. This is judged bit by bit, so
+a search that finds nothing passes the limit as well. A search starts when delivery
 starts or restarts after a stop, a gap or a configuration switch, at the end of each frame whose
 trailing marker is checked, and at a missed marker that loses frame lock. The frame bits after a
 marker found in search whose very next marker is then missed count as passed over, because such a
@@ -291,10 +292,11 @@ moves on to the next frame delivered.
 When a search passes the limit, ``CNT_FRAME_SKIP`` counts once and ``IRQ_STATUS.FRAME_SKIP`` is set
 at that moment, before the next frame is found, and SKIP goes on the last beat of the next frame
 delivered. Between these two points the SKIP is pending, and a further search that passes the limit
-adds no count because the one SKIP reports all the frames lost before that frame. A pending SKIP survives HOLD, REACQUIRE and
-any other stop of delivery and goes on the first frame after it. A soft reset and a disable drop a
-pending SKIP, and ``CTRL.CLEAR_COUNTERS`` leaves it pending. Since a clear of the counter taken with no
-SKIP pending, ``CNT_FRAME_SKIP`` less the number of frames delivered with SKIP is therefore 0 or 1.
+adds no count, because the one SKIP reports all the frames lost before that frame. A pending SKIP
+survives HOLD, REACQUIRE and any other stop of delivery and goes on the first frame after it. A soft
+reset and a disable drop a pending SKIP, and ``CTRL.CLEAR_COUNTERS`` leaves it pending. Counted from
+a counter clear made while no SKIP is pending, ``CNT_FRAME_SKIP`` less the number of frames delivered
+with SKIP is therefore always 0 or 1.
 
 A single frame lost right after the onset is reported only when the noise before the onset and the
 distance from the onset to that frame's marker exceed the margin, since the limit cannot tell such a

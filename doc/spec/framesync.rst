@@ -449,3 +449,13 @@ pulses ahead of the SKIP frames, and before a pending SKIP covered later searche
 same way. Injected faults in the limit compare (one bit late), in the count restart at a failed
 CHECK, in the pending flag and in the pulse while a SKIP is pending (in the bit of a marker and
 elsewhere) were each caught.
+
+Top-level runs with the search limit: ``clean_1m``, ``clean_4m``, ``clean_10m``, ``clean_90m``,
+``dropout_markers_1m``, ``dropout_markers_10m``, ``backpressure_10m``,
+``corner_commit_rate_change_4m``, ``soft_reset_10m`` and ``make top-random-1`` to ``-4`` pass, and
+none of them counts a SKIP. In ``acq_pullin_1m`` and in 1 Mbps seeds 0 and 15 of ``make
+top-recovery`` (run alone) frame 1 is still not delivered. Frame 2, the first delivered, now carries
+SKIP and ``CNT_FRAME_SKIP`` reads 1. In ``acq_pullin_1m`` the first marker found ended 897 bits after
+delivery began, against a limit of 512 + 32 + 260 = 804. All three runs still fail, because the
+scoreboard does not yet accept SKIP as the report of a lost frame, and ``acq_pullin_1m`` also fails on
+its pull-in time. The full ``make top-recovery`` target has not been run.
