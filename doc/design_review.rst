@@ -259,7 +259,9 @@ acquisition at 1 Mbps.
        across any stop of delivery. The bits of a CHECK that fails at its first marker count as passed
        over, and a SKIP that such a frame took moves on to the next one. A search that passes the
        limit while a SKIP is pending adds no count, so the count runs at most one ahead of the
-       frames delivered with SKIP. This reports the loss and does not prevent it.
+       frames delivered with SKIP. A pending SKIP, and now also a pending gap (row FS3), is dropped
+       only when the frame opens with its first payload bit, so a stream break right after the
+       marker no longer loses it. This reports the loss and does not prevent it.
      - ``make unit-framesync`` (a marker found exactly at the limit and one bit past it, a missed first
        marker, a marker missed after a loss, a failed CHECK, SKIP kept across a stop and dropped by a
        close, and the count of SKIP events against SKIP frames), ``make unit-regs``,
