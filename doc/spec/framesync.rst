@@ -30,6 +30,9 @@ Ports
    * - ``i_close_req``
      - in
      - level from the register file during soft reset and disable
+   * - ``i_search_margin``
+     - in
+     - margin of the search limit in delivered bits, 2^(``pres_window`` - 2) + 4 from the top level
    * - ``o_closed``
      - out
      - level, high while ``i_close_req`` is high and nothing is open, held or queued
@@ -57,6 +60,9 @@ Ports
    * - ``o_lock_event``, ``o_loss_event``
      - out
      - pulse on entering LOCK, pulse on losing it to a stream fault or to missed markers
+   * - ``o_skip_event``
+     - out
+     - pulse when a search passes the limit (see frames passed over in search)
 
 Every pulse is registered. A beat leaves 8 cycles after its last bit enters when the queue is empty
 (6 cycles of correlator, one of frame logic, one of queue). A raw beat leaves 8 cycles after the bit
@@ -152,6 +158,65 @@ ends is marked ABORT as well as MISSED, so the consumer sees the loss. Without i
 the first marker found, for instance to a fade over the next marker during the replay, would be
 reported by nothing more than MISSED, which a frame followed by a flywheel frame also carries.
 
+Frames passed over in search
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A search that misses a marker drops the frame behind it. When the search began at the start of
+delivery, or when the frame is the second one lost after a loss of lock (the first is covered by
+ABORT on the frame that the loss ends), no other flag reports it. We therefore count the delivered
+framed bits of each search and raise SKIP when the count shows that more than one frame went by.
+
+The search count restarts at 0 at every stream break (a stream stop, a gap, a configuration switch
+that restarts SEARCH) and at every expected marker position while the frame timing runs, hit or miss,
+with one exception. A miss in CHECK before any hit leaves the count running from the value it had
+before the marker was found in SEARCH, so the bits of a frame that a false marker started count as
+passed over. The bit that carries an immediate configuration switch is the first bit counted after
+it. A gap bit, a bit at a marker position and a bit that switches at a boundary are counted before
+their restart. Raw mode holds the count at 0.
+
+The search passes the limit on the delivered bit that brings the count above
+
+::
+
+   limit = frame_len + marker_len + margin
+
+so a marker found at that bit or later starts more than ``frame_len + margin`` bits after the
+restart. The margin is the noise that a replay can deliver ahead of the signal onset. The replay mark
+lies at most one presence window and the 16-sample pipeline allowance before the onset (Front end,
+Signal presence), and the decimator output has at least 4 samples per bit, so
+
+::
+
+   margin = (2^pres_window + 16) / 4 = 2^(pres_window - 2) + 4 bits
+
+with ``pres_window`` as the presence detector clamps it (4 to 14). The top level derives it from the
+presence latency as (``o_latency`` + 16) / 8. At the suggested window of 2^10 the margin is 260 bits.
+A clean start therefore raises nothing. The bits before its first marker are at most the noise of the
+replay plus one frame.
+
+A search passes the limit once. For that bit ``o_skip_event`` pulses and SKIP becomes pending. The next
+marker found in SEARCH takes the pending SKIP into the status of the frame it starts, and a marker
+found in the bit that passes the limit takes it directly. A count that passes the limit during a CHECK
+before any hit pulses with the miss that returns the search to SEARCH, and not at all if the check
+hits. The frame that the false marker started goes out with MISSED and ABORT. When it had taken a
+pending SKIP, the miss clears SKIP from its status and makes it pending again, so the SKIP goes out
+once, on the next frame found. Without this the count could run two ahead while that frame waits out
+its flag window. A search that passes the limit while a SKIP is still pending does not pulse, since the pending
+SKIP reports its frames as well. The number of pulses since ``i_clear``, less the number of delivered
+frames with SKIP, is therefore always 0 or 1.
+
+The pending SKIP, like a pending gap, is dropped only when the frame opens with its first payload
+bit. A stream break in the bit after the marker ends that frame before it opens, so nothing is
+delivered for it, and the flag then waits for the next frame found.
+
+A pending SKIP is kept across stream stops, gaps and configuration switches, so after a loss of
+delivery (HOLD to REACQUIRE) it goes on the next frame found, as a pending gap does. ``i_clear`` drops it
+with the rest of the state, so a soft reset or a disable that clears the datapath loses a pending SKIP,
+while ``CTRL.CLEAR_COUNTERS`` does not touch it. A single frame lost at the start of delivery is
+reported only when the noise before it and the distance from the onset to its marker add up to more
+than the margin. With a margin longer than ``frame_len - marker_len``, one frame lost after a loss of
+lock is covered by the ABORT of the frame before it and the next one lost may go unreported.
+
 Frame format
 ^^^^^^^^^^^^
 
@@ -189,8 +254,11 @@ TUSER is zero on all beats but the last of a packet. The last beat carries:
    * - 11
      - RAW
      - 0 on framed beats
+   * - 12
+     - SKIP
+     - the search before the frame passed the limit, or a SKIP from an earlier search was pending
 
-Bits 8:0 decide between ``o_frame_good`` and ``o_frame_flagged``.
+Bits 8:0 and bit 12 decide between ``o_frame_good`` and ``o_frame_flagged``.
 
 Status window and the hold rule
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -315,7 +383,7 @@ Limits
 Verification
 ^^^^^^^^^^^^
 
-``make unit-framesync`` runs a bit-serial Python model (``gen.py``) over one stream of about 114,000
+``make unit-framesync`` runs a bit-serial Python model (``gen.py``) over one stream of about 146,000
 bits, sent with gaps of 2 to 6 clocks and in bursts at one bit per clock, and compares each beat, its
 TLAST and TUSER, and the counts of all event pulses. The stream covers all four forms, markers at exactly
 the tolerance and one bit beyond it for two tolerances, slips and a slip pair flagged by PARITY, check
@@ -327,8 +395,8 @@ raw beats with late flags on bits 256 and 257 after them and a close with raw be
 switches while locked (marker change and threshold change), in CHECK, at a gap with an epoch pending and
 from and to raw mode, an immediate load, close requests in mid-frame and with a frame held, ``i_clear``
 and hardware reset in mid-traffic. It ends with 120 frames of random marker errors, rotation changes,
-flags, ``dlv`` drops, gaps and configuration switches. Result: 11,811 beats and all event counts match.
-Seeds 1 to 8 of ``gen.py`` also pass (11,438 to 12,567 beats each). Injected faults in the saturation,
+flags, ``dlv`` drops, gaps and configuration switches. Result: 14,372 beats and all event counts match.
+Seeds 1 to 20 of ``gen.py`` also pass (13,747 to 15,600 beats each). Injected faults in the saturation,
 the tolerance compare, the lag count, the alternate-form parity, the thresholds, the slip flag, the
 switch rules, the stream-break count, the hold gate, the release on a switch to raw mode, the abort
 status, the close handshake, the boundary pulse and the loss event were each caught before the marker
@@ -364,3 +432,30 @@ With ABORT on the frame before a loss to a missed marker, ``make unit-framesync`
 of frame 2 during the replay, frame 1 (the first found) comes out with MISSED and ABORT, and frame 2
 is not delivered. ``review_reacquire_dropout_4m`` fails as it does without the change, with TRACK
 never reached. The other top cases have not been run on this change.
+
+The search limit was checked with ``make unit-framesync``. The model counts the delivered bits of
+each search from the rules above, and the bench drives ``i_search_margin`` (96 bits in that stream),
+compares SKIP on every last beat and the count of ``o_skip_event`` pulses, and fails when the pulses
+run more than one ahead of the frames delivered with SKIP. The stream above contains directed
+sections for this, each after a stream break. They check that a marker starting exactly ``frame_len`` + margin bits after the break raises nothing
+and that one starting one bit later is flagged, and they cover a missed first marker after delivery
+starts, a marker missed after a loss of lock, a CHECK that fails at its first marker, SKIP kept across a
+``dlv`` stop, SKIP dropped by a close, a larger margin that absorbs the same search, and a second
+search past the limit while a SKIP is pending, once in the middle of a search and once in the bit
+of a marker. The generator stops when the model gives a section another number of SKIP pulses or
+SKIP frames than the section expects. The default stream has 12 SKIP pulses, and it and seeds 1 to
+20 pass. Before the SKIP of a false-marker frame went back to the search, seed 1 failed on two
+pulses ahead of the SKIP frames, and before a pending SKIP covered later searches, seed 6 failed the
+same way. Injected faults in the limit compare (one bit late), in the count restart at a failed
+CHECK, in the pending flag and in the pulse while a SKIP is pending (in the bit of a marker and
+elsewhere) were each caught.
+
+Top-level runs with the search limit: ``clean_1m``, ``clean_4m``, ``clean_10m``, ``clean_90m``,
+``dropout_markers_1m``, ``dropout_markers_10m``, ``backpressure_10m``,
+``corner_commit_rate_change_4m``, ``soft_reset_10m`` and ``make top-random-1`` to ``-4`` pass, and
+none of them counts a SKIP. In ``acq_pullin_1m`` and in 1 Mbps seeds 0 and 15 of ``make
+top-recovery`` (run alone) frame 1 is still not delivered. Frame 2, the first delivered, now carries
+SKIP and ``CNT_FRAME_SKIP`` reads 1. In ``acq_pullin_1m`` the first marker found ended 897 bits after
+delivery began, against a limit of 512 + 32 + 260 = 804. All three runs still fail, because the
+scoreboard does not yet accept SKIP as the report of a lost frame, and ``acq_pullin_1m`` also fails on
+its pull-in time. The full ``make top-recovery`` target has not been run.
