@@ -298,3 +298,34 @@ acquisition at 1 Mbps.
        fails on most seeds, on this RTL and on the RTL before it (verification plan). No fix is
        built.
      - ``make top-margins``
+   * - L3
+     - ``STATUS.CAR_LOCK`` could read 1 on noise in PRESENCE after an enable or a soft reset. Both
+       carrier lock averages start at zero, so the first strobes of noise give a contrast ratio
+       anywhere between −1 and 1, and the on level was passed before the average had settled.
+     - medium
+     - The carrier lock detector counts the strobes averaged since the last reset or clear and sets
+       lock only once 2^window of them have entered (carrier section, Lock detector). The timing
+       detector already judged only full windows.
+     - ``make unit-carrier`` (600 bits of noise straight after a clear, on which the rule without
+       the count sets lock), ``make top-falselock``, ``make top-noise_2ms``
+   * - L4
+     - A run of exact zeros at the C0 output kept carrier lock for as long as it lasted. The
+       contrast and level averages decay at the same rate, so their ratio keeps its locked value
+       until the leak rounds to zero and both freeze.
+     - high
+     - Carrier lock is refused and dropped while the level mean is below a floor of 256 LSB, 35 dB
+       under a clean signal at the AGC target. On exact zeros lock falls within 5.55·2^window bits
+       (355 at the default window). The timing detector already dropped lock on zeros and on a
+       constant input, whose windows are weak. The bounds for a blanked input are in the timing
+       section (Lock-loss timing).
+     - ``make unit-carrier`` (exact zeros after a lock, where the rule without the floor keeps it,
+       and a constant input), ``make unit-timing_lock`` (zeros and a constant input after a lock),
+       ``make unit-detector`` (zeros and a constant input in the bit-true stream, and the flag
+       cover of 3,000 bits of zeros in the model)
+   * - L5
+     - A shorter timing lock window, applied at an epoch while the window count was past its new
+       end, never ended a window, so timing lock kept its level until the 16-bit count wrapped.
+     - low
+     - A change of the window length empties the sums and restarts the count without a decision,
+       like a hold.
+     - Found by reading. The unit bench runs one window length and does not cover it.

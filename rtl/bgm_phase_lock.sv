@@ -1,7 +1,9 @@
 // Carrier phase lock detector with hysteresis on the arm energy contrast.
 module bgm_phase_lock
   import bgm_pkg::*;
-(
+#(
+    parameter int LEVEL_MIN = 256  // mean abs(Ic) + abs(Qc) per bit below which lock is refused
+) (
     input  logic          i_clk,
     input  logic          i_rst_n,
     input  logic          i_clear,
@@ -15,6 +17,7 @@ module bgm_phase_lock
   localparam int MAG_W = BB_W + 2;
   localparam int ACC_W = MAG_W + 16;
   localparam int CMP_W = ACC_W + 8;
+  localparam int JUDGED_W = 16;  // saturates at 2^15, the longest window
 
   typedef logic signed [MAG_W-1:0] mag_t;
   typedef logic signed [ACC_W-1:0] acc_t;
@@ -48,18 +51,24 @@ module bgm_phase_lock
   cmp_t contrast_scaled_r;
   cmp_t on_level_r;
   cmp_t off_level_r;
+  logic [JUDGED_W-1:0] judged_r;  // strobes averaged since the last clear
+  logic full_r;
+  logic quiet_r;
   logic lock_r;
   logic lock_nxt;
 
   assign strobe = i_valid && i_smp.flags.strobe;
 
+  // DECISION
+  // Both averages decay at the same rate when the input stops, so their ratio keeps its locked
+  // value on exact zeros until the leak rounds to zero. The level floor drops lock there instead.
   always_comb begin
     step_nxt = {step_r[3:0], strobe};
     if (i_clear) step_nxt = '0;
     lock_nxt = lock_r;
     if (step_r[4]) begin
-      if (!lock_r && contrast_scaled_r > on_level_r) lock_nxt = 1'b1;
-      if (lock_r && contrast_scaled_r < off_level_r) lock_nxt = 1'b0;
+      if (!lock_r && full_r && !quiet_r && contrast_scaled_r > on_level_r) lock_nxt = 1'b1;
+      if (lock_r && (quiet_r || contrast_scaled_r < off_level_r)) lock_nxt = 1'b0;
     end
   end
 
@@ -68,12 +77,20 @@ module bgm_phase_lock
       step_r <= '0;
       contrast_acc_r <= '0;
       level_acc_r <= '0;
+      judged_r <= '0;
+      full_r <= 1'b0;
+      quiet_r <= 1'b1;
       lock_r <= 1'b0;
     end else begin
       step_r <= step_nxt;
       if (step_r[2]) begin
         contrast_acc_r <= contrast_acc_r + contrast_part_r;
         level_acc_r <= level_acc_r + level_part_r;
+        if (!judged_r[JUDGED_W-1]) judged_r <= judged_r + 1'b1;
+      end
+      if (step_r[3]) begin
+        full_r  <= (judged_r >> cfg_r.window) != '0;
+        quiet_r <= (level_acc_r >>> cfg_r.window) < acc_t'(LEVEL_MIN);
       end
       lock_r <= lock_nxt;
     end
@@ -117,6 +134,14 @@ module bgm_phase_lock
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> !o_lock);
   a_strobe_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) strobe |=> !strobe ##1 !strobe);
+  a_set_needs_full_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      o_lock
+  ) |-> $past(
+      full_r && !quiet_r
+  ));
+  a_quiet_drops_lock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_r[4] && quiet_r |=> !o_lock);
 `endif
 
 endmodule

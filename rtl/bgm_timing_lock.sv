@@ -167,7 +167,17 @@ module bgm_timing_lock
 
   // WINDOW ACCUMULATION
   // A hold empties the window and makes no decision, so the level is kept and the first decision
-  // after the hold judges a full window of samples taken after it.
+  // after the hold judges a full window of samples taken after it. A change of the window length
+  // does the same, because a count past a shorter window would never end it.
+  logic [3:0] window_r;
+  logic restart;
+
+  always_ff @(posedge i_clk) begin
+    window_r <= i_cfg.window;
+  end
+
+  assign restart = rot_hold_r || (window_r != i_cfg.window);
+
   acc_t up_re_r;
   acc_t up_im_r;
   acc_t low_re_r;
@@ -178,7 +188,7 @@ module bgm_timing_lock
   logic [15:0] last;
 
   assign last = 16'((32'd1 << i_cfg.window) - 1);
-  assign done = rot_valid_r && rot_strobe_r && !rot_hold_r && (bits_r == last);
+  assign done = rot_valid_r && rot_strobe_r && !restart && (bits_r == last);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -188,7 +198,7 @@ module bgm_timing_lock
       low_im_r <= '0;
       mag_acc_r <= '0;
       bits_r <= '0;
-    end else if (rot_hold_r) begin
+    end else if (restart) begin
       up_re_r <= '0;
       up_im_r <= '0;
       low_re_r <= '0;
@@ -363,7 +373,7 @@ module bgm_timing_lock
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear || rot_hold_r) begin
+    if (!i_rst_n || i_clear || restart) begin
       weak_last_r <= 1'b0;
     end else if (pipe_r[PIPE-1]) begin
       weak_last_r <= weak_r;
@@ -388,9 +398,7 @@ module bgm_timing_lock
                    weak_r && weak_last_r |=> !o_lock);
 
   a_bits_in_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) bits_r <= last || $changed(
-      i_cfg
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) bits_r <= last || restart);
 `endif
 
 endmodule

@@ -455,9 +455,17 @@ Lock detector
 
 At every strobe of ``o_c0`` the unit forms c = abs(Ic) − abs(Qc) on an I-arm bit (abs(Qc) − abs(Ic) on a Q-arm bit)
 and s = abs(Ic) + abs(Qc), and averages both over 2^window bits: C += c − C/2^window, L += s − L/2^window.
-Lock is then set when 256·C > on·L and cleared when 256·C < off·L. A clean locked signal gives
-C/L = 0.28 (71/256) and noise alone gives 0. Defaults are window 6, on 32 and off 16. ``o_lock`` changes
-six clocks after the strobe sample leaves ``o_c0``, and drops in the clock after ``i_clear``.
+It also counts the strobes averaged since the last reset or ``i_clear``, saturating at 2^15. After
+each update:
+
+- Unlocked, lock is set when the count has reached 2^window (the window is full), L/2^window ≥ 256
+  and 256·C > on·L.
+- Locked, lock is cleared when 256·C < off·L or L/2^window < 256.
+
+A clean locked signal gives C/L = 0.28 (71/256) and noise alone gives 0. Defaults are window 6, on 32
+and off 16. ``o_lock`` changes six clocks after the strobe sample leaves ``o_c0``, and drops in the
+clock after ``i_clear``. The level floor of 256 is the parameter ``LEVEL_MIN``, and the shifts are
+arithmetic.
 
 The thresholds are set from the lowest Eb/N0 the link must hold and from noise alone:
 
@@ -476,16 +484,40 @@ Measured at the top level with the defaults, 256·C/L read every 64 bits:
    * - noise alone, 2 ms at 4 Mbit/s (125 readings)
      - −23 to +21
 
-On 32 and off 16 therefore hold lock at 5 dB and keep noise out. Carrier lock is the detector that
-rejects noise. After the phase error starts to turn faster than the average follows, C falls by
-1/64 per bit, so a clean contrast of 71/256 reaches the off level after 64·ln(71/16) = 95 bits. The
-timing section (Lock-loss timing) states the bounds from a loss to the lock-loss event that follow
-from this and from the timing lock detector. On noise the readings reach +21 against the off level,
-so the fall after a loss of signal is not bounded by this detector alone. A run of exact zeros at
-``o_c0`` lets both averages decay only until they are below 2^window, where the shifted decrement
-rounds to zero, so the lock level can stay. Real input always carries noise, and this was not
-changed. The timing metric on noise is spread over nearly its whole range (we saw −250 to +241),
-since the two spectral lines are then independent, and a longer window does not narrow it.
+On 32 and off 16 therefore hold lock at 5 dB and keep noise out once the window is full. Both
+averages start at zero after a clear, so the first strobes of noise give a ratio anywhere between
+−1 and 1, and the on level was often passed before the average had settled. Lock is therefore
+never set before 2^window strobes have entered the averages, and ``STATUS.CAR_LOCK`` stays low on
+noise after an enable or a soft reset.
+
+The ratio does not depend on the input level, so a falling level alone never moves it. On exact
+zeros at ``o_c0`` both averages decay at the same rate and keep the locked ratio, until the leak
+C/2^window rounds to zero and both freeze. Such an input held lock for as long as it lasted. The
+level floor drops lock instead. With the AGC at its target of 512 LSB, s is about 14,000 LSB on a
+clean signal (the arm means of the C0 filter above), so the floor lies 35 dB below it, and far below
+noise at the same power. Lock falls on any input whose level mean stays below the floor,
+and at the latest 2^window·ln(65,536/256) = 5.55·2^window strobes after such an input starts (355
+bits at the default window), since s never exceeds 65,536. A clean signal falls to the floor in
+about 2^window·ln(14,000/256) = 4.0·2^window strobes. A constant value at ``o_c0`` gives contrasts of
+alternating sign on the two arms, which average to at most 2/256 of the level, below any useful off
+level. Once the level is back above the floor, lock is set again by the ratio alone, because the
+count is kept.
+
+Carrier lock is the detector that rejects noise. After the phase error starts to turn faster than
+the average follows, C falls by 1/64 per bit, so a clean contrast of 71/256 reaches the off level
+after 64·ln(71/16) = 95 bits. The timing section (Lock-loss timing) states the bounds from a loss to
+the lock-loss event that follow from this and from the timing lock detector. On noise the readings
+reach +21 against the off level, so the fall after a loss of signal to noise is not bounded by this
+detector alone. The timing metric on noise is spread over nearly its whole range (we saw −250 to
++241), since the two spectral lines are then independent, and a longer window does not narrow it.
+
+``make unit-carrier`` checks the lock level after every strobe against the model. Its open-loop
+stimulus ends with a stretch at the default taps and window 5: 600 bits of noise straight after an
+``i_clear``, 600 bits of signal at 7 dB, 600 bits of exact zeros, the signal again and 600 bits of a
+constant input (5,000, −3,000). The generator fails unless lock stays low on the noise (where the
+rule without the full window sets it), is set on both signal parts, falls within 5.55·2^window bits
+of the zeros (where the rule without the floor keeps it) and falls on the constant input. Lock fell
+123 bits into the zeros against a bound of 178.
 
 Phase excursion
 ^^^^^^^^^^^^^^^

@@ -165,6 +165,14 @@ followed by the AGC, which keeps the total power at its target, so what reaches 
 lower share of the signal in that power, and the mean amplitude falls only with the square root of
 that share.
 
+Exact zeros at the input, as from a blanked down-converter, take F to zero within a few bits and fire
+the test. M holds for 2^s bits and then decays by 1/2^s per bit, and the test keeps firing while
+M/2^s is at least 1, so the flag lasts about 2^s·(1 + ln(m)) bits for a long-term mean m before the
+zeros. In the model at 5 dB it covered the first 2,640 bits of a 3,000-bit stretch of zeros. The test
+then stops, since both sides are zero, and longer stretches rely on ``notrack`` after the lock
+detectors have fallen (timing section, Lock-loss timing). The signal-to-noise test also stops once
+its means have decayed to zero.
+
 Signal-to-noise test
 """"""""""""""""""""
 
@@ -284,7 +292,8 @@ random idle gaps and compares every bit (soft value and all flags) with the bit-
 ``detector_model.py``, and ``o_ebn0`` at idle points. The stream has stretches at 8, 10, 5 and 7 dB, a
 400-bit dropout, two 500-bit and 400-bit stretches at −3 dB, an epoch with new Wiener taps and a
 different ``QUAL_CFG`` on a sample between strobes, ``i_cfg_load`` with ``soft_fixed`` and the
-signal-to-noise test off, a reset in mid-traffic and ``i_clear``. With the signal-to-noise test taken
+signal-to-noise test off, a reset in mid-traffic and ``i_clear``. Its last 7 dB stretch holds 250
+bits of exact zeros and then 100 bits of a constant input (5,000, −3,000). With the signal-to-noise test taken
 out of the model, 325 of the 6,493 expected bits change, so the bench sees the test.
 
 The model itself is checked against the transmitted data on 4,000 bits per point:
@@ -308,6 +317,9 @@ The model itself is checked against the transmitted data on 4,000 bits per point
 The estimate reads low by 0.3 to 0.8 dB because the residual intersymbol interference after the
 equalizer counts as noise. On a 400-bit dropout at 5 dB every dropout bit is flagged and none of the
 good bits outside the flag window, which the signal-to-noise test holds for 147 bits after the dropout.
+On 3,000 bits of exact zeros at 5 dB the generator requires ``lowq`` on at least the first 1,000 zero
+bits without a break and none later than 1,000 bits after the zeros. It flagged the first 2,640 zero
+bits, and the signal-to-noise test flagged 282 good bits after them while its means settled.
 
 The model checks the signal-to-noise test on its own (``q_thresh`` = 0) against the rule of the
 quality flag section. The AGC is taken as ideal, so the whole fade appears as a change of Eb/N0. A

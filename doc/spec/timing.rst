@@ -467,6 +467,24 @@ While ``i_replay_hold`` is high (``i_hold`` of ``bgm_timing_lock``) the sums are
 window ends, so ``o_lock`` keeps its level. The first window after the hold starts with the first
 sample that enters ``i_c0`` after it.
 
+Every decision judges a full window. After a reset or ``i_clear`` the first window ends at the
+2^window-th strobe. A hold and a change of the window length both empty the sums, restart the count
+and drop the memory of the last window without a decision, so the next decision again judges
+2^window bits taken after them. Before the restart on a change was added, a count already past a
+shorter window never ended it, and lock kept its level until the 16-bit count wrapped.
+
+No input without the two lines can set or hold timing lock:
+
+- Exact zeros give U = L = 0 and A = 0. The window passes the phase test (0 ≥ 0) but is weak and
+  never strong.
+- A constant r cancels over every two bits, because the rotations of samples n and n + 4 are exact
+  negatives of each other in the RTL. The lines are zero while A is not, so the window is weak.
+- A constant C0 output gives a constant r, and so does a tone at ``o_c0`` well away from a quarter
+  of the bit rate, within the resolution of one window.
+
+On such an input lock falls at the end of the second window that lies wholly inside it, which ends
+at most three windows after the input starts to reach ``i_c0``.
+
 Lock-loss timing
 """"""""""""""""
 
@@ -511,13 +529,32 @@ with probability 1.2e-4. Carrier lock, a 64-bit average, usually falls sooner.
      - 17.1 µs
      - at or before the first bit of the loss
 
+A blanked input, where the down-converter sends exact zeros to ``i_smp``, is a loss of signal, and
+the table applies to it. Both detectors fall sooner on it than on noise. The DC tracker leaves at
+most its own small estimate at the output, which the AGC raises by at most its top gain and the NCO
+turns into a tone, so the C0 output carries no lines and no arm contrast.
+
+- Timing lock falls at the end of the second window wholly inside the blanking, as stated above.
+  With one window for the path, the lock-loss event and the HOLD entry come at most four windows
+  after the first zero sample (1,024 µs at 1 Mbps, 102.4 µs at 10 Mbps and 11.4 µs at 90 Mbps).
+- Carrier lock falls by its level floor when the C0 output is exact zeros, at the latest
+  5.55·2^window strobes after they reach ``o_c0`` (355 bits at the default window), and otherwise by
+  its contrast once the locked content has left the average (carrier section, Lock detector).
+- A blanking shorter than these times need not drop either lock. Its bits are flagged by ``lowq``.
+- Once the signal returns, carrier lock comes back within a few bits, because its count is kept
+  and only the level floor and the ratio apply. Timing lock needs a window that passes both tests,
+  so it cannot return before the end of the first window that holds signal.
+
 The first flagged bit comes from the detector's ``lowq``. A dropout is judged low quality within
 about 10 bits and the flag reaches 16 bits back, so the flag starts before the first wrong bit. It
 stays while the detector holds its long-term mean, for up to 2^8 bits, and ``notrack`` takes over from
 the lock-loss event. Where carrier lock holds on noise for longer than that, bits between the two can
 go out with neither flag. The six-window bound does not exclude this. It needs carrier lock held on
 noise for over 256 bits, which the noise readings of the carrier section (−23 to +21 against an off
-level of 16) make rare but possible.
+level of 16) make rare but possible. On exact zeros the amplitude test keeps firing while the long
+mean M/2^s is at least 1, and in the detector's model at 5 dB it flagged the first 2,640 bits of
+3,000 bits of zeros without a break (``make unit-detector``), which is longer than the four-window
+bound at the default window.
 
 A broken carrier (a frequency step the carrier loop cannot follow) leaves the lines of the squared
 signal in place while the step is well below 1/512 of the bit rate, so timing lock can stay. The

@@ -5,6 +5,8 @@ CENTRE = 10
 PAR_SHIFT = 7
 PAR_THRESH = 4  # parity changes when the contrast passes 2^-PAR_THRESH of the level
 PAR_FLAG_BITS = 16
+LOCK_LEVEL_MIN = 256  # mean abs(Ic) + abs(Qc) per bit below which carrier lock is refused
+LOCK_JUDGED_MAX = 1 << 15  # the strobe count since a clear saturates here
 EXC_HOLD = 256
 EXC_LAG = 16
 EXC_AGE_MAX = (1 << 15) - 1  # samples since a restart, saturating
@@ -125,6 +127,7 @@ class Carrier:
         self.warm = 0
         self.lock_c = 0
         self.lock_l = 0
+        self.lock_judged = 0
         self.lock = 0
         self.exc = Excursion()
 
@@ -196,9 +199,12 @@ class Carrier:
             w = self.lock_cfg.lock_window
             self.lock_c += contrast - (self.lock_c >> w)
             self.lock_l += ai + aq - (self.lock_l >> w)
-            if not self.lock and (self.lock_c << 8) > self.lock_l * self.lock_cfg.lock_on:
+            self.lock_judged = min(self.lock_judged + 1, LOCK_JUDGED_MAX)
+            full = self.lock_judged >= 1 << w
+            quiet = (self.lock_l >> w) < LOCK_LEVEL_MIN
+            if not self.lock and full and not quiet and (self.lock_c << 8) > self.lock_l * self.lock_cfg.lock_on:
                 self.lock = 1
-            elif self.lock and (self.lock_c << 8) < self.lock_l * self.lock_cfg.lock_off:
+            elif self.lock and (quiet or (self.lock_c << 8) < self.lock_l * self.lock_cfg.lock_off):
                 self.lock = 0
             lock = self.lock
 

@@ -11,7 +11,9 @@ import loop_model as lm
 
 SEED = 7
 AMP = 3053  # constant envelope for an RMS of 4096 at 7 dB
-EV_NONE, EV_RESET, EV_CLEAR, EV_LOAD, EV_NEXT_CFG = range(5)
+EV_NONE, EV_RESET, EV_CLEAR, EV_LOAD, EV_NEXT_CFG, EV_LOAD_FIRST = range(6)
+LOCK_SEED = 17
+LOCK_PART_BITS = 600  # each part of the lock stretch
 
 
 def lock_levels(taps):
@@ -108,11 +110,16 @@ def main():
     # The clear at 9500 follows back-to-back samples, so it hits every stage with a sample in it.
     gaps[9470:9501] = 0
 
+    xi, xq, flags, mode, gear, freeze, gaps, parts = lock_stretch(xi, xq, flags, mode, gear, freeze, gaps,
+                                                                 events)
+    n = xi.size
+
     model = cm.Carrier(cfgs[0])
     rcfg = cfgs[0]
     seg = 0
     clear_locked = 0
     c0_exp, probe_exp, corr_exp, lock_exp = [], [], [], []
+    lock_trace = []
     with open(os.path.join(out, "stim.txt"), "w") as f:
         for k in range(n):
             ev = events.get(k, EV_NONE)
@@ -128,6 +135,9 @@ def main():
             elif ev == EV_LOAD:
                 rcfg = cfgs[2]
                 model.load(rcfg)
+            elif ev == EV_LOAD_FIRST:
+                rcfg = cfgs[0]
+                model.load(rcfg)
             f.write(f"{gaps[k]} {ev} {xi[k] & 0xFFFF} {xq[k] & 0xFFFF} {flags[k]} "
                     f"{mode[k]} {gear[k]} {freeze[k]}\n")
             (ci, cq, fl), probe, corr, lock = model.step(
@@ -140,6 +150,7 @@ def main():
                 probe_exp.append(f"{seg} {probe & 0xFFFF}")
             if lock is not None:
                 lock_exp.append(f"{seg} {lock}")
+                lock_trace.append((k, lock, model.lock_c, model.lock_l, model.lock_cfg))
     for name, rows in (("c0", c0_exp), ("corr", corr_exp), ("probe", probe_exp), ("lock", lock_exp)):
         with open(os.path.join(out, f"exp_{name}.txt"), "w") as f:
             f.write(f"{len(rows)}\n" + "\n".join(rows) + "\n")
@@ -155,7 +166,76 @@ def main():
     assert rises >= 2 and falls >= 1, "stimulus does not exercise the lock hysteresis"
     assert clear_locked, "no clear while locked"
     assert 500 < exc_own.sum() < n - 4000, "stimulus does not exercise the excursion flag both ways"
+    check_lock_stretch(lock_trace, parts)
     closed_loop(out, rng)
+
+
+def lock_stretch(xi, xq, flags, mode, gear, freeze, gaps, events):
+    """Appends noise right after a clear, a signal, exact zeros, the signal again and a constant
+    input, all with the first configuration and its default taps. Returns the extended streams and
+    the first sample of each part."""
+    rng = np.random.default_rng(LOCK_SEED)
+    part = LOCK_PART_BITS * gm.SPS
+    start = xi.size
+    events[start] = EV_LOAD_FIRST
+    events[start + 4] = EV_CLEAR
+    noise = 0.8 * (rng.standard_normal(part + 4) + 1j * rng.standard_normal(part + 4))
+    _, sig1 = gm.gmsk(LOCK_PART_BITS, rng, 7.0, phase=0.3)
+    _, sig2 = gm.gmsk(LOCK_PART_BITS, rng, 7.0, phase=0.3)
+    x = np.concatenate([noise, sig1, np.zeros(part), sig2]) * AMP
+    ext_i = np.clip(np.round(x.real), -32768, 32767).astype(int)
+    ext_q = np.clip(np.round(x.imag), -32768, 32767).astype(int)
+    ext_i = np.concatenate([ext_i, np.full(part, 5000)])
+    ext_q = np.concatenate([ext_q, np.full(part, -3000)])
+    count = ext_i.size
+    idx = np.arange(start, start + count)
+    ext_flags = ((idx % 4) == 2).astype(int) << cm.F_STROBE
+    ext_gaps = np.where(rng.random(count) < 0.5, 0, rng.integers(1, 4, count))
+    ext_gaps[0] = ext_gaps[4] = 40
+    parts = {"noise": start + 4, "signal": start + 4 + part, "zeros": start + 4 + 2 * part,
+             "return": start + 4 + 3 * part, "constant": start + 4 + 4 * part, "end": start + count}
+    return (np.concatenate([xi, ext_i]), np.concatenate([xq, ext_q]), np.concatenate([flags, ext_flags]),
+            np.concatenate([mode, np.ones(count, int)]), np.concatenate([gear, np.ones(count, int)]),
+            np.concatenate([freeze, np.zeros(count, int)]), np.concatenate([gaps, ext_gaps]), parts)
+
+
+def check_lock_stretch(trace, parts):
+    """The lock stretch must show each rule of the lock detector at work, and the detector
+    without it must fail there."""
+    def span(first, stop):
+        return [t for t in trace if first <= t[0] < stop]
+
+    def earlier_rule(rows):
+        # the set and clear tests alone, on the same averages
+        lock, states = 0, []
+        for _, _, c, l, cfg in rows:
+            if not lock and (c << 8) > l * cfg.lock_on:
+                lock = 1
+            elif lock and (c << 8) < l * cfg.lock_off:
+                lock = 0
+            states.append(lock)
+        return states
+
+    noise = span(parts["noise"], parts["signal"])
+    assert not any(t[1] for t in noise), "carrier lock set on noise after a clear"
+    assert any(earlier_rule(noise)), "noise after the clear does not test the full-window rule"
+    signal = span(parts["signal"], parts["zeros"])
+    assert signal[-1][1], "no carrier lock on the signal"
+    zeros = span(parts["zeros"], parts["return"])
+    falls = [k for k, t in enumerate(zeros) if not t[1]]
+    assert falls, "carrier lock held on exact zeros"
+    window = zeros[0][4].lock_window
+    bound = int(np.ceil((1 << window) * np.log(65536 / cm.LOCK_LEVEL_MIN)))
+    assert falls[0] <= bound and all(not t[1] for t in zeros[falls[0]:]), \
+        f"carrier lock fell {falls[0]} bits into the zeros, bound {bound}"
+    previous = signal[-(1 << window):]
+    assert earlier_rule(previous + zeros)[-1], "exact zeros do not test the level floor"
+    back = span(parts["return"], parts["constant"])
+    assert back[-1][1], "no carrier lock after the zeros"
+    constant = span(parts["constant"], parts["end"])
+    assert not constant[-1][1], "carrier lock held on a constant input"
+    print(f"lock stretch: no lock on noise after the clear, lock fell {falls[0]} bits into the zeros "
+          f"(bound {bound}), relocked after them, fell on a constant input")
 
 
 STEP_BITS = (600, 1400, 2800)  # +30, +60 and +90 degree channel phase steps

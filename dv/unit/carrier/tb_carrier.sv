@@ -11,6 +11,7 @@ module tb_carrier;
   localparam int EV_CLEAR = 2;
   localparam int EV_LOAD = 3;
   localparam int EV_NEXT_CFG = 4;
+  localparam int EV_LOAD_FIRST = 5;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -330,9 +331,9 @@ module tb_carrier;
         @(posedge clk);
         clear <= 1'b0;
         gap = 1;
-      end else if (event_code == EV_LOAD) begin
+      end else if (event_code == EV_LOAD || event_code == EV_LOAD_FIRST) begin
         repeat (gap) @(posedge clk);
-        rcfg <= cfgs[2];
+        rcfg <= cfgs[event_code == EV_LOAD ? 2 : 0];
         cfg_load <= 1'b1;
         @(posedge clk);
         cfg_load <= 1'b0;

@@ -13,6 +13,10 @@ RMS = 4096
 EV_NONE, EV_RESET, EV_CLEAR, EV_LOAD, EV_NEXT_CFG = range(5)
 W_OUTER = int(round(-0.0859984 * 2 ** 14))
 W_CENTRE = int(round(1.0116342 * 2 ** 14))
+ZERO_BITS = (6100, 6350)
+CONST_BITS = (6400, 6500)
+BLANK_BITS = 3000  # exact zeros in the model check
+BLANK_COVER = 1000  # bits from the start of the zeros that lowq must cover without a break
 
 
 def write_cfg(path, c):
@@ -61,6 +65,11 @@ def main():
     regions = [(0, 8.0), (1200, 10.0), (2400, 5.0), (3000, None), (3400, 5.0), (4200, -3.0), (4700, 7.0),
                (5600, -3.0), (6000, 7.0)]
     d, ci, cq, true_ebn0 = c0_stream(rng, nbits, regions)
+    # exact zeros and then a constant input inside the last 7 dB stretch
+    ci[4 * ZERO_BITS[0]:4 * ZERO_BITS[1]] = 0
+    cq[4 * ZERO_BITS[0]:4 * ZERO_BITS[1]] = 0
+    ci[4 * CONST_BITS[0]:4 * CONST_BITS[1]] = 5000
+    cq[4 * CONST_BITS[0]:4 * CONST_BITS[1]] = -3000
     n = ci.size
     idx = np.arange(n)
     flags = np.zeros(n, int)
@@ -151,7 +160,34 @@ def accuracy(rng):
           f"{release} bits after the dropout")
     assert inside == 1.0 and outside == 0.0, "quality flag misses the dropout"
     assert release <= 16 + 4 * 64, "signal-to-noise flag holds too long after a dropout"
+    blanked(rng, cfg)
     fades(rng)
+
+
+def blanked(rng, cfg):
+    """Exact zeros at 5 dB: lowq must start by the first zero bit and cover the first BLANK_COVER
+    bits, and the signal after the zeros must be judged good again."""
+    d, ci, cq, _ = c0_stream(rng, 2000 + BLANK_BITS + 2000, [(0, 5.0)])
+    ci[4 * 2000:4 * (2000 + BLANK_BITS)] = 0
+    cq[4 * 2000:4 * (2000 + BLANK_BITS)] = 0
+    model = dm.Detector(cfg)
+    low = []
+    for k in range(ci.size):
+        fl = 0
+        if k >= 20 and (k - 20) % 4 == 0:
+            fl = 1 << dm.F_STROBE | (((k - 20) // 4) % 2 == 0) << dm.F_ARM
+        for _, bf in model.step(int(ci[k]), int(cq[k]), fl):
+            low.append(bf >> dm.F_LOWQ & 1)
+    low = np.array(low)
+    zeros = low[2000:2000 + BLANK_BITS]
+    cover = int(np.argmin(zeros)) if not zeros.all() else BLANK_BITS
+    after = low[2000 + BLANK_BITS:]
+    last = np.nonzero(after)[0]
+    release = int(last[-1]) + 1 if last.size else 0
+    print(f"exact zeros for {BLANK_BITS} bits at 5 dB: lowq from the first zero bit for {cover} bits, "
+          f"good bits flagged after the zeros {release}")
+    assert cover >= BLANK_COVER, "quality flag does not cover the start of exact zeros"
+    assert release < 1000, "quality flag does not clear after exact zeros"
 
 
 def flagged(rng, cfg, nbits, regions):

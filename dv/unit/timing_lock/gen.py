@@ -60,6 +60,15 @@ SEGMENTS = [
     # hold strength. A detector that holds on the phase test alone keeps it.
     dict(up=3000, low=3000, up_phase=0.2, low_phase=0.2, burst=(0, SEGMENT_LEN, 20000), gaps=10,
          **NOMINAL),
+    # Exact zeros and a constant input, each after a lock, must drop it and never set it. A window
+    # of zeros passes the phase test, so only the strength keeps it out.
+    dict(up=6000, low=6000, up_phase=0.9, low_phase=0.9, gaps=0, **NOMINAL),
+    dict(gaps=10, never=1, **NOMINAL),
+    dict(up=6000, low=6000, up_phase=-0.6, low_phase=-0.6, gaps=0, **NOMINAL),
+    dict(constant=3000 - 2000j, gaps=20, never=1, **NOMINAL),
+    # noise straight after a clear that drops a lock
+    dict(up=6000, low=6000, up_phase=1.5, low_phase=1.5, gaps=0, **NOMINAL),
+    dict(noise=4000, gaps=0, event="clear", at=4, never=1, **NOMINAL),
 ]
 NOISE_SEED = 11
 
@@ -81,6 +90,8 @@ def samples(seg, start, rng):
     if "up" in seg:
         r += seg["up"] * np.exp(1j * (np.pi * n / 4 + seg["up_phase"]))
         r += seg["low"] * np.exp(1j * (-np.pi * n / 4 + seg["low_phase"]))
+    if "constant" in seg:
+        r += seg["constant"]
     if "noise" in seg:
         r += squared_noise(rng, seg["noise"], SEGMENT_LEN)
     if "burst" in seg:
@@ -99,7 +110,8 @@ def metric(re, im, mag, first, stop):
     l = np.sum(r * np.exp(1j * np.pi * n / 4))
     power = (abs(u) ** 2 + abs(l) ** 2) / 2
     energy = float(np.sum(mag[first:stop]))
-    m = 256 * (u * np.conj(l)).real / power if power > 0 else 0.0
+    # A window without lines passes the phase test in the RTL, whose test is 256 Re{U conj(L)} >= on * power.
+    m = 256 * (u * np.conj(l)).real / power if power > 1e-3 else 256.0
     strength = (stop - first) * power / energy**2 if energy > 0 else 0.0
     return m, strength
 
