@@ -301,13 +301,17 @@ acquisition at 1 Mbps.
    * - L3
      - ``STATUS.CAR_LOCK`` could read 1 on noise in PRESENCE after an enable or a soft reset. Both
        carrier lock averages start at zero, so the first strobes of noise give a contrast ratio
-       anywhere between −1 and 1, and the on level was passed before the average had settled.
+       anywhere between −1 and 1, and the on level was passed before the average had settled. With
+       a wait of one window alone, a probe of ``make top-falselock`` still saw carrier lock on noise
+       in 3 of 16 runs, once about 70 bits after the reset and twice in ESTIMATE on settled noise,
+       where one strobe above the on level was enough.
      - medium
-     - The carrier lock detector counts the strobes averaged since the last reset or clear and sets
-       lock only once 2^window of them have entered (carrier section, Lock detector). The timing
-       detector already judged only full windows.
-     - ``make unit-carrier`` (600 bits of noise straight after a clear, on which the rule without
-       the count sets lock), ``make top-falselock``, ``make top-noise_2ms``
+     - The carrier lock detector sets lock only after 4·2^window strobes since the last reset or
+       clear, and only once the set test has held for 2^window strobes in a row (carrier section,
+       Lock detector). A settled signal takes one window longer to set lock. The timing detector
+       already judged only full windows.
+     - ``make unit-carrier`` (600 bits of noise straight after a clear, on which the set and clear
+       tests alone set lock), ``make top-falselock``, ``make top-noise_2ms``
    * - L4
      - A run of exact zeros at the C0 output kept carrier lock for as long as it lasted. The
        contrast and level averages decay at the same rate, so their ratio keeps its locked value

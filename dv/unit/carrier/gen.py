@@ -180,8 +180,8 @@ def lock_stretch(xi, xq, flags, mode, gear, freeze, gaps, events):
     events[start] = EV_LOAD_FIRST
     events[start + 4] = EV_CLEAR
     noise = 0.8 * (rng.standard_normal(part + 4) + 1j * rng.standard_normal(part + 4))
-    _, sig1 = gm.gmsk(LOCK_PART_BITS, rng, 7.0, phase=0.3)
-    _, sig2 = gm.gmsk(LOCK_PART_BITS, rng, 7.0, phase=0.3)
+    _, sig1 = gm.gmsk(LOCK_PART_BITS, rng, 20.0, phase=0.3)
+    _, sig2 = gm.gmsk(LOCK_PART_BITS, rng, 20.0, phase=0.3)
     x = np.concatenate([noise, sig1, np.zeros(part), sig2]) * AMP
     ext_i = np.clip(np.round(x.real), -32768, 32767).astype(int)
     ext_q = np.clip(np.round(x.imag), -32768, 32767).astype(int)
