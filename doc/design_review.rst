@@ -308,8 +308,9 @@ acquisition at 1 Mbps.
      - medium
      - The carrier lock detector sets lock only after 4·2^window strobes since the last reset or
        clear, and only once the set test has held for 2^window strobes in a row (carrier section,
-       Lock detector). A settled signal takes one window longer to set lock. The timing detector
-       already judged only full windows.
+       Lock detector). A settled signal takes at least one window longer to set lock, and the
+       slowest seed of ``make top-acq`` that reached TRACK took 2.34 ms against 2.17 ms before. The
+       timing detector already judged only full windows.
      - ``make unit-carrier`` (600 bits of noise straight after a clear, on which the set and clear
        tests alone set lock), ``make top-falselock``, ``make top-noise_2ms``
    * - L4

@@ -501,10 +501,15 @@ out.
   gave 8.2e-4 excursions above 32 per strobe, of which 1.5e-5 lasted 32 strobes and 1.1e-6 lasted
   64. The set test therefore must hold for a whole window in a row.
 
-``STATUS.CAR_LOCK`` then stays low on noise after an enable or a soft reset. The run adds one window
-(64 bits at the default) to the time a settled signal takes to set lock, and the clear is only
-applied at an enable, a soft reset and a disable, so the wait after it does not delay an
-acquisition.
+With both rules no carrier lock was seen in any of the 16 runs. The clear is only applied at an
+enable, a soft reset and a disable, so the wait after it does not delay an acquisition, but the run
+does. On a settled signal it adds at least one window (64 bits at the default) to the time to set
+lock, and more at 5 dB, where the ratio dips below the on level. In the same float model on a 5 dB
+signal with perfect phase and timing, whose ratio lies lower than at the top level (5th percentile
+32), lock was set on average 87 strobes and at most 361 strobes later than with a single pass. In
+``make top-acq`` the seeds that reached TRACK did so 1.90 to 2.34 ms after the onset, against 1.90
+to 2.17 ms before, and seed 7 now stays in PULLIN without carrier lock until its timeout, where it
+used to lose carrier lock in VERIFY. The count of seeds (14 of 16) did not change.
 
 The ratio does not depend on the input level, so a falling level alone never moves it. On exact
 zeros at ``o_c0`` both averages decay at the same rate and keep the locked ratio, until the leak
