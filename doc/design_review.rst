@@ -333,4 +333,5 @@ acquisition at 1 Mbps.
      - low
      - A change of the window length empties the sums and restarts the count without a decision,
        like a hold.
-     - Found by reading. The unit bench runs one window length and does not cover it.
+     - ``make unit-timing_lock`` (the window shrinks past the count while locked, and lines that
+       fail the phase test must then drop lock, which fails on the RTL without the restart)

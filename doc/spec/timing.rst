@@ -728,9 +728,15 @@ takes λ of one window below 2.7 and never takes two windows in a row to 3 or be
 margin), while m stays above off. The bench fails on any fall of the lock in that segment, so it fails on a detector that drops
 on one weak window. In the last segment every window has λ near 1.4 with m above off, and the lock
 must have fallen by its end, so the bench fails on a detector that holds on the phase test alone.
-It passes with the end states of all 21 segments as expected, no set on noise and no fall in the
-burst. A copy of the RTL that drops on one weak window and one that holds on the phase test alone
-both made the bench fail.
+Six more segments lock on lines and then carry exact zeros, lock again and carry a constant r,
+and lock again before squared noise that starts with a clear. None of the zero, constant and noise
+segments may set lock, and lock must have fallen by the end of each. The model takes a window
+without lines as passing the phase test, as the RTL does. After the segments and the hold check,
+the bench locks on lines at window 4, shrinks the window to 3 twelve bits into a window and drives
+lines that fail the phase test, on which lock must fall. It passes with the end states of all 27
+segments as expected, no set on noise and no fall in the burst. A copy of the RTL that drops on one
+weak window and one that holds on the phase test alone both made the bench fail, and the RTL
+without the restart on a window change fails the window check (its window count assertion fires).
 
 Receiver results
 """"""""""""""""

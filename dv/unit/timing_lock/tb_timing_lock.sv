@@ -5,6 +5,10 @@ module tb_timing_lock;
   localparam int MAX_SEGMENTS = 32;
   localparam int SETTLE = 16;  // idle clocks before a segment's lock state is read
   localparam int WATCHDOG = 100_000;
+  localparam int WINDOW = 4;  // bits per window as 2^WINDOW, as in gen.py
+  localparam int SEGMENT_LEN = 6 * (4 << WINDOW);
+  localparam int LINES_SEGMENT = 4;  // equal lines in phase, locks at the nominal thresholds
+  localparam int FAIL_SEGMENT = 6;  // lines a quarter turn apart, fails the phase test
 
   logic clk;
   logic rst_n;
@@ -227,6 +231,25 @@ module tb_timing_lock;
     if (lock !== lock_held) $fatal(1, "lock changed at the end of a hold");
     hold <= 1'b0;
     $display("hold: lock kept at %b over %0d samples", lock_held, num_samples);
+
+    // WINDOW CHANGE
+    // A shorter window applied while the count is past its end must still end windows. Lock is
+    // set on segment LINES_SEGMENT, the window shrinks 12 bits into a window, and segment
+    // FAIL_SEGMENT, whose lines fail the phase test, must then drop it.
+    clear <= 1'b1;
+    idle(1);
+    clear <= 1'b0;
+    cfg <= '{on: 8'(segments[LINES_SEGMENT].on), off: 8'(segments[LINES_SEGMENT].off), window: 4'(WINDOW)};
+    idle(1);
+    repeat (2) for (int n = 0; n < SEGMENT_LEN; n++) drive(LINES_SEGMENT * SEGMENT_LEN + n, 0);
+    idle(SETTLE);
+    if (lock !== 1'b1) $fatal(1, "window change: no lock on segment %0d", LINES_SEGMENT);
+    for (int n = 0; n < 48; n++) drive(LINES_SEGMENT * SEGMENT_LEN + n, 0);
+    cfg.window <= 4'(WINDOW - 1);
+    for (int n = 0; n < SEGMENT_LEN / 2; n++) drive(FAIL_SEGMENT * SEGMENT_LEN + n, 0);
+    idle(SETTLE);
+    if (lock !== 1'b0) $fatal(1, "window change: lock kept after a shorter window was applied");
+    $display("window change: lock dropped after the window shrank past the count");
 
     $display("TEST PASSED");
     $finish;
