@@ -302,17 +302,17 @@ acquisition at 1 Mbps.
      - ``STATUS.CAR_LOCK`` could read 1 on noise in PRESENCE after an enable or a soft reset. Both
        carrier lock averages start at zero, so the first strobes of noise give a contrast ratio
        anywhere between −1 and 1, and the on level was passed before the average had settled. With
-       a wait of one window alone, a probe of ``make top-falselock`` still saw carrier lock on noise
-       in 3 of 16 runs, once about 70 bits after the reset and twice in ESTIMATE on settled noise,
-       where one strobe above the on level was enough.
+       a wait of one window, a probe of ``make top-falselock`` still saw carrier lock about 70 bits
+       after the reset in one of 16 runs.
      - medium
      - The carrier lock detector sets lock only after 4·2^window strobes since the last reset or
-       clear, and only once the set test has held for 2^window strobes in a row (carrier section,
-       Lock detector). A settled signal takes at least one window longer to set lock, and the
-       slowest seed of ``make top-acq`` that reached TRACK took 2.34 ms against 2.17 ms before. The
-       timing detector already judged only full windows.
+       clear (carrier section, Lock detector). The timing detector already judged only full
+       windows. Carrier lock on settled noise is not excluded: two of the 16 runs still set it in
+       ESTIMATE. A rule that needs the set test to hold for a window in a row kept it out, but
+       slowed acquisition and failed ``make top-dropout_markers_10m``, so it was taken out. This
+       is open.
      - ``make unit-carrier`` (600 bits of noise straight after a clear, on which the set and clear
-       tests alone set lock), ``make top-falselock``, ``make top-noise_2ms``
+       tests without the wait set lock), ``make top-falselock``, ``make top-noise_2ms``
    * - L4
      - A run of exact zeros at the C0 output kept carrier lock for as long as it lasted. The
        contrast and level averages decay at the same rate, so their ratio keeps its locked value

@@ -18,7 +18,6 @@ module bgm_phase_lock
   localparam int ACC_W = MAG_W + 16;
   localparam int CMP_W = ACC_W + 8;
   localparam int JUDGED_W = 18;  // saturates at 2^17, four of the longest window
-  localparam int RUN_W = 16;  // saturates at 2^15, the longest window
 
   typedef logic signed [MAG_W-1:0] mag_t;
   typedef logic signed [ACC_W-1:0] acc_t;
@@ -55,10 +54,6 @@ module bgm_phase_lock
   logic [JUDGED_W-1:0] judged_r;  // strobes averaged since the last clear
   logic full_r;
   logic quiet_r;
-  logic [RUN_W-1:0] run_r;  // strobes in a row above the on level
-  logic [RUN_W-1:0] run_nxt;
-  logic run_full_r;
-  logic above;
   logic lock_r;
   logic lock_nxt;
 
@@ -66,23 +61,15 @@ module bgm_phase_lock
 
   // DECISION
   // Lock is set only four windows after a clear, because averages that start from zero spread
-  // wider on noise than settled ones, and only once the contrast has stayed above the on level for
-  // a whole window, because a settled average on noise still passes it for a few strobes at a time.
+  // wider on noise than settled ones, and one window was not enough to keep noise out.
   // Both averages decay at the same rate when the input stops, so their ratio keeps its locked
   // value on exact zeros until the leak rounds to zero. The level floor drops lock there instead.
-  assign above = contrast_scaled_r > on_level_r;
-
   always_comb begin
     step_nxt = {step_r[3:0], strobe};
     if (i_clear) step_nxt = '0;
-    run_nxt = run_r;
-    if (step_r[4]) begin
-      if (!above) run_nxt = '0;
-      else if (!run_r[RUN_W-1]) run_nxt = run_r + 1'b1;
-    end
     lock_nxt = lock_r;
     if (step_r[4]) begin
-      if (!lock_r && full_r && !quiet_r && above && run_full_r) lock_nxt = 1'b1;
+      if (!lock_r && full_r && !quiet_r && contrast_scaled_r > on_level_r) lock_nxt = 1'b1;
       if (lock_r && (quiet_r || contrast_scaled_r < off_level_r)) lock_nxt = 1'b0;
     end
   end
@@ -95,8 +82,6 @@ module bgm_phase_lock
       judged_r <= '0;
       full_r <= 1'b0;
       quiet_r <= 1'b1;
-      run_r <= '0;
-      run_full_r <= 1'b0;
       lock_r <= 1'b0;
     end else begin
       step_r <= step_nxt;
@@ -108,9 +93,7 @@ module bgm_phase_lock
       if (step_r[3]) begin
         full_r  <= (judged_r >> (5'(cfg_r.window) + 5'd2)) != '0;
         quiet_r <= (level_acc_r >>> cfg_r.window) < acc_t'(LEVEL_MIN);
-        run_full_r <= (((RUN_W + 1)'(run_r) + 1'b1) >> cfg_r.window) != '0;
       end
-      run_r  <= run_nxt;
       lock_r <= lock_nxt;
     end
   end
@@ -157,7 +140,7 @@ module bgm_phase_lock
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
       o_lock
   ) |-> $past(
-      full_r && !quiet_r && run_full_r
+      full_r && !quiet_r
   ));
   a_quiet_drops_lock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) step_r[4] && quiet_r |=> !o_lock);

@@ -455,12 +455,11 @@ Lock detector
 
 At every strobe of ``o_c0`` the unit forms c = abs(Ic) − abs(Qc) on an I-arm bit (abs(Qc) − abs(Ic) on a Q-arm bit)
 and s = abs(Ic) + abs(Qc), and averages both over 2^window bits: C += c − C/2^window, L += s − L/2^window.
-It also counts the strobes averaged since the last reset or ``i_clear`` (saturating at 2^17) and the
-strobes in a row after which 256·C > on·L held (saturating at 2^15). After each update:
+It also counts the strobes averaged since the last reset or ``i_clear``, saturating at 2^17. After
+each update:
 
 - Unlocked, lock is set when at least 4·2^window strobes have been averaged since the clear,
-  L/2^window ≥ 256, and 256·C > on·L has held after each of the last 2^window strobes, this one
-  included.
+  L/2^window ≥ 256 and 256·C > on·L.
 - Locked, lock is cleared when 256·C < off·L or L/2^window < 256.
 
 A clean locked signal gives C/L = 0.28 (71/256) and noise alone gives 0. Defaults are window 6, on 32
@@ -486,30 +485,29 @@ Measured at the top level with the defaults, 256·C/L read every 64 bits:
      - −23 to +21
 
 On 32 and off 16 hold lock at 5 dB, but the on level lies only three to four standard deviations
-of the noise reading above zero, and a single pass was enough to set lock. Two rules keep noise
-out.
+of the noise reading above zero.
 
-- Both averages start at zero after a clear, so the first strobes of noise give a ratio anywhere
-  between −1 and 1. For an average over 2^window strobes that started from zero, the spread of the
-  ratio on noise is 1.47 times its settled value after one window and within 5 % of it after four.
-  With a wait of one window, noise still set lock in one of the 16 runs of ``make top-falselock``,
-  about 70 bits after the reset. The wait is therefore four windows.
-- On settled noise the ratio passes the on level in short excursions. Over 2 ms of noise per run,
-  two of the 16 runs of ``make top-falselock`` set lock in ESTIMATE, for 15 and 56 bits, when a
-  single pass was enough. A model of the averages on independent Gaussian arm samples at the
-  strobes, whose ratio spreads wider (standard deviation 12 against about 8 at the top level),
-  gave 8.2e-4 excursions above 32 per strobe, of which 1.5e-5 lasted 32 strobes and 1.1e-6 lasted
-  64. The set test therefore must hold for a whole window in a row.
+Both averages start at zero after a clear, so the first strobes of noise give a ratio anywhere
+between −1 and 1. For an average over 2^window strobes that started from zero, the spread of the
+ratio on noise is 1.47 times its settled value after one window and within 5 % of it after four.
+With a wait of one window, noise still set lock in one of the 16 runs of ``make top-falselock``,
+about 70 bits after the reset. The wait is therefore four windows. The clear is only applied at an
+enable, a soft reset and a disable, so the wait does not delay an acquisition.
 
-With both rules no carrier lock was seen in any of the 16 runs. The clear is only applied at an
-enable, a soft reset and a disable, so the wait after it does not delay an acquisition, but the run
-does. On a settled signal it adds at least one window (64 bits at the default) to the time to set
-lock, and more at 5 dB, where the ratio dips below the on level. In the same float model on a 5 dB
-signal with perfect phase and timing, whose ratio lies lower than at the top level (5th percentile
-32), lock was set on average 87 strobes and at most 361 strobes later than with a single pass. In
-``make top-acq`` the seeds that reached TRACK did so 1.90 to 2.34 ms after the onset, against 1.90
-to 2.17 ms before, and seed 7 now stays in PULLIN without carrier lock until its timeout, where it
-used to lose carrier lock in VERIFY. The count of seeds (14 of 16) did not change.
+On settled noise the ratio still passes the on level in short excursions. In the same 16 runs two
+set lock in ESTIMATE, for 15 and 56 bits, and ``STATUS.CAR_LOCK`` read 1 there. A model of the
+averages on independent Gaussian arm samples at the strobes, whose ratio spreads wider (standard
+deviation 12 against about 8 at the top level), gave 8.2e-4 excursions above 32 per strobe, of
+which 1.5e-5 lasted 32 strobes and 1.1e-6 lasted 64. We built a rule that sets lock only after the
+set test has held for 2^window strobes in a row. It kept lock low in all 16 runs, but it delayed the
+set at 5 dB, where the ratio dips below the on level (87 strobes on average and up to 361 in the
+float model with perfect phase), the slowest seed of ``make top-acq`` reached TRACK 2.34 ms after
+the onset against 2.17 ms, and ``make top-dropout_markers_10m`` failed. In that case the carrier
+loop is frozen in HOLD after a dropout with a small frequency error, the ratio drifts between 26
+and −9, and only a single pass above the on level brings lock back before ``TO_HOLD``. A run of 16
+strobes failed the same case. The rule was taken out, so carrier lock on settled noise is not
+excluded. It needs the on level further above the noise spread, for example a longer default
+window, or a run rule that does not apply in HOLD, which the detector cannot see.
 
 The ratio does not depend on the input level, so a falling level alone never moves it. On exact
 zeros at ``o_c0`` both averages decay at the same rate and keep the locked ratio, until the leak
@@ -521,8 +519,8 @@ and at the latest 2^window·ln(65,536/256) = 5.55·2^window strobes after such a
 bits at the default window), since s never exceeds 65,536. A clean signal falls to the floor in
 about 2^window·ln(14,000/256) = 4.0·2^window strobes. A constant value at ``o_c0`` gives contrasts of
 alternating sign on the two arms, which average to at most 2/256 of the level, below any useful off
-level. Once the level is back above the floor, lock is set again as soon as the ratio has passed the on
-level for a window, because the count since the clear is kept.
+level. Once the level is back above the floor, lock is set again by the ratio alone, because the count
+since the clear is kept.
 
 Carrier lock is the detector that rejects noise. After the phase error starts to turn faster than
 the average follows, C falls by 1/64 per bit, so a clean contrast of 71/256 reaches the off level
@@ -536,7 +534,7 @@ detector alone. The timing metric on noise is spread over nearly its whole range
 stimulus ends with a stretch at the default taps and window 5: 600 bits of noise straight after an
 ``i_clear``, 600 bits of signal, 600 bits of exact zeros, the signal again and 600 bits of a
 constant input (5,000, −3,000), with the signal at 20 dB. The generator fails unless lock stays
-low on the noise (where the set and clear tests alone set it), is set on both signal parts, falls
+low on the noise (where the set and clear tests without the wait set it), is set on both signal parts, falls
 within 5.55·2^window bits of the zeros (where the rule without the floor keeps it) and falls on the
 constant input. Lock fell 121 bits into the zeros against a bound of 178.
 
@@ -748,7 +746,7 @@ bit-true NumPy model in ``carrier_model.py``, written from this section.
      - 9,600
      - pull-in at B_L·T = 0.002 and ζ = 1 in mode 0 for 800 bits, then B_L·T = 0.005 in track, gains
        for K_D = 5,430
-     - the parity moves (16 flagged bits) and lock holds from bit 326 to the end. The bench fails
+     - the parity moves (16 flagged bits) and lock holds from bit 263 to the end. The bench fails
        without a parity change or without lock at the end, and the generator fails unless lock is
        declared before bit 400 and held. With the earlier M/4 rule and 32-bit average the model first
        locked at bit 445 and dropped lock later.

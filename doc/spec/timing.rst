@@ -541,8 +541,8 @@ turns into a tone, so the C0 output carries no lines and no arm contrast.
   5.55·2^window strobes after they reach ``o_c0`` (355 bits at the default window), and otherwise by
   its contrast once the locked content has left the average (carrier section, Lock detector).
 - A blanking shorter than these times need not drop either lock. Its bits are flagged by ``lowq``.
-- Once the signal returns, carrier lock can come back one window (64 bits) after its ratio passes
-  the on level again, because its count since the clear is kept. Timing lock needs a window that passes both tests,
+- Once the signal returns, carrier lock comes back as soon as its ratio passes the on level,
+  because its count since the clear is kept. Timing lock needs a window that passes both tests,
   so it cannot return before the end of the first window that holds signal.
 
 The first flagged bit comes from the detector's ``lowq``. A dropout is judged low quality within

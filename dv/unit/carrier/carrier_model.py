@@ -8,7 +8,6 @@ PAR_FLAG_BITS = 16
 LOCK_LEVEL_MIN = 256  # mean abs(Ic) + abs(Qc) per bit below which carrier lock is refused
 LOCK_JUDGED_MAX = 1 << 17  # the strobe count since a clear saturates here
 LOCK_FILL_WINDOWS = 4  # windows averaged after a clear before lock can be set
-LOCK_RUN_MAX = 1 << 15  # the count of strobes in a row above the on level saturates here
 EXC_HOLD = 256
 EXC_LAG = 16
 EXC_AGE_MAX = (1 << 15) - 1  # samples since a restart, saturating
@@ -130,7 +129,6 @@ class Carrier:
         self.lock_c = 0
         self.lock_l = 0
         self.lock_judged = 0
-        self.lock_run = 0
         self.lock = 0
         self.exc = Excursion()
 
@@ -206,9 +204,7 @@ class Carrier:
             full = self.lock_judged >= LOCK_FILL_WINDOWS << w
             quiet = (self.lock_l >> w) < LOCK_LEVEL_MIN
             above = (self.lock_c << 8) > self.lock_l * self.lock_cfg.lock_on
-            run_full = self.lock_run + 1 >= 1 << w
-            self.lock_run = min(self.lock_run + 1, LOCK_RUN_MAX) if above else 0
-            if not self.lock and full and not quiet and above and run_full:
+            if not self.lock and full and not quiet and above:
                 self.lock = 1
             elif self.lock and (quiet or (self.lock_c << 8) < self.lock_l * self.lock_cfg.lock_off):
                 self.lock = 0
