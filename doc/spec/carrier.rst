@@ -505,7 +505,8 @@ float model with perfect phase), the slowest seed of ``make top-acq`` reached TR
 the onset against 2.17 ms, and ``make top-dropout_markers_10m`` failed. In that case the carrier
 loop is frozen in HOLD after a dropout with a small frequency error, the ratio drifts between 26
 and −9, and only a single pass above the on level brings lock back before ``TO_HOLD``. A run of 16
-strobes failed the same case. The rule was taken out, so carrier lock on settled noise is not
+strobes failed the same case. The rule was taken out, and ``make top-acq`` then gave 14 of 16 seeds in TRACK 1.90 to
+2.17 ms after the onset, as before the change. Carrier lock on settled noise is therefore not
 excluded. It needs the on level further above the noise spread, for example a longer default
 window, or a run rule that does not apply in HOLD, which the detector cannot see.
 
