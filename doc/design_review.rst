@@ -368,3 +368,40 @@ acquisition at 1 Mbps.
        ``make top-review_reacquire_dropout_4m`` (30 dB) lock is lost in the dropout, and REACQUIRE
        reaches VERIFY at 1,732 µs and TRACK at 2,033 µs. That case now fails only its check of the
        VERIFY time (``dv/known_issues.txt``).
+   * - L3
+     - ``STATUS.CAR_LOCK`` could read 1 on noise in PRESENCE after an enable or a soft reset. Both
+       carrier lock averages start at zero, so the first strobes of noise give a contrast ratio
+       anywhere between −1 and 1, and the on level was passed before the average had settled. With
+       a wait of one window, a probe of ``make top-falselock`` still saw carrier lock about 70 bits
+       after the reset in one of 16 runs.
+     - medium
+     - The carrier lock detector sets lock only after 4·2^window strobes since the last reset or
+       clear (carrier section, Lock detector). The timing detector already judged only full
+       windows. Carrier lock on settled noise is not excluded: two of the 16 runs still set it in
+       ESTIMATE. A rule that needs the set test to hold for a window in a row kept it out, but
+       slowed acquisition and failed ``make top-dropout_markers_10m``, so it was taken out. This
+       is open.
+     - ``make unit-carrier`` (600 bits of noise straight after a clear, on which the set and clear
+       tests without the wait set lock), ``make top-falselock``, ``make top-noise_2ms``
+   * - L4
+     - A run of exact zeros at the C0 output kept carrier lock for as long as it lasted. The
+       contrast and level averages decay at the same rate, so their ratio keeps its locked value
+       until the leak rounds to zero and both freeze.
+     - high
+     - Carrier lock is refused and dropped while the level mean is below a floor of 256 LSB, 35 dB
+       under a clean signal at the AGC target. On exact zeros lock falls within 5.55·2^window bits
+       (355 at the default window). The timing detector already dropped lock on zeros and on a
+       constant input, whose windows are weak. The bounds for a blanked input are in the timing
+       section (Lock-loss timing).
+     - ``make unit-carrier`` (exact zeros after a lock, where the rule without the floor keeps it,
+       and a constant input), ``make unit-timing_lock`` (zeros and a constant input after a lock),
+       ``make unit-detector`` (zeros and a constant input in the bit-true stream, and the flag
+       cover of 3,000 bits of zeros in the model)
+   * - L5
+     - A shorter timing lock window, applied at an epoch while the window count was past its new
+       end, never ended a window, so timing lock kept its level until the 16-bit count wrapped.
+     - low
+     - A change of the window length empties the sums and restarts the count without a decision,
+       like a hold.
+     - ``make unit-timing_lock`` (the window shrinks past the count while locked, and lines that
+       fail the phase test must then drop lock, which fails on the RTL without the restart)
