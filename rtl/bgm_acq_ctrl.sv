@@ -172,6 +172,9 @@ module bgm_acq_ctrl
   // The write index when the ring takes the mark. A replay from the mark crosses noise before
   // the onset until the reader passes this point, so the loop integrators and both lock
   // detectors are held there. A mark taken at the oldest sample has no decision point.
+  // The hold also lasts the whole settle pass, which the ring runs on past this point. The
+  // loops are still pulling in there, and a lock level dropped on that stretch would flag the
+  // delivery pass up to the decision point.
   // The point is dropped once the reader is live again in TRACK, so that the modulo compare is
   // never made against a point more than one replay old.
   // It is also dropped two ring lengths behind the writer. No rewind starts that far back, and a
@@ -208,7 +211,7 @@ module bgm_acq_ctrl
       replay_hold_r <= 1'b0;
     end else begin
       replay_hold_r <= state_r == ST_TRACK && !state_change && decision_valid_r && hold_off &&
-          signed'(i_rd_index - decision_index_r) < 0;
+          (i_rewind_busy || signed'(i_rd_index - decision_index_r) < 0);
     end
   end
 

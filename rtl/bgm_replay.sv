@@ -107,6 +107,15 @@ module bgm_replay
   logic mark_valid_nxt;
   logic [INDEX_W-1:0] mark_r;
   logic [INDEX_W-1:0] mark_nxt;
+  logic [15:0] span_r;  // mark to presence decision point
+  logic [15:0] span_nxt;
+  logic [INDEX_W-1:0] decision_r;
+  logic [INDEX_W-1:0] decision_nxt;
+  logic [INDEX_W-1:0] ahead;
+  logic [15:0] ahead_r;  // decision point past the first undelivered sample, saturated
+  logic [15:0] extend;
+  logic [16:0] settle_sum;
+  logic [15:0] settle_req;
   logic [INDEX_W-1:0] target_r;
   logic [INDEX_W-1:0] target_nxt;
   logic [15:0] settle_len_r;
@@ -305,9 +314,18 @@ module bgm_replay
       backdated = wr_index_r - INDEX_W'(i_mark_backdate);
     end
 
+    // A settle pass from a presence mark runs on past the decision point by the settle length,
+    // so that the loops settle on signal before pass 2 restarts from the mark. A target raised
+    // to the first undelivered sample shortens the extension by as much.
+    extend = (ahead_r < span_r) ? ahead_r : span_r;
+    settle_sum = 17'(i_settle_len) + 17'(extend);
+    settle_req = (i_settle_len == '0) ? '0 : (settle_sum[16] ? '1 : settle_sum[15:0]);
+
     state_nxt = state_r;
     mark_valid_nxt = mark_valid_r;
     mark_nxt = mark_r;
+    span_nxt = span_r;
+    decision_nxt = decision_r;
     target_nxt = target_r;
     settle_len_nxt = settle_len_r;
     settle_left_nxt = settle_left_r;
@@ -329,11 +347,11 @@ module bgm_replay
           if (mark_valid_r && i_cfg.replay_en && (i_cfg.dlog2 != '0)) begin
             state_nxt = RW_MERGE;
             target_nxt = mark_r;
-            settle_len_nxt = i_settle_len;
-            if (32'(i_settle_len) > LIFT_LIMIT) begin
+            settle_len_nxt = settle_req;
+            if (32'(settle_req) > LIFT_LIMIT) begin
               lift_nxt = 16'(LIFT_LIMIT / SAMPLES_PER_WORD);
             end else begin
-              lift_nxt = {2'b00, i_settle_len[15:2]};
+              lift_nxt = {2'b00, settle_req[15:2]};
             end
           end else begin
             done_nxt = 1'b1;
@@ -414,13 +432,31 @@ module bgm_replay
     if (i_mark_oldest) begin
       mark_valid_nxt = 1'b1;
       mark_nxt = index_later(oldest_index, undel_r);
+      span_nxt = '0;
     end
     if (i_mark_set) begin
       mark_valid_nxt = 1'b1;
       mark_nxt = backdated;
+      span_nxt = 16'(wr_index_r - backdated);
+      decision_nxt = wr_index_r;
     end
     if (i_mark_clear) begin
       mark_valid_nxt = 1'b0;
+    end
+  end
+
+  // DECISION POINT AHEAD OF THE FIRST UNDELIVERED SAMPLE
+  assign ahead = decision_r - undel_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      ahead_r <= '0;
+    end else if (ahead[INDEX_W-1]) begin
+      ahead_r <= '0;
+    end else if (ahead[INDEX_W-2:16] != '0) begin
+      ahead_r <= '1;
+    end else begin
+      ahead_r <= ahead[15:0];
     end
   end
 
@@ -522,6 +558,8 @@ module bgm_replay
       state_r <= RW_IDLE;
       mark_valid_r <= 1'b0;
       mark_r <= '0;
+      span_r <= '0;
+      decision_r <= '0;
       target_r <= '0;
       settle_len_r <= '0;
       settle_left_r <= '0;
@@ -556,6 +594,8 @@ module bgm_replay
       state_r <= state_nxt;
       mark_valid_r <= mark_valid_nxt;
       mark_r <= mark_nxt;
+      span_r <= span_nxt;
+      decision_r <= decision_nxt;
       target_r <= target_nxt;
       settle_len_r <= settle_len_nxt;
       settle_left_r <= settle_left_nxt;

@@ -394,9 +394,9 @@ module tb_acq_ctrl;
     end
     changed = next != m_state;
 
-    // replay hold until the reader passes the presence decision point
+    // replay hold for the settle pass and until the reader passes the presence decision point
     m_replay_hold = m_state == ST_TRACK && !changed && m_decision_valid && hold_off &&
-        $signed(rd_index - m_decision) < 0;
+        (rewind_busy || $signed(rd_index - m_decision) < 0);
     if (clear || !enable) begin
       m_decision       = '0;
       m_decision_valid = 1'b0;
@@ -963,7 +963,7 @@ module tb_acq_ctrl;
     step();
     rewind_busy = 1'b1;
     step(2);
-    if (replay_hold) $fatal(1, "replay hold with the reader live");
+    if (!replay_hold) $fatal(1, "no replay hold in a settle pass past the decision point");
     rd_index = 40'd8000;
     step(2);
     if (!replay_hold) $fatal(1, "no replay hold in the rewind before the decision point");
@@ -1235,10 +1235,10 @@ module tb_acq_ctrl;
     rd_index = 40'd19800;
     step(2);
     if (!replay_hold) $fatal(1, "no replay hold before the first decision point");
+    rewind_busy = 1'b0;
     rd_index = 40'd20000;
     step(2);
     if (replay_hold) $fatal(1, "replay hold past the first decision point");
-    rewind_busy = 1'b0;
     rd_index = 40'd22000;
     step(2);
 

@@ -141,6 +141,10 @@ module tb_replay_env
   int r_state;
   longint r_settle_len;
   longint r_settle_left;
+  longint r_span;  // mark to presence decision point
+  longint r_decision;
+  longint r_ahead;  // decision point past the first undelivered sample, one clock late
+  longint r_oldest;  // oldest sample one clock earlier, to which the ring raises its undelivered
   bit r_gap;
   bit r_rew;
   bit r_epoch;
@@ -191,6 +195,7 @@ module tb_replay_env
   int n_epoch_raise;  // first undelivered sample raised past an epoch sample read without dlv
   int n_settle_cut;  // settle passes ended before an epoch sample
   int n_skip_lost;  // rewinds from a mark before samples passed over at an epoch sample
+  int n_extended;  // settle passes run on past a presence decision point
   longint n_unlocked;  // samples presented in TRACK with a lock detector low
 
   task automatic fail(input string msg);
@@ -216,6 +221,10 @@ module tb_replay_env
     r_state = M_IDLE;
     r_settle_len = 0;
     r_settle_left = 0;
+    r_span = 0;
+    r_decision = 0;
+    r_ahead = 0;
+    r_oldest = 0;
     r_gap = 0;
     r_rew = 0;
     r_epoch = 0;
@@ -252,6 +261,9 @@ module tb_replay_env
     bit skip_hit;
     bit epoch_skip;
     bit clamp_lost;
+    longint ahead0;
+    longint extend;
+    longint undel_ring;
 
     exp_done = 0;
     exp_head_lost = 0;
@@ -270,6 +282,11 @@ module tb_replay_env
     skip_end0 = r_skip_end;
     skip_hit = 0;
     epoch_skip = 0;
+    ahead0 = r_ahead;
+    undel_ring = later(undel0, r_oldest);
+    r_ahead = (r_decision < undel_ring) ? 0 :
+        ((r_decision - undel_ring > 65535) ? 65535 : r_decision - undel_ring);
+    r_oldest = (commit0 >= WORDS) ? (commit0 - WORDS) * 4 : 0;
 
     // Reads
     // Outside the settle pass an epoch sample moves the first undelivered sample past it.
@@ -319,7 +336,11 @@ module tb_replay_env
           if (r_mark_valid && c.replay_en && (c.dlog2 != 0)) begin
             r_state = M_MERGE;
             r_target = r_mark;
-            r_settle_len = c.settle_len;
+            // A settle pass from a presence mark runs on past the decision point
+            extend = (ahead0 < r_span) ? ahead0 : r_span;
+            r_settle_len = (c.settle_len == 0) ? 0 :
+                ((c.settle_len + extend > 65535) ? 65535 : c.settle_len + extend);
+            if ((c.settle_len != 0) && (extend != 0)) n_extended++;
           end else begin
             exp_done = 1;
             n_no_rewind++;
@@ -411,10 +432,13 @@ module tb_replay_env
     if (c.mark_oldest) begin
       r_mark_valid = 1;
       r_mark = later((commit0 >= WORDS) ? (commit0 - WORDS) * 4 : 0, undel0);
+      r_span = 0;
     end
     if (c.mark_set) begin
       r_mark_valid = 1;
       r_mark = (wr0 < c.backdate) ? 0 : wr0 - c.backdate;
+      r_span = wr0 - r_mark;
+      r_decision = wr0;
     end
     if (c.mark_clear) r_mark_valid = 0;
 
@@ -819,9 +843,10 @@ module tb_replay_env
     $display("[replay %0d] undelivered raised at an epoch %0d, settle passes cut at an epoch %0d",
              DEPTH, n_epoch_raise, n_settle_cut);
     $display("[replay %0d] heads lost to samples skipped at an epoch %0d", DEPTH, n_skip_lost);
+    $display("[replay %0d] settle passes run on past the decision point %0d", DEPTH, n_extended);
     if ((n_overrun == 0) || (n_pass2 == 0) || (n_head_lost == 0) || (n_drain == 0) ||
         (n_take2 == 0) || (n_lost_clean == 0) || (n_unlocked == 0) || (n_epoch_raise == 0) ||
-        (n_settle_cut == 0) || (n_skip_lost == 0)) begin
+        (n_settle_cut == 0) || (n_skip_lost == 0) || (n_extended == 0)) begin
       fail("a required event was never reached");
     end
 
