@@ -16,7 +16,7 @@ timing lock detector that came from measurements rather than from a review.
 
 The rows after C7 did not come from a review. They record faults found by top-level runs, random
 draws and measurements, and the changes made for them: Q1 in the detector, L1 and L2 in the timing
-lock detector, FS1 to FS3 in the frame synchronizer, R1 to R3 in the replay ring, and A1 and A2 in
+lock detector, FS1 to FS3 in the frame synchronizer, R1 to R4 in the replay ring, and A1 and A2 in
 acquisition at 1 Mbps.
 
 .. list-table::
@@ -278,6 +278,21 @@ acquisition at 1 Mbps.
        is held up to the decision point. A mark at the oldest sample has no decision point, and the
        replay section states why it gets no hold.
      - ``make top-corner_quarter_rate_1m``
+   * - R4
+     - At 1 Mbps a frame whose leading marker started within about 100 bits of the onset was lost
+       with no flag (``acq_pullin_1m``, seeds 0 and 15 of the 1 Mbps recovery set). The settle pass
+       of 562 samples lay wholly in the noise before the onset, so pass 2 restarted the loops with
+       the state of the live lock and met the onset with a carrier error of 44° and a timing error
+       of −0.32 bit.
+     - high
+     - The ring runs a settle pass from a presence mark on past the decision point by the settle
+       length, and the controller holds both lock detectors through the whole settle pass. Pass 2
+       then restarts from a state reached on signal. Frame 1 is now delivered, flagged where its
+       bits are wrong. ``corner_quarter_rate_1m`` fails after the change, in its second lock, whose
+       rewind the change does not touch (replay section).
+     - ``make unit-replay`` (fails on the ring without the extension), ``make unit-acq_ctrl``,
+       ``make top-recovery`` (1 Mbps seeds 0 and 15 pass), ``make top-acq_pullin_1m`` (listed as
+       failing)
    * - A1
      - The programmed estimate lead never applies. The controller sends ``o_est_start`` in the first
        cycle of ESTIMATE, when ``o_est_collect`` has already fallen, and the estimator clears its fill

@@ -146,9 +146,13 @@ can start before such a point and the drop never removes a hold. Without it, pre
 loops for a whole replay. A mark at the oldest sample has no decision point and no hold.
 
 ``o_replay_hold`` is registered. It is high in the cycle after one in which the controller stays in
-TRACK, the replay hold-off applies (see the transitions below), the decision point is valid and
-``i_rd_index`` lies before it (compared modulo 2^40). The hold therefore covers the part of both
-rewind passes that lies before the decision point, and ends as the reader passes it. Without the
+TRACK, the replay hold-off applies (see the transitions below), the decision point is valid, and
+either ``i_rewind_busy`` is high or ``i_rd_index`` lies before the point (compared modulo 2^40).
+The hold therefore covers the whole settle pass and the part of pass 2 that lies before the
+decision point, and ends as the reader passes it in pass 2. The ring runs a settle pass from such
+a mark on past the decision point, so that the loops pull in on signal before pass 2 (see the
+replay section). The loops are still pulling in on that stretch, and a lock level that dropped
+there was kept through the hold of pass 2 and flagged every bit up to the decision point. Without the
 hold the loops crossed this stretch with the track gains and both integrators running. At 1 Mbps
 they lost the state reached in the live lock, and the lock detectors stayed low for hundreds of bits
 after the onset, which flagged those frames NOTRACK although their bits were right.
@@ -485,7 +489,8 @@ Verification
 output in every cycle. A directed walk covers each transition with its pulses, the exact verify-window
 and hold-timeout lengths, a loss of lock held off during a rewind and during the replay that follows
 it (up to one sample before the live index), a replay hold that lasts from a rewind to one
-sample before the presence decision point and ends at it, no hold in a second replay after the
+sample before the presence decision point and ends at it, a hold through a settle pass that runs
+past the point, no hold in a second replay after the
 reader was live, a false lock from a 40 kHz estimate
 error at 10 Mbps, a rate epoch in TRACK and a periodic run with ramp preload, checked against
 Δ · NCO_SCALE · 5/3 / 2^P. The verify frequency check has its own directed cases:

@@ -164,20 +164,23 @@ lock.
 
 A rewind from a mark set by a presence rise first replays the presence window, which begins with
 noise before the onset. The controller therefore holds both lock detectors, along with the loop
-integrators, while the reader is before the presence decision point (the write index when the
-mark was set). The levels the ring takes into notrack are then those of the live lock until the
-reader passes that point, and the detectors judge every sample read after it. A bit read after the
-decision point with either detector low is flagged, as before.
+integrators, for the whole settle pass and in pass 2 while the reader is before the presence
+decision point (the write index when the mark was set). The levels the ring takes into notrack
+are then those of the live lock until the reader passes that point in pass 2, and the detectors
+judge every sample read after it. A bit read after the decision point with either detector low is
+flagged, as before.
 
 A rewind from a mark at the oldest sample has no decision point and no hold. Such a mark is taken
 when an estimate starts without a presence rise, after a blind retry or when the controller returns
 to ESTIMATE with no mark, so no sample tells where the signal begins. The signal can fill the
 replayed stretch from its first sample, as after a reacquisition with presence held high. A hold up
 to the point where the mark was taken would then freeze both lock detectors and both integrators
-over signal that the loops can track, and a loss of lock in that stretch would go unflagged. The
-rewind after the reacquisition in ``corner_quarter_rate_1m`` is of this kind, and its frames are
-good without a hold. The two NOTRACK frames of that case follow the first lock, whose mark was set
-by the presence rise and which is held up to the decision point (see the top-level results below).
+over signal that the loops can track, and a loss of lock in that stretch would go unflagged. For
+the same reason its settle pass is not extended, because no sample tells where the noise ends. The
+rewind after the reacquisition in ``corner_quarter_rate_1m`` is of this kind. We also tried holding
+the lock detectors through the settle pass of such a rewind, which needs no decision point. The
+frames of that case came out exactly as without it (see the top-level results below), so it is not
+in the design.
 
 Mark
 ----
@@ -190,9 +193,11 @@ The mark is an absolute index with a valid bit. It records where a rewind should
    * - Request
      - Effect at the next clock edge
    * - ``i_mark_set``
-     - mark = ``o_wr_index`` minus ``i_mark_backdate``, or 0 if that is negative. Valid.
+     - mark = ``o_wr_index`` minus ``i_mark_backdate``, or 0 if that is negative. Valid. The
+       decision point is ``o_wr_index``.
    * - ``i_mark_oldest``
      - mark = the later of the oldest sample in the RAM and the first undelivered sample. Valid.
+       No decision point.
    * - ``i_mark_clear``
      - Not valid.
    * - ``i_rewind_req`` with no rewind running
@@ -217,15 +222,16 @@ With the request in clock *t*, the sequence is as follows:
    ``o_rewind_busy`` is high from here until pass 2 starts, and ``o_rd_count`` is 0 in this
    clock and the next.
 #. Clock *t*\ +2: the target is clamped to the floor. The floor is sample
-   4(*c* − 16,384 + 2 + *L*), or 0 while that is negative, where *L* is ``i_settle_len``/4
+   4(*c* − 16,384 + 2 + *L*), or 0 while that is negative, where *L* is the settle length/4
    rounded down and limited to 8,192 words (half the ring). It lies two words plus the settle
    pass above the oldest word in the RAM. If the target is below the floor it is raised to the
    floor and the head is lost. The head is also lost, with the target unchanged, when the mark
    lay before samples skipped at an epoch sample (tested in clock *t*\ +1). A lost head pulses
    ``o_head_lost`` in clock *t*\ +3. The reader jumps to the target. If an overrun moves the
    reader in this clock, the clamp is retried in the next clock.
-#. Pass 1 (settle): the reader presents ``i_settle_len`` samples from the target, all with settle
-   set and dlv clear, the first with rewind set. ``o_rd_count`` never runs past the end of the
+#. Pass 1 (settle): the reader presents the settle length (``i_settle_len``, extended as below
+   for a mark with a decision point) of samples from the target, all with settle set and dlv
+   clear, the first with rewind set. ``o_rd_count`` never runs past the end of the
    pass.
 #. In the clock after the last settle sample is taken, the reader jumps to the target again.
    Pass 1 also ends, with the same jump, in a clock in which an epoch sample is the oldest
@@ -243,26 +249,39 @@ writer ends in the overrun described below.
 With ``i_settle_len`` = 0, pass 1 is skipped. The jump in clock *t*\ +2 is then the pass-2 jump,
 and ``o_rewind_done`` pulses in clock *t*\ +3.
 
-At 1 Mbps the settle pass can be noise from end to end. The mark lies up to one presence window
-before the onset (1,024 samples at the suggested setting, 182 µs at 5.625 MS/s), and the default
-settle pass of 100 µs is 562 samples, so pass 2 re-acquires the onset with the track gains. We
-tried lengthening a settle pass that ends before the presence decision by the backdate, so that
-it ends ``i_settle_len`` samples past the decision. The loops then settled on signal, but the
-top-level results got worse and the change is not in the design:
+A settle pass from a mark set by a presence rise runs on past the presence decision point. The
+ring keeps the decision point (``o_wr_index`` in the clock of ``i_mark_set``) with the mark, and
+the settle length of such a rewind is ``i_settle_len`` plus the span from the target to that
+point, limited to 65,535 samples. A target raised to the first undelivered sample shortens the
+span by as much, and a target past the decision point adds nothing. The span is formed from the
+first undelivered sample of the clock before the request, so a raise in the request clock itself
+can leave pass 1 a few samples longer. A mark at the oldest sample has no decision point, and its
+settle pass is ``i_settle_len`` long. With ``i_settle_len`` = 0 there is no settle pass, whatever
+the mark. The floor is lifted by the extended length.
 
-* ``make top-clean_1m`` flagged two of four frames NOTRACK (it passes without the change), and
-  ``make top-corner_quarter_rate_1m`` lost the first frame after the onset.
-* Pass 2 still starts at the mark, so the loops cross up to one presence window of noise with the
-  track gains and both integrators running before they reach the onset. What the settle pass
-  gained is lost there, and the lock detectors drop on that stretch.
-* Both loops restart pass 2 at their settle-pass start plus the net correction, with the
-  integrators held. An error of the held frequency or rate therefore enters the restart once for
-  every sample of the pass. Lengthening every pass by the backdate lost the first frame after the
-  onset in ``make top-doppler_4m``.
+We extend the pass because at 1 Mbps it was noise from end to end. The mark lies two presence
+windows and 16 samples (2,064 samples, 367 bits at the suggested setting) before the decision
+point, and the default settle pass of 100 µs is only 562 samples. In ``acq_pullin_1m`` the onset
+came 1,820 samples after the mark and 244 before the decision point, and the leading marker of
+frame 1 began 31 bits after the onset. A settle pass of noise ends with no useful net correction,
+so pass 2 started the loops with the state carried over from the live lock. At the onset the
+carrier phase error was 44° (the four stable points of the carrier detector lie 90° apart, so
+this is close to the unstable point between two of them) and the timing error was −0.32 bit.
+Both loops then needed some 100 bits to settle, the marker came out with more errors than the
+frame synchronizer accepts, and frame 1 was lost with no flag.
 
-The controller now holds both integrators and both lock detectors in both passes until the reader
-passes the presence decision point, so the loops coast through the noise on the frequency and rate
-of the live lock. The longer settle pass has not been tried again with this hold.
+With the extended pass, the loops pull in on signal in pass 1. Pass 2 restarts from the settle-pass
+start plus the net correction, which maps the state reached at the end of pass 1 back to the
+target with the held frequency and rate, so the loops reach the onset close to that state. The
+error of the held frequency and rate still enters the restart once for every sample of pass 1.
+
+An earlier trial lengthened the pass in the same way without the replay hold, and top-level
+results got worse (``clean_1m`` flagged two of four frames NOTRACK, ``corner_quarter_rate_1m`` lost
+the first frame after the onset, and ``doppler_4m`` lost the first frame after the onset). With the
+hold, the loops coast through the noise of both passes on the frequency and rate of the live lock,
+and the lock detectors are held through the whole of pass 1, so a pass that is still pulling in
+cannot drop a lock level that pass 2 would then carry up to the decision point. The results of
+this design are in the top-level table below.
 
 The first undelivered sample never moves back, and the target is never before it, so the
 indices of samples read with dlv set strictly increase across rewinds.
@@ -414,7 +433,7 @@ The port properties of the formal harness (``formal/replay/fv_replay_check.sv``)
 in the testbench, so each of them also runs in Verilator at both depths, next to the assertions
 in the RTL.
 
-.. list-table:: Unit test result (``make unit-replay``, seeds 11 and 5, 4.2 s of CPU time)
+.. list-table:: Unit test result (``make unit-replay``, seeds 11 and 5)
    :header-rows: 1
 
    * - Instance
@@ -425,30 +444,36 @@ in the RTL.
      - Epoch carries
      - Raised at an epoch
      - Settle cut at an epoch
+     - Settle run on past the decision point
      - Clears, resets
    * - 65,536 samples
      - 2
-     - 54
+     - 45
      - 4 (2)
      - 2
      - 0
      - 3
      - 2
+     - 15
      - 4, 0
    * - 256 samples
-     - 1,263
-     - 278
-     - 144 (33)
-     - 83
-     - 77
-     - 118
-     - 22
+     - 1,173
+     - 263
+     - 159 (33)
+     - 85
+     - 71
+     - 119
+     - 28
+     - 103
      - 47, 14
 
 The test fails unless every instance sees at least one overrun, lost head, pass-2 start, D = 1
 drain, two-sample take, lost-head rewind with a free reader, first undelivered sample raised at an
-epoch, head lost to samples skipped at an epoch, settle pass cut at an epoch, and sample presented
-in TRACK with a lock level low (29,622 and 11,696 in this run). Run against the ring without the
+epoch, head lost to samples skipped at an epoch, settle pass cut at an epoch, settle pass run on
+past a decision point, and sample presented in TRACK with a lock level low (29,856 and 11,744 in
+this run). The model sets the settle length of each rewind from its own copy of the decision point
+and of the first undelivered sample as the ring raises it. Run against the ring without the
+extension, the test fails at clock 10,150 on a settle pass that ends early. Run against the ring without the
 lock terms in notrack, it fails at clock 5,232 on the flags of a sample read with a lock level low.
 
 Top level
@@ -547,6 +572,71 @@ NOTRACK, ROT 3) is the replay of frame 0 with a timing slip. Its first 128 bits 
 so its trailing marker is missed. The presence decision point, where the replay hold ends, lies
 near bit 107 of that frame, so the slip follows the end of the hold. The rate change comes 350 µs
 later and plays no part. The ring delivered the samples in order, with its assertions on.
+
+With the settle pass run on past the decision point and the lock detectors held through it, we ran
+the cases below with ``make top-<case>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Good, flagged frames
+     - Result
+   * - ``acq_pullin_1m``
+     - 2, 3
+     - fail, TRACK late and 2 good frames of 3 (listed as failing)
+   * - ``loop_residual_1m``
+     - 2, 0
+     - fail, 2 good frames of 3 (listed as failing)
+   * - ``corner_quarter_rate_1m``
+     - 1, 7
+     - fail, see below
+   * - ``loop_late_onset_1m``
+     - 4, 0
+     - pass
+   * - ``clean_1m``
+     - 4, 0
+     - pass
+   * - ``doppler_1m``
+     - 4, 0
+     - pass
+   * - ``dc_offset_1m``
+     - 4, 0
+     - pass
+   * - ``dropout_markers_1m``
+     - 8, 4
+     - pass
+   * - ``clean_4m``
+     - 9, 0
+     - pass
+   * - ``doppler_4m``
+     - 9, 0
+     - pass
+   * - ``loop_fade_replay_4m``
+     - 6, 1
+     - pass
+   * - ``review_commit_pullin_4m``
+     - 7, 0
+     - pass
+   * - ``review_reacquire_dropout_4m``
+     - 13, 5
+     - pass
+
+In ``acq_pullin_1m`` frame 1, the first after the onset, is now delivered, flagged with NOTRACK and
+LOWQ (status 0x320), where before it was lost with no flag. Its bits are not right. At the onset
+in pass 2 the carrier phase error is now −8° (44° before), but the timing error is −0.44 bit. The live lock
+reaches TRACK with the timing loop still moving (the strobe error crossed from +0.29 to −0.11 bit
+over the last 480 bits before TRACK), so the held rate is some 700 ppm off and the timing error at
+the end of pass 1 was close to half a bit. In seeds 0 and 15 of the 1 Mbps recovery set, frame 1 is
+now delivered flagged and both seeds pass.
+
+``corner_quarter_rate_1m`` passes on the ring and controller before this change and fails on this
+one. The first lock is as before (frame 1 flagged NOTRACK). The rewind after the reacquisition
+starts from a mark at the oldest sample, which this change does not touch, but the timing lock
+falls about 830 bits into its pass 2 and returns some 1,000 bits later, so frames 5 to 8 are
+flagged NOTRACK where they were good. The loop state at that lock differs from the earlier run only
+through the different first replay. This is the case whose verdict already moved with one step of
+the DC corner, and the cause of the timing lock loss has not been found.
 
 Formal
 ~~~~~~
