@@ -628,7 +628,9 @@ in pass 2 the carrier phase error is now −8° (44° before), but the timing er
 reaches TRACK with the timing loop still moving (the strobe error crossed from +0.29 to −0.11 bit
 over the last 480 bits before TRACK), so the held rate is some 700 ppm off and the timing error at
 the end of pass 1 was close to half a bit. In seeds 0 and 15 of the 1 Mbps recovery set, frame 1 is
-now delivered flagged and both seeds pass.
+now delivered flagged and both seeds pass. The 1 Mbps seeds of ``make top-recovery`` pass 15 of 16
+(13 before), with the worst return 78.5 µs. Seed 3 is not locked when the dropout begins, as
+before.
 
 ``corner_quarter_rate_1m`` passes on the ring and controller before this change and fails on this
 one. The first lock is as before (frame 1 flagged NOTRACK). The rewind after the reacquisition
@@ -731,6 +733,10 @@ figures of those three are from a second run of the three tasks alone.
      - 24
      - a check more than one index wrap after an epoch sample, reached at step 20
      - 6 s
+
+On the ring with the extended settle pass, the prove task was run again alone and passed by
+k-induction at depth 3 (5.8 min of wall time on a loaded machine). The bounded and cover tasks
+were not rerun on it.
 
 The cover task reaches a lost head at step 8, a delivered pass-2 start and a delivered sample in
 TRACK with carrier lock low at step 9, an overrun at step 23 and a delivered pass-2 start after an
