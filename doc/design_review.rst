@@ -285,8 +285,10 @@ acquisition at 1 Mbps.
        the state of the live lock and met the onset with a carrier error of 44° and a timing error
        of −0.32 bit.
      - high
-     - The ring runs a settle pass from a presence mark on past the decision point by the settle
-       length, and the controller holds both lock detectors through the whole settle pass. Pass 2
+     - The ring runs a settle pass from a presence mark that would end before the decision point
+       on past it by the settle length, and the controller holds both lock detectors through the
+       whole settle pass. Lengthening every such pass, also where it already reached the point,
+       lost frame 1 with no flag in seed 1 of ``make top-acq``. Pass 2
        then restarts from a state reached on signal. Frame 1 is now delivered, flagged where its
        bits are wrong. ``corner_quarter_rate_1m`` fails after the change, in its second lock, whose
        rewind the change does not touch (replay section).

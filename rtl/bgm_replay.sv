@@ -314,12 +314,18 @@ module bgm_replay
       backdated = wr_index_r - INDEX_W'(i_mark_backdate);
     end
 
-    // A settle pass from a presence mark runs on past the decision point by the settle length,
-    // so that the loops settle on signal before pass 2 restarts from the mark. A target raised
-    // to the first undelivered sample shortens the extension by as much.
+    // A settle pass from a presence mark that would end before the decision point runs on past
+    // it by the settle length, so that the loops settle on signal before pass 2 restarts from
+    // the mark. A target raised to the first undelivered sample shortens the extension by as
+    // much. A pass that already reaches the point is not lengthened, because the error of the
+    // held frequency and rate grows with the pass.
     extend = (ahead_r < span_r) ? ahead_r : span_r;
     settle_sum = 17'(i_settle_len) + 17'(extend);
-    settle_req = (i_settle_len == '0) ? '0 : (settle_sum[16] ? '1 : settle_sum[15:0]);
+    if ((i_settle_len == '0) || (i_settle_len >= extend)) begin
+      settle_req = i_settle_len;
+    end else begin
+      settle_req = settle_sum[16] ? '1 : settle_sum[15:0];
+    end
 
     state_nxt = state_r;
     mark_valid_nxt = mark_valid_r;

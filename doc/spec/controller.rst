@@ -150,8 +150,8 @@ TRACK, the replay hold-off applies (see the transitions below), the decision poi
 either ``i_rewind_busy`` is high or ``i_rd_index`` lies before the point (compared modulo 2^40).
 The hold therefore covers the whole settle pass and the part of pass 2 that lies before the
 decision point, and ends as the reader passes it in pass 2. The ring runs a settle pass from such
-a mark on past the decision point, so that the loops pull in on signal before pass 2 (see the
-replay section). The loops are still pulling in on that stretch, and a lock level that dropped
+a mark that would end before the decision point on past it, so that the loops pull in on signal
+before pass 2 (see the replay section). The loops are still pulling in on that stretch, and a lock level that dropped
 there was kept through the hold of pass 2 and flagged every bit up to the decision point. Without the
 hold the loops crossed this stretch with the track gains and both integrators running. At 1 Mbps
 they lost the state reached in the live lock, and the lock detectors stayed low for hundreds of bits

@@ -249,11 +249,13 @@ writer ends in the overrun described below.
 With ``i_settle_len`` = 0, pass 1 is skipped. The jump in clock *t*\ +2 is then the pass-2 jump,
 and ``o_rewind_done`` pulses in clock *t*\ +3.
 
-A settle pass from a mark set by a presence rise runs on past the presence decision point. The
-ring keeps the decision point (``o_wr_index`` in the clock of ``i_mark_set``) with the mark, and
-the settle length of such a rewind is ``i_settle_len`` plus the span from the target to that
-point, limited to 65,535 samples. A target raised to the first undelivered sample shortens the
-span by as much, and a target past the decision point adds nothing. The span is formed from the
+A settle pass from a mark set by a presence rise that would end before the presence decision
+point runs on past it. The ring keeps the decision point (``o_wr_index`` in the clock of
+``i_mark_set``) with the mark. When ``i_settle_len`` is shorter than the span from the target to
+that point, the settle length of the rewind is ``i_settle_len`` plus the span, limited to 65,535
+samples. Otherwise it is ``i_settle_len``, because the error of the held frequency and rate grows
+with the pass. A target raised to the first undelivered sample shortens the span by as much, and a
+target past the decision point has no span. The span is formed from the
 first undelivered sample of the clock before the request, so a raise in the request clock itself
 can leave pass 1 a few samples longer. A mark at the oldest sample has no decision point, and its
 settle pass is ``i_settle_len`` long. With ``i_settle_len`` = 0 there is no settle pass, whatever
@@ -454,23 +456,23 @@ in the RTL.
      - 0
      - 3
      - 2
-     - 15
+     - 12
      - 4, 0
    * - 256 samples
-     - 1,173
-     - 263
+     - 1,174
+     - 264
      - 159 (33)
      - 85
      - 71
      - 119
      - 28
-     - 103
+     - 86
      - 47, 14
 
 The test fails unless every instance sees at least one overrun, lost head, pass-2 start, D = 1
 drain, two-sample take, lost-head rewind with a free reader, first undelivered sample raised at an
 epoch, head lost to samples skipped at an epoch, settle pass cut at an epoch, settle pass run on
-past a decision point, and sample presented in TRACK with a lock level low (29,856 and 11,744 in
+past a decision point, and sample presented in TRACK with a lock level low (29,803 and 11,757 in
 this run). The model sets the settle length of each rewind from its own copy of the decision point
 and of the first undelivered sample as the ring raises it. Run against the ring without the
 extension, the test fails at clock 10,150 on a settle pass that ends early. Run against the ring without the

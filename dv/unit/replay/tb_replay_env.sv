@@ -336,11 +336,14 @@ module tb_replay_env
           if (r_mark_valid && c.replay_en && (c.dlog2 != 0)) begin
             r_state = M_MERGE;
             r_target = r_mark;
-            // A settle pass from a presence mark runs on past the decision point
+            // A settle pass from a presence mark that ends before the decision point runs on past it
             extend = (ahead0 < r_span) ? ahead0 : r_span;
-            r_settle_len = (c.settle_len == 0) ? 0 :
-                ((c.settle_len + extend > 65535) ? 65535 : c.settle_len + extend);
-            if ((c.settle_len != 0) && (extend != 0)) n_extended++;
+            if ((c.settle_len == 0) || (c.settle_len >= extend)) begin
+              r_settle_len = c.settle_len;
+            end else begin
+              r_settle_len = (c.settle_len + extend > 65535) ? 65535 : c.settle_len + extend;
+              n_extended++;
+            end
           end else begin
             exp_done = 1;
             n_no_rewind++;
