@@ -293,8 +293,8 @@ acquisition at 1 Mbps.
        bits are wrong. ``corner_quarter_rate_1m`` fails after the change, in its second lock, whose
        rewind the change does not touch (replay section).
      - ``make unit-replay`` (fails on the ring without the extension), ``make unit-acq_ctrl``,
-       ``make top-recovery`` (1 Mbps seeds 0 and 15 pass), ``make top-acq_pullin_1m`` (listed as
-       failing)
+       ``make top-recovery`` (1 Mbps seeds 0 and 15 pass), ``make top-acq`` (14 of 16 as before),
+       ``make top-acq_pullin_1m`` (listed as failing)
    * - A1
      - The programmed estimate lead never applies. The controller sends ``o_est_start`` in the first
        cycle of ESTIMATE, when ``o_est_collect`` has already fallen, and the estimator clears its fill

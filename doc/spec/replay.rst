@@ -576,7 +576,8 @@ near bit 107 of that frame, so the slip follows the end of the hold. The rate ch
 later and plays no part. The ring delivered the samples in order, with its assertions on.
 
 With the settle pass run on past the decision point and the lock detectors held through it, we ran
-the cases below with ``make top-<case>``.
+the cases below with ``make top-<case>``. At 4 Mbps the settle pass of 2,250 samples already
+reaches the decision point and is not lengthened.
 
 .. list-table::
    :header-rows: 1
@@ -609,13 +610,13 @@ the cases below with ``make top-<case>``.
      - 8, 4
      - pass
    * - ``clean_4m``
-     - 9, 0
+     - 8, 1
      - pass
    * - ``doppler_4m``
-     - 9, 0
+     - 8, 1
      - pass
    * - ``loop_fade_replay_4m``
-     - 6, 1
+     - 5, 2
      - pass
    * - ``review_commit_pullin_4m``
      - 7, 0
@@ -631,8 +632,10 @@ reaches TRACK with the timing loop still moving (the strobe error crossed from +
 over the last 480 bits before TRACK), so the held rate is some 700 ppm off and the timing error at
 the end of pass 1 was close to half a bit. In seeds 0 and 15 of the 1 Mbps recovery set, frame 1 is
 now delivered flagged and both seeds pass. The 1 Mbps seeds of ``make top-recovery`` pass 15 of 16
-(13 before), with the worst return 78.5 µs. Seed 3 is not locked when the dropout begins, as
-before.
+(13 before), with the worst return 78.5 µs. That run was made on a first version that lengthened
+every pass from a presence mark, which at 1 Mbps runs the same passes as this one, and seeds 0 and
+15 were rerun on this one. Seed 3 is not locked when the dropout begins, as
+before. ``make top-acq`` passes 14 of 16 seeds, the same 14 as before the change.
 
 ``corner_quarter_rate_1m`` passes on the ring and controller before this change and fails on this
 one. The first lock is as before (frame 1 flagged NOTRACK). The rewind after the reacquisition
