@@ -519,10 +519,10 @@ Test plan
        Frames sent before the commit need not arrive, because the commit clears the mark.
    * - Dropout in REACQUIRE after the verify fallback
      - ``review_reacquire_dropout_4m``
-     - 4 Mbps, a 200 µs dropout 20 µs into a 300 µs VERIFY, so that the loops lose lock and the
-       fallback enters REACQUIRE, where presence falls and rises. The first frame after the onset
-       must still be delivered, frames spanning the dropout flagged, every timed state within its
-       bound.
+     - 4 Mbps, 30 dB, a 200 µs dropout about 115 µs into a 300 µs VERIFY, checked to be seen in the
+       20 µs before it, so that the loops lose lock and the fallback enters REACQUIRE, where presence
+       rises again. The first frame after the onset must still be delivered, frames spanning the
+       dropout flagged, two good frames sent after it, every timed state within its bound.
    * - Acquisition at 1 Mbps and 10 dB
      - ``acq_pullin_1m``
      - The link of seed 15 of the 1 Mbps recovery set without its dropout: 151 kHz, -1.1 kHz/s,
@@ -536,15 +536,15 @@ Test plan
        ±0.125 bit (see the measured targets).
    * - Verify fallback at 4 Mbps and 5 dB
      - ``acq_verify_fallback_4m``
-     - The link of seed 3 of the same set in a longer run, with a 100 µs dropout that starts 20 µs
-       into VERIFY, checked to be seen there. VERIFY loses lock, and the fallback must show REACQUIRE
+     - The link of seed 3 of the same set in a longer run, with a 100 µs dropout that starts 40 µs
+       into VERIFY, checked to be seen in the 5 µs before it. VERIFY loses lock, and the fallback must show REACQUIRE
        by 100 µs after the end of the dropout. TRACK must then follow within 2.5 ms of the end of the dropout,
        whether through REACQUIRE or a new estimate. Every frame spanning the dropout flagged, no bit
        lost after the onset unless ``GAP`` reports it, every timed state within its bound.
    * - New estimate after the verify fallback at 4 Mbps and 5 dB
      - ``acq_verify_fallback_estimate_4m``
-     - ``acq_verify_fallback_4m`` with a second 100 µs dropout 20 µs into the VERIFY that follows
-       REACQUIRE, checked to be seen there. No fallback is left, so the loss must start a new
+     - ``acq_verify_fallback_4m`` with a second 100 µs dropout 40 µs into the VERIFY that follows
+       REACQUIRE, checked to be seen in the 5 µs before it. No fallback is left, so the loss must start a new
        estimate within 100 µs of the end of the dropout, and TRACK must follow within 2.5 ms of that
        end. The other checks are those of ``acq_verify_fallback_4m``, so a lost replay head must be
        reported by ``GAP`` on the first frame delivered after it.
@@ -630,6 +630,52 @@ The acquisition cases and ``noise_2ms`` with its lock poll were run alone on the
      - fail
      - ``CAR_LOCK`` reads 1 in PRESENCE in 4 of 612 ``STATUS`` reads, from 5 to 15 µs after the
        first sample
+
+With the staged handover of commit 983bb6c, VERIFY comes one timing window later than before (64 µs
+at 4 Mbps), so the dropouts of the fallback cases and of ``review_reacquire_dropout_4m`` were moved.
+Each is placed from the VERIFY entry of the same link run without the dropout, and each case still
+checks that VERIFY is seen just before the dropout starts. In the fallback cases VERIFY lasts 100 µs
+and lock fell 25 µs after the dropout started, so a dropout 40 µs into VERIFY stays in the state
+when VERIFY comes up to about 35 µs earlier or later. ``review_reacquire_dropout_4m`` has a 300 µs
+VERIFY and lost lock 56 µs into its dropout, which leaves about 100 µs either way. A slip of a whole
+timing window would take the fallback dropouts out of VERIFY, and the state check then fails the
+case.
+
+These cases were run alone on the RTL of commit 983bb6c. That RTL does not build
+``CNT_FRAME_SKIP`` yet, so every case also failed on the ``PSLVERR`` of that read, and the results
+below leave that read aside. Times are from the ``STATUS`` poll.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Case
+     - Result
+     - Seen
+   * - ``review_reacquire_dropout_4m``
+     - pass
+     - VERIFY at 1,476 µs, dropout at 1,590 µs, REACQUIRE 56 µs later, VERIFY at 1,988 µs and TRACK
+       at 2,289 µs. Frames 9 to 11 flagged, the first frame after the onset delivered
+   * - ``acq_verify_fallback_4m``
+     - pass
+     - VERIFY at 2,370 µs, dropout at 2,410 µs, REACQUIRE 25 µs later, VERIFY 116 µs and TRACK
+       216 µs after the end of the dropout without a new estimate. Frames 7 and 8 flagged, all 20
+       frames from the first after the onset delivered
+   * - ``acq_verify_fallback_estimate_4m``
+     - fail
+     - The second VERIFY at 2,626 µs, the second dropout at 2,666 µs and ESTIMATE 25 µs later. TRACK
+       follows 1.94 ms after the end of that dropout and 4.25 ms after the onset. The replay head is
+       lost and frame 6, the first delivered, has no ``GAP``. Both dropouts cover a leading marker
+       (frames 8 and 9), and the scoreboard takes the good frame 10, whose number does not read, for
+       frame 8 by position, which gives three false errors (``dv/known_issues.txt``). The same
+       errors come with the second dropout 20 µs into VERIFY
+   * - ``acq_verify_handover_4m_s7``, ``acq_verify_handover_4m_s8``
+     - pass
+     - TRACK 2.29 and 2.15 ms after the onset, strobe error at the first timing lock +0.047 and
+       +0.066 bit
+   * - ``dropout_4m``, ``loop_fade_replay_4m``, ``clean_4m``
+     - pass
+     - Unchanged by the moved dropouts, run to check that nothing else moved
 
 Event case results
 ~~~~~~~~~~~~~~~~~~
