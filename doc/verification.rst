@@ -120,9 +120,11 @@ classes and one interface with a clocking block, and it reads the case folder gi
 
 A frame is flagged when any of ``TUSER[8:0]`` or ``TUSER.SKIP`` (bit 12) on its last beat is set,
 so a frame with SKIP is never good. Every received frame is identified by the number in its first
-32 bits. A number that fails its CRC is not used, and the frame is
-then taken to be the next one expected. Because the field has a Hamming distance of 4, up to three wrong
-bits never turn one frame number into another. A good frame must have the length of its transmitted
+32 bits. A number that fails its CRC is not used, and the frame is then taken to be the next one
+expected. When it has more wrong bits than that frame's bound, it is taken for the first of the next
+four frames that it matches within their bound, because the frame expected may have been lost on a
+missed marker. Because the field has a Hamming distance of 4, up to three wrong bits never turn one
+frame number into another. A good frame must have the length of its transmitted
 frame and must not repeat a frame already delivered good or come before one already identified by its
 number.
 
@@ -641,9 +643,10 @@ VERIFY and lost lock 56 µs into its dropout, which leaves about 100 µs either 
 timing window would take the fallback dropouts out of VERIFY, and the state check then fails the
 case.
 
-These cases were run alone on the RTL of commit 983bb6c. That RTL does not build
-``CNT_FRAME_SKIP`` yet, so every case also failed on the ``PSLVERR`` of that read, and the results
-below leave that read aside. Times are from the ``STATUS`` poll.
+These cases were run alone on the RTL of commit 983bb6c, with the scoreboard's search of the next
+frames for a frame whose number does not read. That RTL does not build ``CNT_FRAME_SKIP`` yet, so
+every case also failed on the ``PSLVERR`` of that read, and the results below leave that read
+aside. Times are from the ``STATUS`` poll.
 
 .. list-table::
    :header-rows: 1
@@ -665,10 +668,10 @@ below leave that read aside. Times are from the ``STATUS`` poll.
      - fail
      - The second VERIFY at 2,626 µs, the second dropout at 2,666 µs and ESTIMATE 25 µs later. TRACK
        follows 1.94 ms after the end of that dropout and 4.25 ms after the onset. The replay head is
-       lost and frame 6, the first delivered, has no ``GAP``. Both dropouts cover a leading marker
-       (frames 8 and 9), and the scoreboard takes the good frame 10, whose number does not read, for
-       frame 8 by position, which gives three false errors (``dv/known_issues.txt``). The same
-       errors come with the second dropout 20 µs into VERIFY
+       lost and frame 6, the first delivered, has no ``GAP`` (``dv/known_issues.txt``). Both
+       dropouts cover a leading marker, and frames 8 and 9 are not delivered, which ``ABORT`` on
+       frame 7 reports. The good frame 10 has a number that does not read. Taken by position for
+       frame 8, it gave three false errors, which the scoreboard's search of the next frames removes
    * - ``acq_verify_handover_4m_s7``, ``acq_verify_handover_4m_s8``
      - pass
      - TRACK 2.29 and 2.15 ms after the onset, strobe error at the first timing lock +0.047 and

@@ -22,6 +22,7 @@ package bgm_tb_pkg;
   localparam real NCO_TOLERANCE_RATE = 0.002;
   localparam int MATCH_WINDOW = 64;  // frames searched ahead when matching a received frame
   localparam int SEQ_BITS = 32;  // frame number and its CRC at the head of every payload
+  localparam int POSITION_AHEAD = 4;  // frames tried after the expected one for an unread number
   localparam logic [31:0] SEQ_WHITEN = 32'h5A3C_96E1;
   localparam logic [15:0] SEQ_POLY = 16'h1021;
   localparam longint COMMIT_LIMIT = 1_080_000;  // 3 ms
@@ -821,14 +822,24 @@ package bgm_tb_pkg;
       return n;
     endfunction
 
-    // Frame index of a received frame, by its number or else by position, -1 when neither fits
+    // Frame index of a received frame, by its number or else by position, -1 when neither fits.
+    // After a loss the next frame expected may never come, so a frame beyond its error bound there
+    // is taken for the first of the next few that it matches within their bound.
     function int identify(bgm_rx_frame rx, output bit numbered);
       int j = read_number(rx);
+      int last = expected + POSITION_AHEAD;
       numbered = j >= 0;
       if (numbered) return j;
       unnumbered++;
-      if (expected < tc.frames.size() && rx.bits() <= tc.frames[expected].bits) return expected;
-      return -1;
+      if (expected >= tc.frames.size() || rx.bits() > tc.frames[expected].bits) return -1;
+      if (last >= tc.frames.size()) last = tc.frames.size() - 1;
+      if (distance(rx, tc.frames[expected]) > tc.frames[expected].limit) begin
+        for (int k = expected + 1; k <= last; k++) begin
+          if (rx.bits() == tc.frames[k].bits && distance(rx, tc.frames[k]) <= tc.frames[k].limit)
+            return k;
+        end
+      end
+      return expected;
     endfunction
 
     // Transmitted frames between the last delivered one and this one that never arrived. Apart
