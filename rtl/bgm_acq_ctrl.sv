@@ -64,6 +64,7 @@ module bgm_acq_ctrl
   localparam logic [TO_W-1:0] TIMER_MAX = '1;
   localparam int RESCALE_WAIT = 48;  // decision to rescaled reference, NCO rescale takes 44
   localparam int LOAD_WAIT = 15;  // NCO writes an estimate load 15 clocks after the pulse
+  localparam logic [1:0] RETRY_MAX = 2'd2;  // estimate restarts in a row while presence holds
 
   // MICROSECOND TICK
   // The tick divider restarts at every state entry, so a timeout of T lands exactly
@@ -327,6 +328,9 @@ module bgm_acq_ctrl
   logic mark_clear_nxt;
   logic mark_oldest_nxt;
   logic blind_retry;
+  logic retry;
+  logic [1:0] retry_left_r;  // estimate restarts still allowed
+  logic [1:0] retry_left_nxt;
   logic fallback;
   logic [1:0] fallback_left_r;  // verify fallbacks still allowed
   logic [1:0] fallback_left_nxt;
@@ -343,6 +347,7 @@ module bgm_acq_ctrl
     state_nxt         = state_r;
     mark_set_nxt      = 1'b0;
     blind_retry       = 1'b0;
+    retry             = 1'b0;
     fallback          = 1'b0;
     rewind_req_nxt    = 1'b0;
     nco_est_load_nxt  = 1'b0;
@@ -363,6 +368,10 @@ module bgm_acq_ctrl
 
         ST_PRESENCE: begin
           if (presence_rise) begin
+            mark_set_nxt = 1'b1;
+            state_nxt    = ST_ESTIMATE;
+          end else if (i_presence && retry_left_r != '0) begin
+            retry        = 1'b1;
             mark_set_nxt = 1'b1;
             state_nxt    = ST_ESTIMATE;
           end else if (timeout) begin
@@ -473,6 +482,21 @@ module bgm_acq_ctrl
       if (nco_est_load_nxt) begin
         load_wait_nxt = 4'(LOAD_WAIT);
       end
+    end
+  end
+
+  // ESTIMATE RETRY
+  // PRESENCE is entered with presence high only after an estimate has failed or timed out, and
+  // then a new estimate starts at once. The budget is restored when presence falls or an estimate
+  // is loaded, so a signal that never gives a peak runs at most RETRY_MAX extra estimates and then
+  // waits for a presence rise or the blind retry.
+  always_comb begin
+    retry_left_nxt = retry_left_r;
+    if (retry) begin
+      retry_left_nxt = retry_left_r - 1'b1;
+    end
+    if (i_clear || !i_enable || !i_presence || nco_est_load_nxt) begin
+      retry_left_nxt = RETRY_MAX;
     end
   end
 
@@ -700,6 +724,7 @@ module bgm_acq_ctrl
       ref_wait_r      <= '0;
       cmp_fill_r      <= '0;
       fallback_left_r <= '0;
+      retry_left_r    <= RETRY_MAX;
       load_wait_r     <= '0;
       epoch_held_r    <= 1'b0;
       gear_r          <= 1'b0;
@@ -732,6 +757,7 @@ module bgm_acq_ctrl
       ref_wait_r      <= ref_wait_nxt;
       cmp_fill_r      <= cmp_fill_nxt;
       fallback_left_r <= fallback_left_nxt;
+      retry_left_r    <= retry_left_nxt;
       load_wait_r     <= load_wait_nxt;
       epoch_held_r    <= epoch_held_nxt;
       gear_r          <= gear_nxt;
@@ -858,6 +884,10 @@ module bgm_acq_ctrl
   assert property (@(posedge i_clk) !i_rst_n || !(o_nco_ramp_load && state_r != ST_TRACK));
   ap_ramp_own_product :
   assert property (@(posedge i_clk) !i_rst_n || !(o_nco_ramp_load && !mul_check_r));
+  ap_retry_presence :
+  assert property (@(posedge i_clk) !i_rst_n || !(retry && (!i_presence || retry_left_r == '0)));
+  ap_retry_budget :
+  assert property (@(posedge i_clk) !i_rst_n || !(retry_left_r > RETRY_MAX));
   ap_mark_exclusive :
   assert property (@(posedge i_clk) !i_rst_n || !(o_mark_clear && (o_mark_set || o_mark_oldest)));
 

@@ -202,6 +202,200 @@ module bgm_timing
     push_data.err    <= ted_err;
   end
 
+  // HANG-UP ESCAPE
+  // A pull-in that starts near the half-bit point sits on the unstable zero of the square-law
+  // detector, where its error averages to nothing, and took about 600 us to leave it at 1 Mbps.
+  // The half-bit-rate line of r flips sign from bit to bit at the bit centre and is zero there at
+  // mid-bit, so the line sampled at the strobes, r[n] times (-1)^k, is strong near the centre and
+  // the line sampled at mid-bit, r[n-2] times (-1)^k, is strong near the half-bit point. Each is
+  // summed coherently over eight bits and the magnitudes of 8 such sums form a block. A block
+  // whose mid-bit sum exceeds 1.25 times its strobe sum moves the strobe half a bit earlier.
+  // On the GMSK C0 output the ratio of the two sums is 0.62 at the stable zero and 1.67 at the
+  // unstable one.
+  localparam int LINE_BITS = 8;  // bits per coherent sum
+  localparam int LINE_GROUPS = 8;  // coherent sums per decision
+  localparam int LINE_W = 16 + $clog2(LINE_BITS) + 1;
+  localparam int MAG_W = LINE_W + 1;
+  localparam int BLOCK_W = MAG_W + $clog2(LINE_GROUPS) + 1;
+  localparam logic signed [31:0] JUMP_STEP = 32'sd1 <<< 27;  // an eighth of an input sample
+
+  logic signed [15:0] mid_re_r[2];
+  logic signed [15:0] mid_im_r[2];
+  logic [1:0] escape_fill_r;
+  logic escape_on;
+  logic escape_take;
+  logic escape_strobe_r;
+  logic parity_r;
+  logic sign_r;
+  logic signed [15:0] on_re_r;
+  logic signed [15:0] on_im_r;
+  logic signed [15:0] off_re_r;
+  logic signed [15:0] off_im_r;
+  logic signed [LINE_W-1:0] line_on_re_r;
+  logic signed [LINE_W-1:0] line_on_im_r;
+  logic signed [LINE_W-1:0] line_off_re_r;
+  logic signed [LINE_W-1:0] line_off_im_r;
+  logic [$clog2(LINE_BITS)-1:0] line_bits_r;
+  logic group_end_r;
+  logic group_add_r;
+  logic [MAG_W-1:0] group_on_r;
+  logic [MAG_W-1:0] group_off_r;
+  logic [$clog2(LINE_GROUPS)-1:0] groups_r;
+  logic [BLOCK_W-1:0] block_on_r;
+  logic [BLOCK_W-1:0] block_off_r;
+  logic block_done_r;
+  logic escape_judge_r;
+  logic [BLOCK_W:0] on_level_r;
+  logic [BLOCK_W-1:0] off_sum_r;
+  logic jump_start;
+  logic jump_end;
+  logic [33:0] jump_left_r;  // 2^-30 input samples still to move
+  logic signed [31:0] jump_r;
+
+  function automatic logic [LINE_W-1:0] magnitude(input logic signed [LINE_W-1:0] value);
+    return value[LINE_W-1] ? LINE_W'(-value) : LINE_W'(value);
+  endfunction
+
+  // Only the square-law loop can hang, and only while it runs.
+  assign escape_on = !track_r && !i_freeze && !i_replay_hold && !lock_raw && jump_left_r == '0;
+  assign escape_take = sq_valid && sq_strobe && escape_on && escape_fill_r == 2'd2;
+
+  always_ff @(posedge i_clk) begin
+    if (sq_valid) begin
+      mid_re_r[0] <= sq_re;
+      mid_im_r[0] <= sq_im;
+      mid_re_r[1] <= mid_re_r[0];
+      mid_im_r[1] <= mid_im_r[0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || !escape_on) begin
+      escape_fill_r <= '0;
+    end else if (sq_valid && escape_fill_r != 2'd2) begin
+      escape_fill_r <= escape_fill_r + 2'd1;
+    end
+  end
+
+  // Strobe and mid-bit samples
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || !escape_on) begin
+      escape_strobe_r <= 1'b0;
+      parity_r        <= 1'b0;
+    end else begin
+      escape_strobe_r <= escape_take;
+      if (escape_take) begin
+        parity_r <= !parity_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (escape_take) begin
+      sign_r   <= parity_r;
+      on_re_r  <= sq_re;
+      on_im_r  <= sq_im;
+      off_re_r <= mid_re_r[1];
+      off_im_r <= mid_im_r[1];
+    end
+  end
+
+  // Coherent sums over eight bits
+  function automatic logic signed [LINE_W-1:0] signed_add(input logic signed [LINE_W-1:0] sum,
+                                                          input logic signed [15:0] value,
+                                                          input logic negate);
+    return negate ? sum - LINE_W'(value) : sum + LINE_W'(value);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || !escape_on || group_end_r) begin
+      line_on_re_r  <= '0;
+      line_on_im_r  <= '0;
+      line_off_re_r <= '0;
+      line_off_im_r <= '0;
+    end else if (escape_strobe_r) begin
+      line_on_re_r  <= signed_add(line_on_re_r, on_re_r, sign_r);
+      line_on_im_r  <= signed_add(line_on_im_r, on_im_r, sign_r);
+      line_off_re_r <= signed_add(line_off_re_r, off_re_r, sign_r);
+      line_off_im_r <= signed_add(line_off_im_r, off_im_r, sign_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || !escape_on) begin
+      line_bits_r <= '0;
+      group_end_r <= 1'b0;
+      group_add_r <= 1'b0;
+    end else begin
+      group_end_r <= escape_strobe_r && line_bits_r == '1;
+      group_add_r <= group_end_r;
+      if (escape_strobe_r) begin
+        line_bits_r <= line_bits_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (group_end_r) begin
+      group_on_r  <= MAG_W'(magnitude(line_on_re_r)) + MAG_W'(magnitude(line_on_im_r));
+      group_off_r <= MAG_W'(magnitude(line_off_re_r)) + MAG_W'(magnitude(line_off_im_r));
+    end
+  end
+
+  // Block sums
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || !escape_on || block_done_r) begin
+      block_on_r   <= '0;
+      block_off_r  <= '0;
+      groups_r     <= '0;
+      block_done_r <= 1'b0;
+    end else if (group_add_r) begin
+      block_on_r   <= block_on_r + BLOCK_W'(group_on_r);
+      block_off_r  <= block_off_r + BLOCK_W'(group_off_r);
+      groups_r     <= groups_r + 1'b1;
+      block_done_r <= groups_r == '1;
+    end
+  end
+
+  // Decision
+  always_ff @(posedge i_clk) begin
+    if (block_done_r) begin
+      on_level_r <= (BLOCK_W + 1)'(block_on_r) + (BLOCK_W + 1)'(block_on_r >> 2);
+      off_sum_r  <= block_off_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || !escape_on) begin
+      escape_judge_r <= 1'b0;
+    end else begin
+      escape_judge_r <= block_done_r;
+    end
+  end
+
+  assign jump_start = escape_judge_r && escape_on && (BLOCK_W + 1)'(off_sum_r) > on_level_r;
+
+  // Half-bit jump
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || track_r || i_freeze) begin
+      jump_left_r <= '0;
+      jump_r      <= '0;
+    end else if (jump_start) begin
+      jump_left_r <= {1'b0, ratio_r, 1'b0};
+      jump_r      <= '0;
+    end else if (issue) begin
+      if (jump_left_r > 34'(JUMP_STEP)) begin
+        jump_left_r <= jump_left_r - 34'(JUMP_STEP);
+        jump_r      <= -JUMP_STEP;
+      end else begin
+        jump_left_r <= '0;
+        jump_r      <= -32'(jump_left_r);
+      end
+    end
+  end
+
+  assign jump_end = issue && jump_left_r != '0 && jump_left_r <= 34'(JUMP_STEP);
+
   // LOOP GAINS
   bgm_timing_loop u_loop (
       .i_clk     (i_clk),
@@ -212,6 +406,7 @@ module bgm_timing
       .i_track   (head.track),
       .i_hold    (head.hold),
       .i_err     (head.err),
+      .i_jump    (jump_r),
       .i_ratio   (ratio_r[31-:16]),
       .i_kp_pull (kp_pull_r),
       .i_ki_pull (ki_pull_r),
@@ -226,7 +421,7 @@ module bgm_timing
   // says little about the strobe at the end of the window. Its verdict only starts the handover.
   logic lock_clear;
 
-  assign lock_clear = i_clear || track_start;
+  assign lock_clear = i_clear || track_start || jump_end;
   assign o_lock     = lock_raw && track_r;
 
   bgm_timing_lock u_lock (
@@ -258,6 +453,13 @@ module bgm_timing
   a_fresh_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) track_start |=> !o_lock)
   else $error("timing lock kept over the handover");
+
+  a_jump_pull_in :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) jump_start |-> !track_r && !lock_raw)
+  else $error("half-bit jump outside the square-law loop");
+
+  a_jump_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) jump_r <= 0 && jump_r >= -JUMP_STEP);
 
   a_epoch_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_epoch |=> !o_epoch || $past(

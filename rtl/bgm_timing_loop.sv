@@ -10,6 +10,7 @@ module bgm_timing_loop
     input  logic               i_track,     // entry from the active-arm detector
     input  logic               i_hold,      // integrator held for this entry
     input  logic signed [15:0] i_err,
+    input  logic signed [31:0] i_jump,      // added to the step of this instant, 2^-30 input samples
     input  logic        [15:0] i_ratio,     // active FARROW_RATIO, UQ2.14
     input  bgm_gain_t          i_kp_pull,
     input  bgm_gain_t          i_ki_pull,
@@ -118,20 +119,18 @@ module bgm_timing_loop
   logic signed [31:0] step_nxt;
   logic signed [31:0] rate_nxt;
 
-  assign step_full = -shift_p_r;
+  assign step_full = WIDE_W'(i_jump) - (use_p_s_r ? shift_p_r : '0);
   assign rate_full = -shift_i_r;
 
   always_comb begin
     step_nxt = '0;
     rate_nxt = '0;
-    if (use_p_s_r) begin
-      if (step_full > WIDE_W'(STEP_LIMIT)) begin
-        step_nxt = STEP_LIMIT;
-      end else if (step_full < -WIDE_W'(STEP_LIMIT)) begin
-        step_nxt = -STEP_LIMIT;
-      end else begin
-        step_nxt = 32'(step_full);
-      end
+    if (step_full > WIDE_W'(STEP_LIMIT)) begin
+      step_nxt = STEP_LIMIT;
+    end else if (step_full < -WIDE_W'(STEP_LIMIT)) begin
+      step_nxt = -STEP_LIMIT;
+    end else begin
+      step_nxt = 32'(step_full);
     end
     if (use_i_s_r) begin
       if (rate_full > WIDE_W'(32'sh7fff_ffff)) begin

@@ -216,6 +216,10 @@ assumed. When ``i_clear`` is high or ``i_enable`` is low the next state is IDLE,
      - ESTIMATE
      - ``o_mark_set``, ``o_est_start``
    * -
+     - ``i_presence`` high, estimate restart allowed (see below)
+     - ESTIMATE
+     - ``o_mark_set``, ``o_est_start``
+   * -
      - timeout (blind retry)
      - ESTIMATE
      - ``o_mark_oldest``, ``o_est_start``, ``o_ev_timeout``
@@ -308,6 +312,14 @@ Further rules:
   again, leaves the mark at the onset. Moving it would lose every bit before the fade although the
   ring still holds them. A presence rise in PRESENCE always pulses ``o_mark_set``, since PRESENCE is
   only reached after an estimate has failed or timed out and the next rise starts a new acquisition.
+- PRESENCE is entered with ``i_presence`` high only after an estimate has failed or timed out on a
+  signal that is still there, for example one that ran over the end of a blank. The controller then
+  restarts the estimate at once, without waiting for a new presence rise or for the blind retry of
+  ``TO_PRESENCE``, and takes a new mark there as at an onset. At most two such restarts are made in a
+  row. The allowance returns to two in every cycle with ``i_presence`` low, with
+  ``o_nco_est_load``, and on ``i_clear`` or a disable. A signal that never gives a valid estimate
+  therefore costs at most three estimates back to back, each a full collection and FFT, before the
+  controller waits in PRESENCE for a presence rise or its timeout again.
 - Every entry to ESTIMATE without a valid mark pulses ``o_mark_oldest``. The controller counts a mark as
   valid from ``o_mark_set`` or ``o_mark_oldest`` until ``o_mark_clear``, ``i_rewind_done``, ``i_clear``
   or a disable. The blind retry from PRESENCE always pulses ``o_mark_oldest``.

@@ -184,13 +184,43 @@ strobe had rested at the half-bit point through ESTIMATE, and VERIFY then came 9
 start of PULLIN.
 
 The fresh window costs up to one window (256 bits) before timing lock, which is 256 µs at 1 Mbps.
-``make top-doppler_1m`` fails with it: the square-law loop needs about 600 µs of PULLIN to leave
-the half-bit point, and PULLIN reaches its 1 ms timeout with carrier lock held and no timing lock
-reported. It passed on the RTL before this change (verification plan, Status).
+With it, a pull-in that starts near the half-bit point can no longer afford to wait for the
+square-law loop to leave it (see Hang-up escape).
 
 The three products of a bit (the active-arm term and the two parts of the square-law term) are made
 by one multiplier one, three and four clocks after the strobe sample enters. Strobes are at least
 four clocks apart, so the products never meet. The errors of other samples are not defined.
+
+Hang-up escape
+""""""""""""""
+
+The square-law detector has an unstable zero half a bit from the C0 peak. A loop that starts there
+sees an error that averages to almost nothing and leaves only by noise. In ``make top-doppler_1m``
+the strobe rested at that point through ESTIMATE, and the loop needed about 600 µs of PULLIN to
+leave it, after which the square-law window and the fresh active-arm window did not fit in the 1 ms
+of ``TO_PULLIN``. The unit therefore checks where the strobe sits while the loop runs on the
+square-law detector and moves it when it is nearer the half-bit point than the peak.
+
+The half-bit-rate line of r changes sign from bit to bit at the C0 peak and passes through zero at
+mid-bit. Two coherent sums are formed over eight bits, one of the strobe samples and one of the
+mid-bit samples, each with the sign (−1)^k of bit k:
+
+   S_on = Σ (−1)^k·r[n_k],   S_off = Σ (−1)^k·r[n_k − 2]
+
+Eight such pairs form a block of 64 bits, summed as abs(Re S) + abs(Im S). The carrier phase is
+the same for both sums, so the test needs no carrier lock. On the C0 output of the unit test's
+NumPy replica the ratio of the mid-bit block sum to the strobe block sum is 0.62 at the stable zero,
+1.0 a quarter bit from it and 1.67 at the unstable zero. A block whose mid-bit sum exceeds 1.25
+times its strobe sum starts a jump, which moves the strobe half a bit (2·FARROW_RATIO input samples)
+earlier. The jump is added to the correction p of successive outputs in steps of 2^27 (an eighth of
+an input sample), within the ±2^29 limit of p, so that the Farrow never takes more than three
+samples for one output. The loop integrator is not changed.
+
+The check runs only while the loop uses the square-law detector, ``i_freeze`` and
+``i_replay_hold`` are low, the lock detector does not hold lock and no jump is in progress.
+Otherwise its sums are cleared.
+The lock detector is cleared in the clock of the last jump step, so its next window is judged on
+the new strobe position.
 
 Square-law detector
 """""""""""""""""""

@@ -11,6 +11,7 @@ module tb_acq_ctrl;
   localparam int CMP_DEPTH = 3;  // cycles in VERIFY before the first frequency compare
   localparam int RESCALE_AT = 48;  // cycles from a rate epoch to the rescaled reference
   localparam int LOAD_AT = 15;  // cycles from o_nco_est_load to the loaded NCO word
+  localparam int RETRY_MAX = 2;  // estimate restarts in a row while presence holds
 
   // DUT
   logic                      clk = 1'b0;
@@ -165,12 +166,14 @@ module tb_acq_ctrl;
   logic        [       31:0] m_nco_d3;
   logic        [       31:0] m_thresh_prev;
   int                        m_fallback_left;  // losses of lock in VERIFY that go to REACQUIRE
+  int                        m_retry_left;  // estimate restarts allowed while presence holds
   logic        [INDEX_W-1:0] m_decision;  // write index at the last o_mark_set
   logic                      m_decision_valid;
   logic                      m_replay_hold;
   int                        m_load_wait;  // cycles until a rate epoch may follow an estimate load
   logic                      m_epoch_held;
   int                        fallbacks = 0;
+  int                        retries = 0;
   logic                      m_gear;  // track gear, registered from the next state
   int                        early_gears = 0;  // cycles with the track gear in PULLIN or REACQUIRE
 
@@ -215,6 +218,7 @@ module tb_acq_ctrl;
     m_ref_wait     = 0;
     m_fill         = 0;
     m_fallback_left = 0;
+    m_retry_left   = RETRY_MAX;
     m_decision     = '0;
     m_decision_valid = 1'b0;
     m_replay_hold  = 1'b0;
@@ -247,6 +251,7 @@ module tb_acq_ctrl;
     logic       checked;
     logic       far;
     logic       fallback;
+    logic       retry;
     logic       epoch_in;
     logic       epoch_now;
 
@@ -275,6 +280,7 @@ module tb_acq_ctrl;
 
     p        = '0;
     fallback = 1'b0;
+    retry    = 1'b0;
     next     = m_state;
     hold_off = rewind_busy || $signed(rd_index - m_live_index) < 0;
     lock_now = car_lock && tim_lock;
@@ -305,6 +311,10 @@ module tb_acq_ctrl;
         ST_IDLE: next = ST_PRESENCE;
         ST_PRESENCE: begin
           if (rise) begin
+            p.mark_set = 1'b1;
+            next = ST_ESTIMATE;
+          end else if (presence && m_retry_left > 0) begin
+            retry = 1'b1;
             p.mark_set = 1'b1;
             next = ST_ESTIMATE;
           end else if (timed_out) begin
@@ -449,6 +459,11 @@ module tb_acq_ctrl;
     if (fallback) m_fallback_left--;
     if (!(next inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE})) m_fallback_left = 0;
     if (fallback) fallbacks++;
+    if (retry) begin
+      m_retry_left--;
+      retries++;
+    end
+    if (clear || !enable || !presence || p.nco_est_load) m_retry_left = RETRY_MAX;
     if (changed || m_state != ST_VERIFY || !m_ref_ready) m_fill = 0;
     else if (m_fill < CMP_DEPTH) m_fill++;
 
@@ -843,7 +858,16 @@ module tb_acq_ctrl;
     wait_state(ST_PRESENCE, 3);
     expect_pulse("ev_est_fail", ev_est_fail);
 
-    // blind retry with presence already high
+    // immediate restarts while presence holds, then the blind retry
+    for (int r = 0; r < RETRY_MAX; r++) begin
+      wait_state(ST_ESTIMATE, 2);
+      expect_pulse("mark_set", mark_set);
+      if (ev_timeout || mark_oldest) $fatal(1, "estimate restart %0d taken as a blind retry", r);
+      run_estimate(1'b0, '0);
+      wait_state(ST_PRESENCE, 3);
+    end
+    step(10);
+    if (state != ST_PRESENCE) $fatal(1, "estimate restarted beyond its budget");
     wait_state(ST_ESTIMATE, 70);
     expect_pulse("mark_oldest", mark_oldest);
     expect_pulse("ev_timeout", ev_timeout);
@@ -1572,11 +1596,11 @@ module tb_acq_ctrl;
         transitions[ST_HOLD][ST_TRACK] == 0 || transitions[ST_HOLD][ST_REACQUIRE] == 0 ||
         transitions[ST_REACQUIRE][ST_VERIFY] == 0 || transitions[ST_REACQUIRE][ST_ESTIMATE] == 0)
       $fatal(1, "a transition of the state table was never taken");
-    if (false_locks == 0 || ramp_loads < 10 || fallbacks < 10 || early_gears == 0)
-      $fatal(1, "false locks %0d, ramp loads %0d, verify fallbacks %0d, early track gear %0d",
-             false_locks, ramp_loads, fallbacks, early_gears);
-    $display("false locks %0d, ramp preloads %0d, verify fallbacks %0d, %0d cycles of track gear in PULLIN or REACQUIRE",
-             false_locks, ramp_loads, fallbacks, early_gears);
+    if (false_locks == 0 || ramp_loads < 10 || fallbacks < 10 || early_gears == 0 || retries < 10)
+      $fatal(1, "false locks %0d, ramp loads %0d, verify fallbacks %0d, early track gear %0d, estimate restarts %0d",
+             false_locks, ramp_loads, fallbacks, early_gears, retries);
+    $display("false locks %0d, ramp preloads %0d, verify fallbacks %0d, %0d cycles of track gear in PULLIN or REACQUIRE, %0d estimate restarts",
+             false_locks, ramp_loads, fallbacks, early_gears, retries);
     $display("transitions seen:");
     for (int a = 0; a < 8; a++) begin
       for (int b = 0; b < 8; b++) begin

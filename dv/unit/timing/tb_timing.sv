@@ -234,6 +234,9 @@ module tb_timing;
   typedef logic [18:0] entry_bits_t;  // strobe, track, hold, error
   entry_bits_t entry_q[$];
   corr_ref_t expect_q[$];
+  longint jump_used = 0;  // escape step taken by the loop at the last output
+  int jumps = 0;
+  int jumps_near_centre = 0;
   int pops;
   int corr_checked;
   int corr_nonzero;
@@ -254,10 +257,13 @@ module tb_timing;
       expect_q.delete();
       for (int k = 0; k < GAIN_STAGES; k++) expect_q.push_back('{0, 0});
       pops = 0;
+      jump_used = 0;
     end else begin
       if (dut.issue) begin
         corr_ref_t got, want;
         want = expect_q.pop_front();
+        // The escape step is a loop input, added before the limit
+        want.step = limit(jump_used + want.step, 64'sd1 <<< 29);
         if (dut.corr_step != 32'(want.step) || dut.corr_rate != 32'(want.rate))
           $fatal(1, "output %0d: correction %0d %0d, reference %0d %0d", pops, dut.corr_step,
                  dut.corr_rate, want.step, want.rate);
@@ -270,8 +276,7 @@ module tb_timing;
           if (entry_q.size() == 0) $fatal(1, "output %0d: no detector entry in flight", pops);
           {strobe, track, hold, err} = entry_q.pop_front();
           if (strobe) begin
-            got.step = limit(-scaled(err, track ? dut.kp_track_r : dut.kp_pull_r, dut.ratio_r[31-:16]),
-                             64'sd1 <<< 29);
+            got.step = -scaled(err, track ? dut.kp_track_r : dut.kp_pull_r, dut.ratio_r[31-:16]);
             if (!hold)
               got.rate = limit(-scaled(err, track ? dut.ki_track_r : dut.ki_pull_r, dut.ratio_r[31-:16]),
                                64'sh7fff_ffff);
@@ -279,8 +284,21 @@ module tb_timing;
         end
         expect_q.push_back(got);
         pops++;
+        jump_used = longint'(dut.jump_r);
       end
       if (dut.push) entry_q.push_back(dut.push_data);
+    end
+  end
+
+  // HANG-UP ESCAPE
+  // A jump must never start from a strobe that the bench measures near the bit centre.
+  always @(posedge clk) begin
+    if (rst_n && !clear && dut.jump_start) begin
+      jumps++;
+      if (track_positions && strobe_err.size() > 0 && fabs(strobe_err[$]) < 0.2) begin
+        jumps_near_centre++;
+        $display("half-bit jump with the strobe %.3f bit from the centre", strobe_err[$]);
+      end
     end
   end
 
@@ -381,6 +399,8 @@ module tb_timing;
     void'($fscanf(fd, "%d %d", fixed, n));
     rcfg.farrow_ratio = 32'(fixed);
     set_gains(0, 0, 0, 0);
+    // Open loop: the freeze also keeps the hang-up escape from moving the instants
+    freeze = 1'b1;
     mode = use_mode;
     linear_order(in_count);
     if (with_epoch) order_epoch[100] = 1'b1;
@@ -425,6 +445,7 @@ module tb_timing;
     if (fixed < 2 ** 30 && stall_with_output == 0) $fatal(1, "no read stall seen below ratio 1");
     if (with_epoch && (epoch_pulses != 1 || out_epoch != 1))
       $fatal(1, "epoch: %0d pulses, %0d flagged outputs", epoch_pulses, out_epoch);
+    freeze = 1'b0;
   endtask
 
   // CLOSED LOOP AND REWIND
@@ -740,6 +761,9 @@ module tb_timing;
     $display("loop corrections: %0d checked against the reference, %0d of them nonzero", corr_checked,
              corr_nonzero);
     if (corr_nonzero < 1000) $fatal(1, "too few nonzero corrections checked");
+    $display("half-bit jumps: %0d, %0d of them from within 0.2 bit of the centre", jumps,
+             jumps_near_centre);
+    if (jumps_near_centre != 0) $fatal(1, "half-bit jump from a strobe near the bit centre");
     $display("TEST PASSED");
     $finish;
   end
