@@ -348,3 +348,28 @@ acquisition at 1 Mbps.
        ``make top-review_reacquire_dropout_4m`` (30 dB) lock is lost in the dropout, and REACQUIRE
        reaches VERIFY at 1,732 µs and TRACK at 2,033 µs. That case now fails only its check of the
        VERIFY time (``dv/known_issues.txt``).
+   * - A6
+     - ``make top-doppler_1m`` failed after rows A3 and A4. The strobe rested at the half-bit point
+       through ESTIMATE, the square-law loop needed about 600 µs of PULLIN to leave the unstable zero of
+       its detector, and with the fresh active-arm window PULLIN reached its 1 ms timeout with carrier
+       lock and no timing lock.
+     - high
+     - While the loop runs on the square-law detector, the timing unit compares eight-bit coherent
+       sums of the half-bit-rate line at the strobe and at mid-bit over 64 bits, and moves the strobe
+       half a bit earlier when the mid-bit sum exceeds 1.25 times the strobe sum. Timing section.
+     - ``make top-doppler_1m``: VERIFY 582 µs after the start of PULLIN and TRACK 1,682 µs after the
+       onset, 3 good frames. ``make unit-timing`` checks the loop corrections with the jump as a
+       loop input and that no jump starts within 0.2 bit of the bit centre. No unit test starts a
+       loop at the half-bit point.
+   * - A7
+     - ``make top-blank_raw_1m``: the estimate after the HOLD timeout and REACQUIRE ran over the end
+       of a 1,900 µs blank and failed. The controller then waited in PRESENCE with presence high for
+       a rise that could not come, and the blind retry of ``TO_PRESENCE`` came only after 5 ms.
+     - medium
+     - After an estimate fails or times out with presence still high, the controller starts a new
+       estimate at once, up to two times in a row. The allowance returns when presence falls or an
+       estimate is loaded. Controller section.
+     - ``make unit-acq_ctrl`` (restarts with presence high, the limit of two, then the blind retry,
+       and the model in every cycle of the random run), the formal bounds of the controller.
+       ``make top-blank_raw_1m``: the estimate that ran over the end of the blank failed, the next
+       one started at once, and locks and frame sync were back 2,989 µs after the blank.
