@@ -360,7 +360,10 @@ acquisition at 1 Mbps.
      - ``make top-doppler_1m``: VERIFY 582 µs after the start of PULLIN and TRACK 1,682 µs after the
        onset, 3 good frames. ``make unit-timing`` checks the loop corrections with the jump as a
        loop input and that no jump starts within 0.2 bit of the bit centre. No unit test starts a
-       loop at the half-bit point.
+       loop at the half-bit point. In ``make top-acq`` every seed reached TRACK 2,025 to 2,326 µs
+       after the onset with the timing error at the first lock within 0.104 bit, but every run of
+       that target and of ``make top-doppler_1m`` also failed the bench's ``CNT_FRAME_SKIP`` read,
+       which the register file of this design answers with PSLVERR.
    * - A7
      - ``make top-blank_raw_1m``: the estimate after the HOLD timeout and REACQUIRE ran over the end
        of a 1,900 µs blank and failed. The controller then waited in PRESENCE with presence high for
