@@ -423,3 +423,31 @@ acquisition at 1 Mbps.
        like a hold.
      - ``make unit-timing_lock`` (the window shrinks past the count while locked, and lines that
        fail the phase test must then drop lock, which fails on the RTL without the restart)
+   * - A6
+     - ``make top-doppler_1m`` failed after rows A3 and A4. The strobe rested at the half-bit point
+       through ESTIMATE, the square-law loop needed about 600 µs of PULLIN to leave the unstable zero of
+       its detector, and with the fresh active-arm window PULLIN reached its 1 ms timeout with carrier
+       lock and no timing lock.
+     - high
+     - While the loop runs on the square-law detector, the timing unit compares eight-bit coherent
+       sums of the half-bit-rate line at the strobe and at mid-bit over 64 bits, and moves the strobe
+       half a bit earlier when the mid-bit sum exceeds 1.25 times the strobe sum. Timing section.
+     - ``make top-doppler_1m``: VERIFY 582 µs after the start of PULLIN and TRACK 1,682 µs after the
+       onset, 3 good frames. ``make unit-timing`` checks the loop corrections with the jump as a
+       loop input and that no jump starts within 0.2 bit of the bit centre. No unit test starts a
+       loop at the half-bit point. In ``make top-acq`` every seed reached TRACK 2,025 to 2,326 µs
+       after the onset with the timing error at the first lock within 0.104 bit, but every run of
+       that target and of ``make top-doppler_1m`` also failed the bench's ``CNT_FRAME_SKIP`` read,
+       which the register file of this design answers with PSLVERR.
+   * - A7
+     - ``make top-blank_raw_1m``: the estimate after the HOLD timeout and REACQUIRE ran over the end
+       of a 1,900 µs blank and failed. The controller then waited in PRESENCE with presence high for
+       a rise that could not come, and the blind retry of ``TO_PRESENCE`` came only after 5 ms.
+     - medium
+     - After an estimate fails or times out with presence still high, the controller starts a new
+       estimate at once, up to two times in a row. The allowance returns when presence falls or an
+       estimate is loaded. Controller section.
+     - ``make unit-acq_ctrl`` (restarts with presence high, the limit of two, then the blind retry,
+       and the model in every cycle of the random run), the formal bounds of the controller.
+       ``make top-blank_raw_1m``: the estimate that ran over the end of the blank failed, the next
+       one started at once, and locks and frame sync were back 2,989 µs after the blank.
