@@ -18,14 +18,21 @@ through an APB4 register port and one level interrupt. Four instances are meant 
 - Square-and-DFT coarse frequency estimate (1,024 to 4,096 points in SRAM) that sets the NCO before
   pull-in, with half-bin search and droop equalization.
 - 65,536-sample replay ring, written from signal presence and replayed at the first lock with a two-pass
-  rewind, handing over to live samples without a gap.
+  rewind, handing over to live samples without a gap. Where the settle pass would end before the
+  presence decision point (at 1 Mbps), it runs on past that point, and the lock detectors are held
+  through it.
 - Laurent C0 matched filter with 11 programmable symmetric coefficients, Costas loop with an
   every-sample detector in pull-in and a per-bit active-arm detector in track, optional third-order
-  ramp path, phase lock and excursion detectors.
+  ramp path, phase lock and excursion detectors. Carrier lock is set only four windows after a
+  clear, and a level floor drops it on exact zeros or any other input too weak to judge.
 - Timing loop on the C0 output: a squared-signal Gardner detector in pull-in and an active-arm Gardner
   detector from verify on, with a lock detector that sets lock on the timing phase and line strength
   and drops it on a failed phase test or on two weak windows in a row. A `TIM_LOCK_CFG` write with a
   window below 8 is refused with PSLVERR.
+- Staged loop handover: the carrier keeps its every-sample detector until VERIFY, and the timing loop
+  moves to its active-arm detector, with its rate restarted from nominal, only after a pull-in window
+  has passed the lock tests. Timing lock is reported only on the active-arm detector. A square-law
+  pull-in resting at the half-bit point is moved half a bit.
 - Loop delays that carry the narrow detector error, with the gains applied after the fixed delay.
 - DC tracker with a fast gear after a clear and a slow corner that falls with D at 2 and 1 Mbps, so
   that it stays clear of the centre of a low-rate signal.
@@ -39,14 +46,17 @@ through an APB4 register port and one level interrupt. Four instances are meant 
 - Frame synchronizer with a 16- to 64-bit marker in four rotations, flywheel, slip detection and
   per-frame status. Flags on a marker's bits reach both frames that the marker bounds, a frame that
   a missed marker leaves undelivered is reported by ABORT on the frame before it, and a gap outside
-  any frame is reported on the next one.
+  any frame is reported on the next one. A search that passes over more delivered bits than a frame
+  and the replay's noise margin sets SKIP on the next frame, counts in `CNT_FRAME_SKIP` and raises
+  the `FRAME_SKIP` interrupt.
 - Raw mode with the same late-flag reach as framed mode: each beat waits for the 256 bits after it
   and carries every flag raised on them.
 - A replay head lost to a commit during acquisition is counted in `CNT_HEAD_LOST`, and the ring's
   epoch carry is correct at any age of the block.
 - Acquisition controller (presence, estimate, pull-in, verify, track, hold, reacquire), every state
   bounded by a programmable timeout, with one fallback from VERIFY to REACQUIRE per estimate, two per
-  rate change, and a verify frequency check rescaled at a rate change.
+  rate change, and a verify frequency check rescaled at a rate change. After a failed estimate with
+  presence still high a new estimate starts at once, at most twice in a row.
 - Shadowed configuration applied at a frame boundary and carried through the datapath as epochs.
 - 32-bit saturating counters, W1C interrupt status and a clean close path for soft reset and disable.
 - APB read data and error returned from registers, with FREQ_FRAC latched by the FREQ read.
