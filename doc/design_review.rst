@@ -354,9 +354,10 @@ acquisition at 1 Mbps.
      - ``make top-acq`` (16 of 16, TRACK 2.02 to 2.29 ms after the onset, none through REACQUIRE),
        ``make unit-acq_ctrl`` (``o_gear`` in every cycle, track gear seen in PULLIN and
        REACQUIRE), ``make unit-timing`` (rate back at nominal 24 strobes after the switch, strobe
-       moved by 0.021 bit). ``make top-doppler_1m`` now fails, and
-       ``make top-review_reacquire_dropout_4m`` no longer finds VERIFY in the 20 µs its dropout
-       was placed for (``dv/known_issues.txt``).
+       moved by 0.021 bit). ``make top-doppler_1m`` then failed, until the half-bit escape of row A6,
+       ``make top-clean_1m`` fails (``dv/known_issues.txt``), and the dropouts of
+       ``make top-review_reacquire_dropout_4m`` and the two verify fallback cases were placed anew
+       for the later VERIFY.
    * - A4
      - Timing lock was set while the loop ran on the square-law detector, which wanders by up to
        0.2 bit within a window at 5 dB. In ``make top-acq`` seed 7 set lock at −0.278 bit and seed
@@ -384,8 +385,8 @@ acquisition at 1 Mbps.
        caught before VERIFY, and the estimate after a second loss is not shortened.
      - ``make unit-acq_ctrl``. In ``make top-acq`` no seed takes the fallback any more. In
        ``make top-review_reacquire_dropout_4m`` (30 dB) lock is lost in the dropout, and REACQUIRE
-       reaches VERIFY at 1,732 µs and TRACK at 2,033 µs. That case now fails only its check of the
-       VERIFY time (``dv/known_issues.txt``).
+       reaches VERIFY at 1,732 µs and TRACK at 2,033 µs. With its dropout placed anew for the
+       later VERIFY the case passes, and so does ``make top-acq_verify_fallback_4m``.
    * - L3
      - ``STATUS.CAR_LOCK`` could read 1 on noise in PRESENCE after an enable or a soft reset. Both
        carrier lock averages start at zero, so the first strobes of noise give a contrast ratio

@@ -994,8 +994,8 @@ that order from one NumPy generator seeded with 2024. ``make top-acq ACQ_SEEDS=n
 runs set n into ``build/top/top-acq-setn``. Its noise and payload seeds are 1000 + 100·n + k, its link
 comes from a generator seeded with 2024 + n, and each onset is moved off the 10 µs grid of set 0 by
 1 to 9 µs, drawn from a generator seeded with 2100 + n. No draw of a later set repeats one of set 0.
-Set 1 is held back for the check of a design change: no change is tuned on it, and its results are
-not recorded in the repository.
+Set 1 is held back for the check of a design change: no change is tuned on it, and only the README
+gives its result, for the RTL that the README names.
 
 The judge reads each seed's folder and fails the seed unless all of these hold:
 
@@ -1028,8 +1028,12 @@ and removed its exit status, removed the exit status of a third, wrote exit stat
 complete log of a fourth and removed the folder of a fifth. The judge failed exactly those five seeds,
 and the other seeds kept their verdicts.
 
-Set 0 was run on the RTL and testbench of commit 5612975, three seeds at a time beside other
-simulations and layout runs. 13 of 16 seeds passed, so the target is not met. The errors are in bits,
+On the RTL of commit 511b46b, with the staged loop handover of the controller section, set 0 gave
+16 of 16 seeds, TRACK 2.03 to 2.33 ms after the onset and a worst error at the first lock of
+0.104 bit.
+
+Before that change, set 0 was run on the RTL and testbench of commit 5612975, three seeds at a time
+beside other simulations and layout runs. 13 of 16 seeds passed, so the target was not met there. The errors are in bits,
 and a positive error is a late strobe.
 
 .. list-table::
@@ -1152,6 +1156,10 @@ PRESENCE in 6 reads between 5 and 20 µs after the first sample. Seeds 10 and 11
 ESTIMATE after the blind retry, at 532 µs (one read) and from 467 to 472 µs (three reads), that is
 166 µs and more after ESTIMATE began and long after the carrier lock window had filled. ``TIM_LOCK``
 was never read set.
+
+On the RTL of commit 511b46b, where carrier lock waits four windows after a clear, 14 of 16 seeds
+passed. Seed 3 no longer reads a lock bit. Seeds 10 and 11 still read ``CAR_LOCK`` in ESTIMATE (one
+and three reads), and ``TIM_LOCK`` was never read set.
 
 Float model results
 -------------------

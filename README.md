@@ -87,42 +87,38 @@ Individual targets: `make lint`, `make elab`, `make test`, `make unit-<name>`, `
 `make top-random-<seed>`, `make formal`, `make coverage`, `make mutants`, `make synth`, `make pnr`,
 `make gate-top` and `make gate-xreset`. The target runs `make top-acq`, `make top-falselock`,
 `make top-ber`, `make top-jitter`, `make top-recovery`, `make top-margins` and
-`make top-random SEEDS=N` sit outside `make ci`. In `make ci` the suite runs once on coverage
+`make top-random SEEDS=N` sit outside `make ci`, and `make top-acq ACQ_SEEDS=1` runs a second set of
+acquisition seeds, drawn apart from the reference set. In `make ci` the suite runs once on coverage
 builds, which serve both `make test` and `make coverage`, while the formal proofs run beside it.
-`.ci/run` on a clean clone took 35 minutes on 8 cores that it shared with the BER target and three
-layout runs: 32 minutes for the suite with coverage, with the formal proofs (9 minutes) beside it,
-and 2 minutes for the mutants. `make synth` takes the full-size design, while `make pnr` lays out every unit of `bgm_top`
-one by one, or by its sub-units, from the same configuration and SDC in `syn/`, because the full design
-is far past 40,000 cells (see `syn/README.rst`). The bench's constraint solver needs `z3` at run time,
+`.ci/run` on a clean clone of commit 1474f15 passed in 32 minutes on 8 cores that it shared with
+the recovery target and six layout runs: 29 minutes for the suite with coverage, with the formal
+proofs (5 minutes) beside it, and 2 minutes for the mutants. `make synth` takes the full-size
+design, while `make pnr` lays out every unit of `bgm_top` one by one, or by its sub-units, from the
+same configuration and SDC in `syn/`, because the full design is far past 40,000 cells (see `syn/README.rst`). The bench's constraint solver needs `z3` at run time,
 which `.ci/run` installs with the other tools.
 
 ## Measured results
 
 Each figure names the make target that measured it and comes from the RTL and testbench of commit
-7bc8fed, which later commits change only in documents, the build and coverage scripts. The target
-runs shared the machine with layout runs and other simulations. The testbench of this release numbers
-every frame in its payload, so the stimulus of a seed differs from that of earlier releases.
+1474f15 (the two acquisition sets, false lock and recovery ran on its RTL twin 511b46b, which differs
+only in `dv/known_issues.txt` and a mutant row). The runs shared the machine with layout runs and
+other simulations.
 
 | Measure | Requirement | Result | Target |
 | --- | --- | --- | --- |
-| Acquisition, 4 Mbps, 5 dB, 2,048 points, 16 seeds | 15 of 16 within 2.5 ms, no bit lost | 14 of 16 (not met). The 14 reach TRACK 1.90 to 2.17 ms after the onset. Seeds 7 and 8 lose carrier lock 21 µs into VERIFY, fall back to an estimate and never reach TRACK, and do the same on the RTL before this release with this testbench | `make top-acq` |
-| Timing error at the first timing lock, same 16 seeds | within ±0.125 bit (timing section) | 14 of 16 (not met), seed 7 at −0.278 bit and seed 13 at −0.155 bit | `make top-acq` |
-| False lock, 2 ms of noise, 16 seeds | no lock | 16 of 16 (met) | `make top-falselock` |
-| Phase-error variance over the bound at 5 / 7 / 10 dB, 1 Mbps | at most 2 | 1.89 / 1.70 / 1.93 (met) | `make top-jitter` |
-| The same at 10 Mbps | at most 2 | 1.60 / 1.56 / 1.50 (met) | `make top-jitter` |
-| The same at 90 Mbps | at most 2 | 1.55 / 1.26 / 1.31 (met) | `make top-jitter` |
-| Lock and frame sync after a 100 µs dropout, 16 seeds per rate | within 0.5 ms, spanning frames flagged | 61 of 64 (not met). 4, 10 and 90 Mbps pass every seed, with worst returns of 83.5, 147.9 and 363.8 µs. At 1 Mbps the worst return is 78.5 µs, but in seeds 0 and 15 the first frame after the onset is lost with no flag, and seed 3 is not locked when the dropout begins | `make top-recovery` |
-| Eb/N0 at BER 1e-3, 10 Mbps, 200,000 bits or more per point | within 0.5 dB of the float model | 7.45 dB against 7.29 dB (met) | `make top-ber` |
-| Eb/N0 at BER 1e-3, 90 Mbps, 200,000 bits or more per point | within 0.5 dB of the float model | 7.41 dB against 7.14 dB (met) | `make top-ber` |
-| Default test suite | all pass | 71 of 75 pass (17 unit tests, 46 directed and 12 random top-level cases). The 4 failing cases are listed in `dv/known_issues.txt` | `make test` |
-| Hand-written RTL line and branch coverage | 90 % | 98.3 % of lines and 97.3 % of branches, with the three generated constant tables excluded (each with its reason in `dv/coverage/exclusions.txt`). All 32 cover points of the test plan hit | `make coverage` |
-| Formal proofs | all proved | acq_ctrl bounds proved unbounded (17 assertions), NCO continuity by induction at depth 4, ring order by induction at depth 3 (38 assertions) and bounded at depth 32, ring data bounded at depth 24, epoch carry at 4-bit indices proved unbounded and bounded at depth 24, covers reached | `make formal` |
-| Mutants | 30, at most two waived | 29 killed, 1 waived (M07, equivalent after reset, `dv/mutants/waivers.tsv`). M18, M19 and M33 were reported "line gone" in the CI run because their lines had moved, so their rows now give the new line numbers and the three were rerun alone (all killed) | `make mutants` |
-| Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | 11 of 28 layout units pass: `bgm_ted` (12,653 cells) and `bgm_timing_fifo_19` (7,667 cells) from this round, and nine from earlier releases whose sources this release changes in comments at most. The pass of `bgm_framesync` no longer stands, because its logic has changed (not met, see `syn/README.rst`) | `make pnr` |
+| Acquisition, 4 Mbps, 5 dB, 2,048 points, reference set of 16 seeds | 15 of 16 within 2.5 ms, no bit lost, timing error at the first timing lock within ±0.125 bit (timing section) | 16 of 16 (met). TRACK 2.03 to 2.33 ms after the onset, worst timing error at the first lock 0.104 bit | `make top-acq` |
+| The same on a second set of 16 seeds, drawn apart from the first and run only on this RTL | as above | 15 of 16 (met). Seed 15 reaches TRACK 2.70 ms after the onset with a timing error of +0.131 bit. The others reach TRACK 1.99 to 2.31 ms after the onset, worst timing error 0.067 bit | `make top-acq ACQ_SEEDS=1` |
+| False lock, 2 ms of noise, 16 seeds | no lock | The controller declares no lock on any seed, but `STATUS.CAR_LOCK` reads 1 in ESTIMATE in seeds 10 and 11 (1 and 3 of 612 reads), so 14 of 16 pass (not met) | `make top-falselock` |
+| Lock and frame sync after a 100 µs dropout, 16 seeds per rate | within 0.5 ms, spanning frames flagged | 64 of 64 (met). Worst returns 78.5, 68.4, 147.9 and 363.8 µs at 1, 4, 10 and 90 Mbps, and every seed was locked when the dropout began | `make top-recovery` |
+| Default test suite | all pass | 78 of 85 pass (17 unit tests, 56 directed and 12 random top-level cases). The 7 failing cases are listed in `dv/known_issues.txt` | `make test` |
+| Hand-written RTL line and branch coverage | 90 % | 98.5 % of lines and 97.2 % of branches, with the three generated constant tables excluded (each with its reason in `dv/coverage/exclusions.txt`). All 32 cover points of the test plan hit | `make coverage` |
+| Formal proofs | all proved | All 9 tasks pass: acq_ctrl bounds proved unbounded (19 assertions), NCO continuity by induction at depth 4, ring order by induction at depth 3 (38 assertions) and bounded at depth 32, ring data bounded at depth 24, epoch carry at 4-bit indices proved unbounded and bounded at depth 24, covers reached | `make formal` |
+| Mutants | 30, at most two waived | 29 killed, 1 waived (M07, equivalent after reset, `dv/mutants/waivers.tsv`). The row of M33 was pointed at its moved line before the run | `make mutants` |
+| Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | 13 of 28 layout units pass (not met): `bgm_est_peak`, `bgm_nco_phase` and `bgm_derotator` from this round, and ten from earlier releases whose sources this release changes in comments at most. The passes of `bgm_timing_loop` and `bgm_framesync` no longer stand, because this release changes their logic (see `syn/README.rst`) | `make pnr` |
 
-`make synth`, `make gate-xreset` and `make gate-top` were not run on this RTL, so the cell count,
-the slack before placement and both gate-level results are not given here. The last figures, for the
-RTL of the release before this one, are in `syn/README.rst`.
+`make top-jitter`, `make top-ber`, `make top-margins`, `make synth`, `make gate-xreset` and
+`make gate-top` were not run on this RTL, so the phase-jitter and BER figures, the cell count, the
+slack before placement and both gate-level results are not given here.
 
 ## Limits
 
@@ -136,24 +132,29 @@ RTL of the release before this one, are in `syn/README.rst`.
 
 Each item is a missed target, a weakness found by a test, a probe, a review or by reading, or a part not
 yet built. Failing test cases are listed with their reasons in `dv/known_issues.txt`, and the review
-and later cases are in `doc/design_review.rst`. The block is not ready for release: it can lose a
-frame with no flag at 1 Mbps, and several sign-off runs are missing.
+and later cases are in `doc/design_review.rst`. The block is not ready for release: frames can still
+be lost with no flag after a lost replay head, and several sign-off runs are missing.
 
 Data integrity
 
-- At 1 Mbps a frame whose leading marker starts within about 100 bits of the signal onset can be lost
-  with no flag. The replay hold ends at the presence decision point, which can fall inside that
-  marker, and the carrier loop then needs about 100 bits to settle in the second pass, so the marker
-  comes out with more errors than the frame synchronizer accepts and the search finds the next one.
-  The ring and the frame synchronizer behave as specified. This breaks "no bit lost" at the onset in
-  `acq_pullin_1m` and in seeds 0 and 15 of the 1 Mbps recovery set. No fix has been found. Forcing
-  pull-in gains during the hold was tried and did not help.
+- After a lost replay head, frames can be lost with no flag. In `acq_verify_fallback_estimate_4m` two
+  VERIFY failures lead to a new estimate and TRACK 4.25 ms after the onset, so the ring has overwritten
+  the mark. `CNT_HEAD_LOST` counts the loss, but frames 1 to 6 are not delivered and frame 7, the first
+  delivered, carries neither GAP nor SKIP. The frame synchronizer finds its marker within the search
+  limit of the start of delivery, and the lost-head gap does not reach a delivered bit.
+- SKIP reports a frame passed over in search only when the search runs past FRAME_LEN plus the
+  margin of 2^(PRES_CFG.WINDOW − 2) + 4 bits (260 at reset). A single frame lost right after the onset
+  is therefore reported only when the noise delivered before the onset and the distance from the
+  onset to its marker together exceed the margin. With a margin above FRAME_LEN − MARKER_LEN, the
+  second frame lost after a loss of lock can go unreported. The margin rests on the front end's bound
+  of one presence window on the mark lead, and a decision taken on a partial window could raise a false
+  SKIP at a clean start (none was seen).
+- At 1 Mbps frames after the onset are still lost, though now reported by SKIP: frame 1 in
+  `acq_pullin_1m` and frames 1 to 4 in `corner_quarter_rate_1m`. This breaks the ring's "no bit lost"
+  in those cases.
 - A frame that a missed marker leaves undelivered (a miss in CHECK, or the last miss of the flywheel)
   is reported by ABORT on the frame before it, but its bits are not delivered. ABORT then also marks a
   complete frame.
-- After a lost replay head at a commit during acquisition, `CNT_HEAD_LOST` counts the loss, but in
-  `review_commit_pullin_4m` and `review_commit_verify_4m` no delivered frame carries GAP, because the
-  bit that takes the gap is not a delivered one. No frame was missing in those cases.
 - The late flags for a trailing marker's bits reach the frame that the marker ends only within 256 bits
   of that frame's payload end, so for the last marker bits the allowed lag is 256 less the marker
   length.
@@ -174,44 +175,60 @@ Data integrity
 
 Missed targets and checks
 
-- Acquisition (`make top-acq`): 14 of 16, against 15 of 16. Seeds 7 and 8 lose carrier lock 21 µs
-  into VERIFY and never reach TRACK. The same seeds fail on the RTL before this round with this
-  testbench, whose frame numbers changed the stimulus.
-- Timing error at the first timing lock: 14 of 16 seeds within the ±0.125 bit band of the timing
-  section, worst −0.278 bit (`make top-acq`). Two rules that wait for more passing windows were
-  built and cost acquisition seeds, so timing lock can still be declared before the timing loop has
-  settled. The band measurement assumes where the ring index starts, to within about 0.03 bit.
-- Recovery after a 100 µs dropout: 61 of 64 (`make top-recovery`), the three misses at 1 Mbps, two of
-  them the onset loss above.
-- 1 Mbps pull-in: `acq_pullin_1m` reaches TRACK 2.61 ms after the onset against 2.5 ms, and
-  `loop_residual_1m` gets only 2 of 3 good frames in its run. The programmed estimate lead never
-  applies (design review A1). A fix was built and taken out again, because `doppler_1m`,
-  `review_reacquire_dropout_4m` and `review_commit_pullin_4m` then failed. Timing lock is judged only
-  every 256 bits, and carrier lock and arm parity take fixed bit counts, which cost four times as long
-  at 1 Mbps as at 4 Mbps.
-- `make top-margins` (8 further seeds of `loop_late_onset_1m` and `corner_quarter_rate_1m`): 0 of 16 on
-  the RTL with the estimate lead fix, and 2 of 14 on the RTL before this round. It was not run on this
-  RTL.
-- Layout (`make pnr`): 11 of the 28 layout units pass (see the table and `syn/README.rst`). The other
-  units were stopped unfinished or not started, and the C0 filter took 11.6 GB in detailed routing.
-  `bgm_farrow` runs with two probe outputs fewer than this RTL.
+- Lock status on noise (`make top-falselock`): 14 of 16. On settled noise the carrier lock ratio
+  passes its on level in short excursions, and `STATUS.CAR_LOCK` read 1 in ESTIMATE in seeds 10 and
+  11. The on level of 32 lies three to four standard deviations of the noise reading above zero. On
+  an intermediate RTL (commit 51af2b1) a default window of 7 and an on level of 40 each gave 16 of 16
+  here and 15 of 16 acquisition seeds, but the window broke `detect_carrier_90m` and the on level
+  broke `dropout_markers_10m`, whose frozen loop in HOLD must relock on one pass above the on level.
+  A rule that sets lock only after a whole window above the on level slowed acquisition and broke
+  the same case. None is in the design.
+- 1 Mbps pull-in: `acq_pullin_1m` reaches TRACK 2.88 ms after the onset against 2.5 ms,
+  `loop_residual_1m` and `clean_1m` get only 2 of 3 good frames in their runs, and
+  `corner_quarter_rate_1m` reaches TRACK 3.78 ms after the onset through a reacquisition. The
+  programmed estimate lead never applies (design review A1). The staged loop handover adds one
+  256-bit timing window to PULLIN, which costs 256 µs at 1 Mbps, and `clean_1m`, which passed before
+  it, now fails. Timing lock is judged only every 256 bits, and carrier lock and arm parity take fixed
+  bit counts, which cost four times as long at 1 Mbps as at 4 Mbps.
+- `make top-margins`, `make top-jitter` and `make top-ber` were not run on this RTL.
+- Layout (`make pnr`): 13 of the 28 layout units pass (see `syn/README.rst`). `bgm_c0_filter`
+  did not finish in two attempts (best figure: detailed routing unfinished, 2,956 violations at
+  11.6 GB at 40 % utilization) and was not started this round. `bgm_farrow` and `bgm_decim_comp` were
+  in detailed routing, the seven units that this release changes were running or queued, and five
+  units were not started when the results were written.
 - `make synth`, `make gate-xreset` and `make gate-top` were not run on this RTL.
 
 Failing cases (`dv/known_issues.txt`)
 
-- `loop_residual_1m` and `acq_pullin_1m`: see the 1 Mbps pull-in and the onset loss above.
+- `acq_verify_fallback_estimate_4m`: the lost replay head above.
+- `acq_pullin_1m`, `corner_quarter_rate_1m`, `loop_residual_1m` and `clean_1m`: the 1 Mbps pull-in and
+  the frames lost after the onset above.
 - `detect_los_1m` and `detect_carrier_1m`: lock loss, HOLD and the first flag meet the timing
   section's bounds, but flags reach about 290 bits before the loss, while the case expects unflagged
-  beats in the 290 µs before it. At 1 Mbps that window holds only 290 bits. Which flag reaches that far
-  back has not been found, and the specification does not bound it.
+  beats in the 290 µs before it. At 1 Mbps that window holds only 290 bits. By reading, the flags most
+  likely come from the 256-bit late-flag reach of raw mode (design review FS2), which would put the
+  case's window in conflict with the design. This was not tested.
 
 Weaknesses found by review, probes and reading
 
-- The replay of `loop_rate_change_verify_4m` slips timing by one bit after the replay hold ends, and
-  the first frame after the onset comes out flagged with the slip.
-- `STATUS.CAR_LOCK` can read 1 in PRESENCE on noise before the carrier lock window fills, and
-  `STATUS.TIM_LOCK` sets during ESTIMATE at 10 and 90 Mbps, 9.9 µs after the onset at 90 Mbps.
-- A run of exact zeros at the C0 output freezes the carrier detector's averages and keeps its lock.
+- The settle pass of a mark at the oldest sample gets no replay hold (replay section). The NCO restart
+  of the delivery pass leaves out the Farrow's head start of up to three outputs, about 40° at
+  150 kHz and 1 Mbps. A fix was built but made the frames after the second lock of
+  `corner_quarter_rate_1m` come out flagged EXCURSION, and it is not in the design.
+- The half-bit escape of the square-law pull-in was tuned on the noise-free unit model, so at low
+  Eb/N0 it may not fire. On noise in PULLIN it can jump at random, which was not tested. No unit test
+  starts the loop at the half-bit point, and only `top-doppler_1m` exercises it. Its logic sits in
+  `bgm_timing`, which is in no layout unit.
+- A carrier lock held while the carrier slips is not caught before VERIFY, and the estimate after a
+  second VERIFY loss is not shortened. After two immediate estimate restarts with presence high the
+  controller waits for a presence rise or the `TO_PRESENCE` retry.
+- Timing lock on noise: a 256-bit window sets lock falsely with a probability of about 5.6e-4 in the
+  unit model, about once in 5 ms of noise at 90 Mbps. A window that is mostly exact zeros with a little
+  noise inflates the strength figure by about the inverse of the non-zero fraction, so noise next to a
+  blank could set timing lock (by reading).
+- With the DC tracker on, exact zeros at the input reach the C0 output as a small residual tone, so
+  carrier lock falls through its contrast test, and the level floor is reached only with the DC
+  tracker bypassed.
 - The timing lock's hold on two weak windows drops lock on a good signal about once in 10^4 windows at
   8 samples per bit and 5 dB.
 - A frame synchronizer tolerance of a quarter of the marker length or more makes the rotation
@@ -220,10 +237,15 @@ Weaknesses found by review, probes and reading
   event, no bound on commit completion and no relock time after a reset, so the random bench checks only
   what is fixed (signs, at least one, monotone). Whether a raw-mode close beat counts in
   `CNT_FRAME_FLAGGED` is not specified, and a soft value of 0 counts as data 0.
-- The scoreboard takes a good frame whose number fails its check to be the next expected frame, so a
-  frame skipped as well is reported as bit errors rather than as a loss. A wrong raw beat is reported
-  twice. The lock-loss cases take lock loss at the first 1 µs poll (0.2 µs at 90 Mbps) where either
-  lock is low.
+- The scoreboard takes a good frame whose number fails its check to be the next expected frame, or,
+  when it is over that frame's error bound, the first of the next four frames whose bound it meets. A
+  frame skipped as well can then be reported as bit errors rather than as a loss. A wrong raw beat is
+  reported twice. The lock-loss cases take lock loss at the first 1 µs poll (0.2 µs at 90 Mbps) where
+  either lock is low. The long blanks of the blank cases must return within 4 ms at 1 Mbps and 2 ms at
+  10 and 90 Mbps, bounds that the bench sets and the specification does not give.
+- The directed fallback cases place their dropouts in VERIFY by time, from the acquisition timeline of
+  this RTL. A shift of a whole timing window moves them out of VERIFY, and the case then fails its
+  state check.
 - The presence detector learns its noise floor after a clear, so a signal already present at enable is
   not detected as an onset. The blind-retry timeout of PRESENCE covers this.
 - The estimator combines only one of the two spectral lines of the squared signal. A 1,024-point
@@ -232,8 +254,7 @@ Weaknesses found by review, probes and reading
 - The saturation-burst detector opens its window at a flagged sample rather than sliding it, so a
   pattern that only just meets the count across two windows can be missed.
 - The detector's Eb/N0 estimate reads 0.3 to 0.6 dB low because residual intersymbol interference
-  counts as noise. The signal-to-noise test added about 2,084 cells and 220 flops to the detector in a
-  generic Yosys synthesis, which `make synth` has not confirmed.
+  counts as noise.
 - The replay data proof is bounded at depth 24 and the epoch-carry proof runs at 4-bit indices. The
   NCO proof's induction depth of 4 is shorter than an estimator load, so a fault on that load shows as
   an undecided proof (which fails the target). Under a heavy load the replay proofs can pass their
