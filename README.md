@@ -114,7 +114,7 @@ other simulations.
 | Hand-written RTL line and branch coverage | 90 % | 98.5 % of lines and 97.2 % of branches, with the three generated constant tables excluded (each with its reason in `dv/coverage/exclusions.txt`). All 32 cover points of the test plan hit | `make coverage` |
 | Formal proofs | all proved | All 9 tasks pass: acq_ctrl bounds proved unbounded (19 assertions), NCO continuity by induction at depth 4, ring order by induction at depth 3 (38 assertions) and bounded at depth 32, ring data bounded at depth 24, epoch carry at 4-bit indices proved unbounded and bounded at depth 24, covers reached | `make formal` |
 | Mutants | 30, at most two waived | 29 killed, 1 waived (M07, equivalent after reset, `dv/mutants/waivers.tsv`). The row of M33 was pointed at its moved line before the run | `make mutants` |
-| Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | 16 of 28 layout units pass (not met): `bgm_est_peak`, `bgm_nco_phase`, `bgm_derotator`, `bgm_decim_comp`, `bgm_acq_ctrl` and `bgm_phase_lock` from this round, and ten from earlier releases whose sources this release changes in comments at most. The passes of `bgm_timing_loop` and `bgm_framesync` no longer stand, because this release changes their logic (see `syn/README.rst`) | `make pnr` |
+| Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | 17 of 28 layout units pass (not met): `bgm_est_peak`, `bgm_nco_phase`, `bgm_derotator`, `bgm_decim_comp`, `bgm_acq_ctrl`, `bgm_phase_lock` and `bgm_timing_loop` from this round, and ten from earlier releases whose sources this release changes in comments at most. The pass of `bgm_framesync` no longer stands, because this release changes its logic (see `syn/README.rst`) | `make pnr` |
 
 `make top-jitter`, `make top-ber`, `make top-margins`, `make synth`, `make gate-xreset` and
 `make gate-top` were not run on this RTL, so the phase-jitter and BER figures, the cell count, the
@@ -191,12 +191,12 @@ Missed targets and checks
   it, now fails. Timing lock is judged only every 256 bits, and carrier lock and arm parity take fixed
   bit counts, which cost four times as long at 1 Mbps as at 4 Mbps.
 - `make top-margins`, `make top-jitter` and `make top-ber` were not run on this RTL.
-- Layout (`make pnr`): 16 of the 28 layout units pass (see `syn/README.rst`). `bgm_c0_filter`
+- Layout (`make pnr`): 17 of the 28 layout units pass (see `syn/README.rst`). `bgm_c0_filter`
   did not finish in two attempts (best figure: detailed routing unfinished, 2,956 violations at
   11.6 GB at 40 % utilization) and was not started this round. `bgm_farrow` did not finish in two
-  attempts (best figure: 983 violations 90 % into the first detailed routing pass at 9.5 GB). Five
-  units that this release changes were still running and five units were not started when the results
-  were written.
+  attempts (best figure: 983 violations 90 % into the first detailed routing pass at 9.5 GB). Four
+  units that this release changes were still in detailed routing and five units were not started when
+  the results were written.
 - `make synth`, `make gate-xreset` and `make gate-top` were not run on this RTL.
 
 Failing cases (`dv/known_issues.txt`)
