@@ -152,7 +152,9 @@ A missing frame is found by the frame numbers in the payload. In a case whose on
 4 Mbps or below, the same rule covers the frames from the first after the onset up to the first
 delivered frame. This is the ring's "no bit lost" at the onset. At higher rates matching starts at
 the first frame received, since the ring holds less than the acquisition time (1.46 ms at 10 Mbps) or
-is not used (D = 1).
+is not used (D = 1). A case can still ask for the rule with ``align_onset``. The 10 Mbps acquisition
+cases below do, because a 1,024-point estimate reaches TRACK about 1.03 ms after the onset, inside the
+ring, and a head lost to a longer acquisition must be reported by ``GAP`` like any other loss.
 
 At the end of every case the bench reads ``CNT_FRAME_SKIP``. It counts each search past its limit
 once, and the SKIP of that search reaches the next delivered frame, so the count less the frames
@@ -550,6 +552,36 @@ Test plan
        estimate within 100 µs of the end of the dropout, and TRACK must follow within 2.5 ms of that
        end. The other checks are those of ``acq_verify_fallback_4m``, so a lost replay head must be
        reported by ``GAP`` on the first frame delivered after it.
+   * - Dropout or fade in each acquisition state
+     - ``acq_dropout_estimate_1m``, ``acq_fade_pullin_1m``, ``acq_dropout_verify_1m``,
+       ``acq_fade_estimate_10m``, ``acq_dropout_pullin_10m``, ``acq_dropout_verify_10m``,
+       ``acq_dropout_estimate_90m``, ``acq_dropout_pullin_90m``, ``acq_fade_verify_90m``
+     - 12 dB with a 100 µs dropout or a 30 dB fade in ESTIMATE, PULLIN or VERIFY. PULLIN lasts
+       about 25 µs at 10 Mbps and 3 µs at 90 Mbps, so there the dropout starts 10 µs and 1.4 µs into
+       it, and the 90 Mbps one lasts 50 µs. ``acq_fade_pullin_1m`` runs at 20 dB with a 1,024-point
+       estimate, because at 12 dB with 2,048 points the fade cost a PULLIN timeout and the new
+       estimate did not fit in a 6 ms run. Each event is placed by time from the run of the same link
+       without it and checked to be seen in its state just before. Frames over a dropout, and over
+       the stretch of a fade below the quality floor, must not be good. At 1 and 10 Mbps every frame
+       from the first after the onset must be delivered or reported, and at 90 Mbps every frame after
+       the first delivered one. Every timed state within its bound.
+   * - Replay head lost
+     - ``acq_head_lost_10m``, ``acq_commit_head_lost_1m``, ``acq_head_lost_90m``
+     - At 10 Mbps a 2,048-point estimate (1.71 ms) outlasts the ring (1.46 ms), so the head is lost.
+       ``CNT_HEAD_LOST`` must read 1 and every frame from the first after the onset must be delivered
+       or reported. At 1 Mbps the ring holds 11.65 ms, more than a 6 ms case can wait, so the head is
+       lost to a commit in PULLIN 2.08 ms after the onset instead (same counter and rule, and
+       ``IRQ_STATUS.HEAD_LOST``). At 90 Mbps (D = 1) there is no rewind, so with a 2,048-point
+       estimate ``CNT_HEAD_LOST`` must stay 0 and no frame may be lost after the first delivered one.
+   * - Events in the delivery pass of the replay
+     - ``replay_dropout_4m``, ``replay_phase_jump_4m``, ``replay_phase_jump_estimate_4m``
+     - ``acq_verify_fallback_4m`` with a second 100 µs dropout that starts 10 µs after the first
+       TRACK, and the link of ``dropout_4m`` without its dropout with a 90° jump 10 µs after the first
+       TRACK or in ESTIMATE, 570 µs after the onset. By the drain rate of the replay section the
+       backlog at TRACK takes at least 50 µs to drain, so the first two reach the reader while it
+       still replays, and the third is replayed. Frames over the event must not be good, and every
+       frame from the first after the onset must be delivered or reported. The jump in TRACK must
+       count 1 to 4 in ``CNT_SLIP``.
    * - Dropouts against marker positions
      - ``dropout_markers_1m``, ``dropout_markers_10m``
      - 12 dB, two 100 µs dropouts in TRACK, 0.8 to 1 ms apart. The first ends at bit 16 of a frame's
@@ -679,6 +711,74 @@ aside. Times are from the ``STATUS`` poll.
    * - ``dropout_4m``, ``loop_fade_replay_4m``, ``clean_4m``
      - pass
      - Unchanged by the moved dropouts, run to check that nothing else moved
+
+Frame integrity across acquisition and replay
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases of the three rows above were run alone on the RTL of commit f0e2923, with ``STATUS``
+polled every microsecond. Times are from the poll and from the onset of each case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Case
+     - Result
+     - Seen
+   * - ``acq_head_lost_10m``
+     - fail
+     - TRACK 1.92 ms after the onset, ``CNT_HEAD_LOST`` 1 and ``HEAD_LOST`` raised. Frames 1 to 3 are
+       not delivered, and frame 4, the first delivered, is good with neither ``GAP`` nor ``SKIP``
+   * - ``acq_commit_head_lost_1m``
+     - fail
+     - The commit lands in PULLIN. TRACK 2.68 ms after the onset, HOLD 7 µs later with timing lock
+       low and TRACK again 155 µs after that. ``CNT_HEAD_LOST`` 1, frames 1 to 4 not delivered, and
+       frame 5, the first delivered, carries ``NOTRACK`` but neither ``GAP`` nor ``SKIP``
+   * - ``acq_head_lost_90m``
+     - pass
+     - TRACK 1.87 ms after the onset, ``CNT_HEAD_LOST`` 0, 9 good frames and none missing after
+       the first
+   * - ``acq_dropout_estimate_1m``
+     - pass
+     - The estimate survives the dropout and TRACK comes as without it. Frames 1 and 2 flagged, which
+       they are without the dropout as well
+   * - ``acq_fade_pullin_1m``
+     - pass
+     - Presence falls and rises again in PULLIN, TRACK comes as without the fade, frames 2 and 3
+       flagged
+   * - ``acq_dropout_verify_1m``
+     - pass
+     - VERIFY holds lock through the dropout and passes to TRACK 61 µs into it. Frame 5, which spans
+       it, is flagged ``LOWQ``
+   * - ``acq_fade_estimate_10m``
+     - pass
+     - Presence falls and rises in ESTIMATE, frame 2 over the fade flagged with ``ABORT``, all frames
+       from the onset delivered
+   * - ``acq_dropout_pullin_10m``
+     - pass
+     - PULLIN holds through the dropout, TRACK 1.24 ms after the onset, frames 4 and 5 flagged
+   * - ``acq_dropout_verify_10m``
+     - pass
+     - REACQUIRE, VERIFY and TRACK 1.24 ms after the onset, inside the ring, frames 4 and 5 flagged
+   * - ``acq_dropout_estimate_90m``, ``acq_dropout_pullin_90m``
+     - pass
+     - TRACK 0.99 and 1.04 ms after the onset, no frame lost after the first delivered one
+   * - ``acq_fade_verify_90m``
+     - pass
+     - REACQUIRE, VERIFY and TRACK 1.08 ms after the onset, no frame lost after the first delivered one
+   * - ``replay_dropout_4m``
+     - pass
+     - The second dropout starts 10 µs after TRACK. HOLD 98 µs after it starts and TRACK 96 µs
+       after it ends, frames 7 to 9 flagged, all frames from the onset delivered
+   * - ``replay_phase_jump_4m``
+     - pass
+     - HOLD 49 µs after the jump and TRACK 18 µs later. Frame 5 flagged with ``SLIP``, ``LOWQ``,
+       ``PARITY`` and ``NOTRACK``, ``CNT_SLIP`` 1
+   * - ``replay_phase_jump_estimate_4m``
+     - pass
+     - The estimate and TRACK come as without the jump. Frame 3, which holds the jump, is flagged
+       ``SLIP`` and ``PARITY``, and frame 2 ``PARITY`` through the late-flag reach. All frames from
+       the onset delivered
 
 Event case results
 ~~~~~~~~~~~~~~~~~~
