@@ -566,10 +566,11 @@ Test plan
        from the first after the onset must be delivered or reported, and at 90 Mbps every frame after
        the first delivered one. Every timed state within its bound.
    * - Replay head lost
-     - ``acq_head_lost_10m``, ``acq_commit_head_lost_1m``, ``acq_head_lost_90m``
-     - At 10 Mbps a 2,048-point estimate (1.71 ms) outlasts the ring (1.46 ms), so the head is lost.
-       ``CNT_HEAD_LOST`` must read 1 and every frame from the first after the onset must be delivered
-       or reported. At 1 Mbps the ring holds 11.65 ms, more than a 6 ms case can wait, so the head is
+     - ``acq_head_lost_10m``, ``acq_head_lost_4m``, ``acq_commit_head_lost_1m``,
+       ``acq_head_lost_90m``
+     - At 10 Mbps a 2,048-point estimate (1.71 ms) outlasts the ring (1.46 ms), and at 4 Mbps a
+       4,096-point estimate (3.41 ms) outlasts its 2.91 ms, so the head is lost. ``CNT_HEAD_LOST``
+       must read 1 and every frame from the first after the onset must be delivered or reported. At 1 Mbps the ring holds 11.65 ms, more than a 6 ms case can wait, so the head is
        lost to a commit in PULLIN 2.08 ms after the onset instead (same counter and rule, and
        ``IRQ_STATUS.HEAD_LOST``). At 90 Mbps (D = 1) there is no rewind, so with a 2,048-point
        estimate ``CNT_HEAD_LOST`` must stay 0 and no frame may be lost after the first delivered one.
@@ -729,6 +730,11 @@ polled every microsecond. Times are from the poll and from the onset of each cas
      - fail
      - TRACK 1.92 ms after the onset, ``CNT_HEAD_LOST`` 1 and ``HEAD_LOST`` raised. Frames 1 to 3 are
        not delivered, and frame 4, the first delivered, is good with neither ``GAP`` nor ``SKIP``
+   * - ``acq_head_lost_4m``
+     - fail
+     - TRACK 3.83 ms after the onset, ``CNT_HEAD_LOST`` 1 and ``HEAD_LOST`` raised. Frames 1 to 4 are
+       not delivered, and frame 5, the first delivered, carries ``NOTRACK`` but neither ``GAP`` nor
+       ``SKIP``
    * - ``acq_commit_head_lost_1m``
      - fail
      - The commit lands in PULLIN. TRACK 2.68 ms after the onset, HOLD 7 µs later with timing lock
