@@ -716,8 +716,8 @@ aside. Times are from the ``STATUS`` poll.
 Frame integrity across acquisition and replay
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The cases of the three rows above were run alone on the RTL of commit f0e2923, with ``STATUS``
-polled every microsecond. Times are from the poll and from the onset of each case.
+The cases of the three rows above were run with their own targets, two at a time, on the RTL of
+commit f0e2923, with ``STATUS`` polled every microsecond. Times are from the poll and from the onset of each case.
 
 .. list-table::
    :header-rows: 1
