@@ -275,11 +275,18 @@ acquisition at 1 Mbps.
      - The ring keeps the end of the newest stretch passed over at an epoch sample taken without
        delivery. A rewind from a mark before that end reports a lost head: ``o_head_lost``, which
        counts in ``CNT_HEAD_LOST`` and sets ``HEAD_LOST``, and gap on the first sample of pass 2.
-       In the two commit cases the count is 1, but no delivered frame carries GAP (row FS3 did not
-       change that), so the bit that takes the gap is not a delivered one. This is open.
+       That gap was then lost in the Farrow, whose restart for pass 2 takes several samples before
+       its first output and pushes the first of them out of its window unread, so no delivered
+       frame carried GAP (``acq_verify_fallback_estimate_4m``). The Farrow now holds a gap taken
+       since its last output for the next one, the first delivered bit carries it, and row FS3
+       puts it on the first frame delivered.
      - ``make unit-replay`` (a lost head required in the phase that reads an epoch sample before a
-       rewind, and checked in every random rewind), ``make top-review_commit_pullin_4m`` and
-       ``make top-review_commit_verify_4m`` (``CNT_HEAD_LOST`` = 1)
+       rewind, and checked in every random rewind), ``make unit-timing`` (gap on the first output
+       of each delivery pass, fails on the Farrow without the hold), ``make unit-framesync`` (GAP on
+       the first frame after a settle pass and a gap, with the marker at the gap, inside the search
+       limit, past it and cut by the gap), ``make top-acq_verify_fallback_estimate_4m``,
+       ``make top-review_commit_pullin_4m`` and ``make top-review_commit_verify_4m``
+       (``CNT_HEAD_LOST`` = 1)
    * - R2
      - An epoch sample written exactly 2^40 samples before the start of a range dropped by an overrun
        (51 minutes at D = 1) matched the modulo range test, and its epoch was carried onto the

@@ -217,7 +217,9 @@ abort is shorter, and its last beat is padded with soft value 0.
      - GAP
      - Samples were dropped inside the frame by a ring overrun, or before it while no frame was
        open. A replay that starts past undelivered samples after its mark (a lost head, counted in
-       ``CNT_HEAD_LOST``) sets gap on its first sample, so the first frame delivered after it has GAP
+       ``CNT_HEAD_LOST``) sets gap on its first sample, which reaches the first bit delivered. The
+       first frame delivered after it has GAP wherever its marker falls, and in raw mode the first
+       beat has it
    * - 5
      - LOWQ
      - The detector flagged low signal quality (fade or dropout)

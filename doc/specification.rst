@@ -148,8 +148,9 @@ Sample and bit flags
 
 Every sample and bit carries a set of flags (``bgm_flags_t``). A filter ORs the fault flags (``ovr``,
 ``gap``, ``lowq``, ``parity``, ``excursion``) over its span and takes the others from the sample at its
-group delay. The frame synchronizer ORs the fault flags over each frame and the ``FLAG_LAG`` bits that
-follow it.
+group delay. The Farrow also puts a gap taken since its last output on its next output, because a
+restart takes samples that never reach its taps. The frame synchronizer ORs the fault flags over each
+frame and the ``FLAG_LAG`` bits that follow it.
 
 .. list-table::
    :header-rows: 1
@@ -163,7 +164,7 @@ follow it.
      - Input overrange, full-scale clip or AGC output clip within the span
    * - gap
      - replay
-     - Samples were dropped by a ring overrun just before this one
+     - Samples were dropped just before this one, by a ring overrun or a lost replay head
    * - epoch
      - decim
      - First sample of a new configuration epoch
@@ -273,9 +274,10 @@ noise before the onset, and the loops coast through it on the frequency and rate
 The target is the latest of the mark, the oldest sample that stays in the ring through the settle pass,
 the first sample written since the clear, and the first sample not yet delivered, which is also raised
 past every epoch sample read (see configuration epochs below). Delivered sample indices
-therefore strictly increase. If the ring overwrote the mark, the head is lost, counted and flagged. The
-reader then drains at up to one sample per clock after the Farrow and reaches the writer, from where it is
-live. The handover has no gap and no duplicate by construction.
+therefore strictly increase. If the ring overwrote the mark, the head is lost and counted, and the
+first sample of the delivery pass carries gap, so the first frame delivered has GAP. The reader then
+drains at up to one sample per clock after the Farrow and reaches the writer, from where it is live.
+The handover has no gap and no duplicate by construction.
 
 At 4 Mbps the ring holds 2.91 ms, which covers the onset, a 2,048-point estimate (1.71 ms), pull-in,
 verify and the settle pass. A 4,096-point estimate (3.41 ms) overruns the ring at that rate, and the lost

@@ -55,6 +55,8 @@ module bgm_farrow
   logic rewind_pend_nxt;
   logic epoch_pend_r;
   logic epoch_pend_nxt;
+  logic gap_pend_r;  // gap taken since the last output
+  logic gap_pend_nxt;
   logic prev_settle_r;
   logic prev_settle_nxt;
   logic pass1_r;
@@ -74,6 +76,7 @@ module bgm_farrow
   logic [1:0] take;
   logic [1:0] cap;
   logic issue;
+  logic taken_gap;
 
   assign smp1_plain = !i_rd_smp1.flags.rewind && !i_rd_smp1.flags.epoch;
   assign cap = (i_rd_count == 2'd2 && smp1_plain) ? 2'd2 : ((i_rd_count != 2'd0) ? 2'd1 : 2'd0);
@@ -91,6 +94,12 @@ module bgm_farrow
   end
 
   assign issue = !restart && (need_r == NEED_W'(take));
+
+  // A gap taken since the last output is held for the next one. A restart takes several samples
+  // before its first output, and the first of them, which carries the gap of a lost replay head,
+  // leaves the window unread.
+  assign taken_gap = ((take != 2'd0) && i_rd_smp0.flags.gap) ||
+      ((take == 2'd2) && i_rd_smp1.flags.gap);
 
   // WINDOW AFTER THIS CLOCK'S INTAKE
   bgm_ring_smp_t win[HIST];
@@ -188,6 +197,7 @@ module bgm_farrow
       out_flags.parity = out_flags.parity | win[base+k].flags.parity;
       out_flags.excursion = out_flags.excursion | win[base+k].flags.excursion;
     end
+    out_flags.gap = out_flags.gap | gap_pend_r | taken_gap;
     out_flags.strobe = (bit_phase_r == 2'd0);
     out_flags.rewind = rewind_pend_r;
     out_flags.epoch = epoch_pend_r || o_epoch_take;
@@ -218,6 +228,7 @@ module bgm_farrow
     bit_phase_nxt = bit_phase_r;
     rewind_pend_nxt = rewind_pend_r;
     epoch_pend_nxt = epoch_pend_r || o_epoch_take;
+    gap_pend_nxt = gap_pend_r || taken_gap;
     pass1_nxt = pass1_r;
     bit_phase_start_nxt = bit_phase_start_r;
     rate_start_nxt = rate_start_r;
@@ -235,6 +246,7 @@ module bgm_farrow
       bit_phase_nxt = bit_phase_r + 2'd1;
       rewind_pend_nxt = 1'b0;
       epoch_pend_nxt = 1'b0;
+      gap_pend_nxt = 1'b0;
       if (pass1_r) begin
         replay_nxt = replay_r + pos_t'(i_corr_step) + (rate_r - rate_start_r);
       end
@@ -275,6 +287,7 @@ module bgm_farrow
       bit_phase_r       <= '0;
       rewind_pend_r     <= 1'b0;
       epoch_pend_r      <= 1'b0;
+      gap_pend_r        <= 1'b0;
       prev_settle_r     <= 1'b0;
       pass1_r           <= 1'b0;
       bit_phase_start_r <= '0;
@@ -289,6 +302,7 @@ module bgm_farrow
       bit_phase_r       <= bit_phase_nxt;
       rewind_pend_r     <= rewind_pend_nxt;
       epoch_pend_r      <= epoch_pend_nxt;
+      gap_pend_r        <= gap_pend_nxt;
       prev_settle_r     <= prev_settle_nxt;
       pass1_r           <= pass1_nxt;
       bit_phase_start_r <= bit_phase_start_nxt;

@@ -657,6 +657,22 @@ def build(rng):
     s.control('Q', (0, 0))
     s.control('M', SKIP_MARGIN)
 
+    # Lost replay head: a settle pass, then gap on the first delivered bits. The first frame found
+    # carries GAP wherever its marker falls, within the search limit of the gap or past it, and
+    # when the gap cuts its marker.
+    for lead, gap_bits, marker_gap in ((0, 1, ()), (0, 4, ()), (297, 3, ()), (limit, 2, ()),
+                                       (limit + 41, 2, ()), (0, 1, (0, 1, 2)), (9, 1, (30, 31))):
+        s.frame(cfg1)
+        s.control('G', 0)
+        s.noise(60, 0)
+        s.noise(gap_bits, DLV | GAP)
+        s.noise(lead)
+        s.frame(cfg1, marker_flags={i: GAP for i in marker_gap})
+        for _ in range(3):
+            s.frame(cfg1)
+        s.control('G', 1)
+    s.control('Q', (1, 1))
+
     # Random soak on one framing: marker errors, rotations, flags, drops, gaps and switches
     cfg1d = Cfg(cfg1.marker, 32, 32 + 512, tol=1, check=0, fly=1)
     choices = (cfg1, cfg1b, cfg1d, cfg3)
@@ -696,6 +712,7 @@ def run_model(ops):
     margin = 0
     skips = 0
     skip_frames = 0
+    gap_from = 0
     for op, value, _ in ops:
         if op == 'M':
             margin = value
@@ -709,6 +726,14 @@ def run_model(ops):
                 sys.exit(f'gen: {got} SKIP events and {got_frames} SKIP frames where {value} belong')
             skips += got
             skip_frames += got_frames
+        elif op == 'G':
+            # The first frame closed after the lost head must carry GAP
+            if value == 0:
+                gap_from = len(model.out)
+            else:
+                closing = [user for _, last, user in model.out[gap_from:] if last]
+                if not closing or not closing[0] & U_GAP:
+                    sys.exit('gen: the first frame after a lost head has no GAP')
         elif op == 'P':
             fields = Cfg(value >> 38, (value >> 31) & 0x7F, (value >> 15) & 0xFFFF,
                          (value >> 9) & 0x3F, (value >> 5) & 0xF, (value >> 1) & 0xF, value & 1)
@@ -744,7 +769,7 @@ def main():
 
     with open(os.path.join(folder, 'stim.txt'), 'w') as f:
         for op, value, spacing in ops:
-            if op != 'Q':
+            if op not in ('Q', 'G'):
                 f.write(f'{op} {value:x} {spacing:x}\n')
     with open(os.path.join(folder, 'expect.txt'), 'w') as f:
         for data, last, user in model.out:

@@ -59,6 +59,7 @@ module tb_timing;
   logic [MAX_IN*2-1:0] order_settle;
   logic [MAX_IN*2-1:0] order_rewind;
   logic [MAX_IN*2-1:0] order_epoch;
+  logic [MAX_IN*2-1:0] order_gap;
   int order_len;
   int ovr_lo = -1;  // input samples in [ovr_lo, ovr_hi) carry ovr
   int ovr_hi = -1;
@@ -82,6 +83,7 @@ module tb_timing;
     s.flags.settle = order_settle[k];
     s.flags.rewind = order_rewind[k];
     s.flags.epoch = order_epoch[k];
+    s.flags.gap = order_gap[k];
     s.flags.dlv = 1'b1;
     s.flags.ovr = order[k] >= ovr_lo && order[k] < ovr_hi;
     return s;
@@ -103,6 +105,8 @@ module tb_timing;
   int out_count;
   int issue_count;
   int out_epoch;
+  int out_gap;
+  int first_delivery_gap;  // gap on the first output of the delivery pass, -1 before it
   int epoch_pulses;
   int stall_with_output;
   int max_backlog;
@@ -158,6 +162,8 @@ module tb_timing;
         end
         out_count++;
         if (far_smp.flags.epoch) out_epoch++;
+        if (far_smp.flags.gap) out_gap++;
+        if (far_smp.flags.rewind && !far_smp.flags.settle) first_delivery_gap = int'(far_smp.flags.gap);
       end
     end
   end
@@ -338,6 +344,7 @@ module tb_timing;
       order_settle[k] = 1'b0;
       order_rewind[k] = 1'b0;
       order_epoch[k] = 1'b0;
+      order_gap[k] = 1'b0;
     end
     order_len = n;
   endtask
@@ -353,6 +360,8 @@ module tb_timing;
     issue_count = 0;
     out_count = 0;
     out_epoch = 0;
+    out_gap = 0;
+    first_delivery_gap = -1;
     epoch_pulses = 0;
     stall_with_output = 0;
     since_strobe = 4;
@@ -484,6 +493,7 @@ module tb_timing;
       order_settle[part_a+k] = 1'b1;
       order_rewind[part_a+k] = (k == 0);
       order_epoch[part_a+k] = 1'b0;
+      order_gap[part_a+k] = 1'b0;
     end
     p2_start = part_a + settle;
     for (int k = 0; mark + k < n; k++) begin
@@ -491,6 +501,7 @@ module tb_timing;
       order_settle[p2_start+k] = 1'b0;
       order_rewind[p2_start+k] = (k == 0);
       order_epoch[p2_start+k] = 1'b0;
+      order_gap[p2_start+k] = (k == 0);
     end
     order_len = p2_start + n - mark;
 
@@ -619,6 +630,9 @@ module tb_timing;
     $display(
         "rewind: settle pass starts %.3f bit off, rate change %.2e, %0d delivery strobes average %.3f bit",
         p1_first, rate_p1_end - rate_p1_start, p2_checked, p2_sum / p2_checked);
+    $display("gap on the first delivery pass sample: %0d outputs flagged, first of the pass %0d",
+             out_gap, first_delivery_gap);
+    if (first_delivery_gap != 1) $fatal(1, "gap of the delivery pass lost at the Farrow restart");
     if (fabs(p2_sum / p2_checked) > 0.06) $fatal(1, "timing not carried into the delivery pass");
     if (fabs(sum / count) > 0.04) $fatal(1, "timing offset %.4f bit", sum / count);
     if ($sqrt(sum2 / count) > 0.06) $fatal(1, "timing jitter %.4f bit", $sqrt(sum2 / count));

@@ -51,8 +51,8 @@ through an APB4 register port and one level interrupt. Four instances are meant 
   the `FRAME_SKIP` interrupt.
 - Raw mode with the same late-flag reach as framed mode: each beat waits for the 256 bits after it
   and carries every flag raised on them.
-- A replay head lost to a commit during acquisition is counted in `CNT_HEAD_LOST`, and the ring's
-  epoch carry is correct at any age of the block.
+- A lost replay head is counted in `CNT_HEAD_LOST` and reported by GAP on the first frame delivered
+  after it, and the ring's epoch carry is correct at any age of the block.
 - Acquisition controller (presence, estimate, pull-in, verify, track, hold, reacquire), every state
   bounded by a programmable timeout, with one fallback from VERIFY to REACQUIRE per estimate, two per
   rate change, and a verify frequency check rescaled at a rate change. After a failed estimate with
@@ -132,16 +132,15 @@ slack before placement and both gate-level results are not given here.
 
 Each item is a missed target, a weakness found by a test, a probe, a review or by reading, or a part not
 yet built. Failing test cases are listed with their reasons in `dv/known_issues.txt`, and the review
-and later cases are in `doc/design_review.rst`. The block is not ready for release: frames can still
-be lost with no flag after a lost replay head, and several sign-off runs are missing.
+and later cases are in `doc/design_review.rst`. The block is not ready for release, because several
+sign-off runs are missing.
 
 Data integrity
 
-- After a lost replay head, frames can be lost with no flag. In `acq_verify_fallback_estimate_4m` two
-  VERIFY failures lead to a new estimate and TRACK 4.25 ms after the onset, so the ring has overwritten
-  the mark. `CNT_HEAD_LOST` counts the loss, but frames 1 to 6 are not delivered and frame 7, the first
-  delivered, carries neither GAP nor SKIP. The frame synchronizer finds its marker within the search
-  limit of the start of delivery, and the lost-head gap does not reach a delivered bit.
+- After a lost replay head the frames between the mark and the start of delivery are lost, though
+  reported. In `acq_verify_fallback_estimate_4m` two VERIFY failures lead to a new estimate and TRACK
+  4.25 ms after the onset. Frames 1 to 6 are not delivered, `CNT_HEAD_LOST` counts 1 and frame 7, the
+  first delivered, carries GAP.
 - SKIP reports a frame passed over in search only when the search runs past FRAME_LEN plus the
   margin of 2^(PRES_CFG.WINDOW − 2) + 4 bits (260 at reset). A single frame lost right after the onset
   is therefore reported only when the noise delivered before the onset and the distance from the
@@ -201,7 +200,6 @@ Missed targets and checks
 
 Failing cases (`dv/known_issues.txt`)
 
-- `acq_verify_fallback_estimate_4m`: the lost replay head above.
 - `acq_pullin_1m`, `corner_quarter_rate_1m`, `loop_residual_1m` and `clean_1m`: the 1 Mbps pull-in and
   the frames lost after the onset above.
 - `detect_los_1m` and `detect_carrier_1m`: lock loss, HOLD and the first flag meet the timing
