@@ -17,15 +17,6 @@ module bgm_farrow_interp
 );
 
   localparam int STAGES = 8;
-  localparam int OUT_SHIFT = 3;  // output is eight times the interpolated value
-  localparam int C_W = RING_W + OUT_SHIFT + 4;  // six times a coefficient
-  localparam int ACC_W = C_W + 1;
-  localparam int PROD_W = ACC_W + FRAC_W + 1;
-  localparam int SIXTH_W = 16;
-  localparam logic signed [SIXTH_W+1:0] SIXTH = 18'sd10923;  // round(2^16 / 6)
-
-  typedef logic signed [C_W-1:0] coef_t;
-  typedef logic signed [ACC_W-1:0] acc_t;
 
   // VALID AND FLAG PIPE
   logic [STAGES-1:0] valid_r;
@@ -50,87 +41,30 @@ module bgm_farrow_interp
   end
 
   // ONE ARM PER COMPONENT
-  logic signed [BB_W-1:0] arm_out[2];
+  logic signed [BB_W-1:0] arm_i;
+  logic signed [BB_W-1:0] arm_q;
 
-  for (genvar a = 0; a < 2; a++) begin : g_arm
-    logic signed [3:0][RING_W-1:0] tap;
-    coef_t xm1;
-    coef_t x0;
-    coef_t x1;
-    coef_t x2;
-    coef_t c0_r[6];
-    coef_t c1_r[4];
-    coef_t c2_r[3];
-    coef_t c3_r;
-    acc_t sum2_r, sum1_r;
-    logic signed [PROD_W-1:0] prod3, prod2, prod1;
-    acc_t mul3_r, mul2_r, mul1_r;
-    logic signed [ACC_W+SIXTH_W+1:0] scaled;
-    logic signed [ACC_W+1:0] y6_r;
-    logic signed [ACC_W+SIXTH_W+1:0] y_r;
-    logic signed [ACC_W+2:0] y_round;
+  bgm_farrow_arm #(
+      .FRAC_W(FRAC_W)
+  ) u_arm_i (
+      .i_clk  (i_clk),
+      .i_tap  (i_tap_i),
+      .i_frac3(frac_r[0]),
+      .i_frac2(frac_r[2]),
+      .i_frac1(frac_r[4]),
+      .o_smp  (arm_i)
+  );
 
-    assign tap = (a == 0) ? i_tap_i : i_tap_q;
-    assign xm1 = coef_t'($signed(tap[0])) <<< OUT_SHIFT;
-    assign x0  = coef_t'($signed(tap[1])) <<< OUT_SHIFT;
-    assign x1  = coef_t'($signed(tap[2])) <<< OUT_SHIFT;
-    assign x2  = coef_t'($signed(tap[3])) <<< OUT_SHIFT;
-
-    // Stage 0: coefficients times six
-    always_ff @(posedge i_clk) begin
-      c0_r[0] <= (x0 <<< 2) + (x0 <<< 1);
-      c1_r[0] <= -(xm1 <<< 1) - (x0 <<< 1) - x0 + (x1 <<< 2) + (x1 <<< 1) - x2;
-      c2_r[0] <= (xm1 <<< 1) + xm1 - (x0 <<< 2) - (x0 <<< 1) + (x1 <<< 1) + x1;
-      c3_r    <= -xm1 + (x0 <<< 1) + x0 - (x1 <<< 1) - x1 + x2;
-    end
-
-    // Horner steps, one multiply per stage
-    assign prod3 = PROD_W'(c3_r) * $signed({1'b0, frac_r[0]});
-    assign prod2 = PROD_W'(sum2_r) * $signed({1'b0, frac_r[2]});
-    assign prod1 = PROD_W'(sum1_r) * $signed({1'b0, frac_r[4]});
-
-    always_ff @(posedge i_clk) begin
-      mul3_r  <= acc_t'(prod3 >>> FRAC_W);
-      c0_r[1] <= c0_r[0];
-      c1_r[1] <= c1_r[0];
-      c2_r[1] <= c2_r[0];
-
-      sum2_r  <= mul3_r + acc_t'(c2_r[1]);
-      c0_r[2] <= c0_r[1];
-      c1_r[2] <= c1_r[1];
-
-      mul2_r  <= acc_t'(prod2 >>> FRAC_W);
-      c0_r[3] <= c0_r[2];
-      c1_r[3] <= c1_r[2];
-
-      sum1_r  <= mul2_r + acc_t'(c1_r[3]);
-      c0_r[4] <= c0_r[3];
-
-      mul1_r  <= acc_t'(prod1 >>> FRAC_W);
-      c0_r[5] <= c0_r[4];
-
-      y6_r    <= (ACC_W + 2)'(mul1_r) + (ACC_W + 2)'(c0_r[5]);
-    end
-
-    // Divide by six with a constant multiply, then round and saturate
-    assign scaled = (ACC_W + SIXTH_W + 2)'(y6_r) * (ACC_W + SIXTH_W + 2)'(SIXTH);
-
-    always_ff @(posedge i_clk) begin
-      y_r <= scaled;
-    end
-
-    assign y_round = (ACC_W + 3)'((y_r + (1 <<< (SIXTH_W - 1))) >>> SIXTH_W);
-
-    always_comb begin
-      if (y_round > (ACC_W + 3)'(2 ** (BB_W - 1) - 1)) begin
-        arm_out[a] = BB_W'(2 ** (BB_W - 1) - 1);
-      end else if (y_round < -(ACC_W + 3)'(2 ** (BB_W - 1))) begin
-        arm_out[a] = -BB_W'(2 ** (BB_W - 1));
-      end else begin
-        arm_out[a] = BB_W'(y_round);
-      end
-    end
-  end
+  bgm_farrow_arm #(
+      .FRAC_W(FRAC_W)
+  ) u_arm_q (
+      .i_clk  (i_clk),
+      .i_tap  (i_tap_q),
+      .i_frac3(frac_r[0]),
+      .i_frac2(frac_r[2]),
+      .i_frac1(frac_r[4]),
+      .o_smp  (arm_q)
+  );
 
   // OUTPUT REGISTER
   always_ff @(posedge i_clk) begin
@@ -141,11 +75,16 @@ module bgm_farrow_interp
     end
   end
 
+  // The arms register their own output.
+  bgm_flags_t out_flags_r;
+
   always_ff @(posedge i_clk) begin
-    o_smp.i     <= arm_out[0];
-    o_smp.q     <= arm_out[1];
-    o_smp.flags <= flags_r[STAGES-1];
+    out_flags_r <= flags_r[STAGES-1];
   end
+
+  assign o_smp.i = arm_i;
+  assign o_smp.q = arm_q;
+  assign o_smp.flags = out_flags_r;
 
 `ifndef SYNTHESIS
   a_flags_known :

@@ -7,6 +7,10 @@ rtl/bgm_acq_ctrl.sv
 rtl/bgm_acq_ctrl_check.sv
 rtl/bgm_acq_ctrl_mul.sv
 rtl/bgm_agc.sv
+rtl/bgm_c0_arm.sv
+rtl/bgm_c0_fold.sv
+rtl/bgm_c0_products.sv
+rtl/bgm_c0_sum.sv
 rtl/bgm_c0_filter.sv
 rtl/bgm_carrier.sv
 rtl/bgm_carrier_loop.sv
@@ -24,6 +28,8 @@ rtl/bgm_est_front.sv
 rtl/bgm_est_peak.sv
 rtl/bgm_estimator.sv
 rtl/bgm_farrow.sv
+rtl/bgm_farrow_arm.sv
+rtl/bgm_farrow_control.sv
 rtl/bgm_farrow_interp.sv
 rtl/bgm_fft.sv
 rtl/bgm_fft_butterfly.sv

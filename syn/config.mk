@@ -59,9 +59,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN AND PLACEMENT
 # Five of the units below stalled in detailed routing at 40 %, and the others had not been laid out
 # when this was set. They get a larger core with room for their hold buffers and port pins.
-BGM_SPARSE_UNITS = bgm_c0_filter bgm_farrow bgm_ted bgm_timing_lock bgm_timing_fifo_19 bgm_acq_ctrl \
-                   bgm_carrier_loop bgm_est_front bgm_fft bgm_decim_hb2 bgm_decim_comp bgm_derotator \
-                   bgm_nco_phase bgm_phase_lock bgm_est_peak bgm_replay bgm_detector bgm_regs
+BGM_SPARSE_UNITS = bgm_c0_products bgm_farrow_arm bgm_farrow_control bgm_ted bgm_timing_lock \
+                   bgm_timing_fifo_19 bgm_acq_ctrl bgm_carrier_loop bgm_est_front bgm_fft \
+                   bgm_decim_hb2 bgm_decim_comp bgm_derotator bgm_nco_phase bgm_phase_lock \
+                   bgm_est_peak bgm_replay bgm_detector bgm_regs
 export CORE_UTILIZATION ?= $(if $(filter $(BGM_UNIT),$(BGM_SPARSE_UNITS)),30,40)
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2

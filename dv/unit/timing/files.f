@@ -1,5 +1,7 @@
 rtl/bgm_pkg.sv
 rtl/bgm_timing_fifo.sv
+rtl/bgm_farrow_arm.sv
+rtl/bgm_farrow_control.sv
 rtl/bgm_farrow_interp.sv
 rtl/bgm_farrow.sv
 rtl/bgm_ted.sv

@@ -121,14 +121,14 @@ module tb_timing;
     if (cycle > WATCHDOG) $fatal(1, "watchdog expired");
     if (rst_n && !clear) begin
       if (rd_take > rd_count) $fatal(1, "took %0d with %0d presented", rd_take, rd_count);
-      if (dut.u_farrow.restart && dut.u_farrow.pass2) seen_lead = int'(dut.u_farrow.lead);
-      if (dut.u_farrow.issue) begin
+      if (dut.u_farrow.u_control.restart && dut.u_farrow.u_control.pass2) seen_lead = int'(dut.u_farrow.u_control.lead);
+      if (dut.u_farrow.u_control.issue) begin
         issue_count++;
         if (rd_take == 2'd0) stall_with_output++;
-        if (dut.u_farrow.out_flags.strobe) begin
+        if (dut.u_farrow.u_control.out_flags.strobe) begin
           real pos, err;
           int j;
-          pos = real'(taken_hist[2+int'(rd_take)]) + real'(dut.u_farrow.mu_r) / FRAC;
+          pos = real'(taken_hist[2+int'(rd_take)]) + real'(dut.u_farrow.u_control.mu_r) / FRAC;
           err = pos - bit_t0;
           j   = int'($floor(err / bit_sps + 0.5));
           arm_q.push_back(((j + arm_phase) % 2 + 2) % 2 == 0);

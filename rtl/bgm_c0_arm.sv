@@ -1,0 +1,50 @@
+// One arm of the folded C0 filter, from the delay line to the saturated output.
+module bgm_c0_arm
+  import bgm_pkg::*;
+#(
+    parameter int TAPS = C0_TAPS  // fewer only for a reduced layout, which uses the centre taps
+) (
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_clear,
+    input  logic        [C0_COEFS-1:0][15:0] i_taps,
+    input  logic                             i_valid,
+    input  logic signed [    BB_W-1:0]       i_smp,
+    output logic signed [    BB_W-1:0]       o_smp
+);
+
+  localparam int COEFS = TAPS / 2 + 1;
+
+  // The three parts are separate layout units, so the arm holds no logic of its own.
+  logic [COEFS-1:0][BB_W:0] pre;
+  logic signed [COEFS-1:0][BB_W+16:0] prod;
+
+  bgm_c0_fold #(
+      .TAPS(TAPS)
+  ) u_fold (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_clear),
+      .i_valid(i_valid),
+      .i_smp  (i_smp),
+      .o_pre  (pre)
+  );
+
+  bgm_c0_products #(
+      .TAPS(TAPS)
+  ) u_products (
+      .i_clk (i_clk),
+      .i_taps(i_taps),
+      .i_pre (pre),
+      .o_prod(prod)
+  );
+
+  bgm_c0_sum #(
+      .TAPS(TAPS)
+  ) u_sum (
+      .i_clk (i_clk),
+      .i_prod(prod),
+      .o_smp (o_smp)
+  );
+
+endmodule
