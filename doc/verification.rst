@@ -948,13 +948,16 @@ them in parallel and judges the logs.
    * - ``make top-ber``
      - 10 and 90 Mbps with 200 kHz and 3 kHz/s at Eb/N0 of 5, 6, 7 and 8 dB, at least 200,000 bits per
        point. The Eb/N0 at BER 1e-3 is interpolated and must be within 0.5 dB of the float model's.
+       Every point must come from a run that reached its final checks. The judge prints, beside each
+       point, the flagged frames without a readable number, which the scoreboard leaves out of the count.
    * - ``make top-acq``
      - 16 seeds at 4 Mbps and 5 dB, offsets uniform in ±200 kHz and ramps in ±3 kHz/s, random phase
        and timing offset, 2,048-point estimate, 1,024-bit frames. ``ACQ_SEEDS`` picks the seed set (see
        below). A seed passes when it meets all three conditions below, and a set passes at 15 of 16.
    * - ``make top-jitter``
      - 1, 10 and 90 Mbps at 5, 7 and 10 dB, 60,000 bits per point. The phase-error variance in track
-       must be within 2 times B_L·T/(Eb/N0), with B_L·T = 0.005 as programmed.
+       must lie between 0.5 and 2 times B_L·T/(Eb/N0), with B_L·T = 0.005 as programmed. A point fails
+       when its run did not reach its final checks or left TRACK after its first TRACK.
    * - ``make top-falselock``
      - 16 seeds of 2 ms of noise with blind retries every 300 µs. All 16 must stay out of TRACK, and
        ``STATUS`` is read every 10 µs as well as by the status monitor. No read may show ``CAR_LOCK``

@@ -158,6 +158,29 @@ def run_result(sub):
             "bits": int(ber.group(2)) if ber else 0}
 
 
+def run_ended(sub):
+    """Whether the bench reached its final checks and left its exit status, and the bench verdict.
+    The BER and jitter judges measure a run that ended with scoreboard errors, but never one that
+    was cut short, because its figures would cover only part of the stimulus."""
+    log = os.path.join(sub, "run.log")
+    if not os.path.exists(log):
+        return False, False, "no run log"
+    text = open(log).read()
+    rc_path = os.path.join(sub, "run.rc")
+    rc = open(rc_path).read().strip() if os.path.exists(rc_path) else ""
+    if not rc:
+        return False, False, "run cut short (no exit status)"
+    if not re.search(r"^(first TRACK seen at sample|TRACK never seen)", text, re.M):
+        errors = re.findall(r"^(?:ERROR: |%Fatal|%Error).*$", text, re.M)
+        return False, False, "run ended before its final checks (exit %s): %s" % (
+            rc, "; ".join(errors[:3]) if errors else "no final report")
+    if rc == "0" and "TEST PASSED" in text:
+        return True, True, "bench passed"
+    errors = re.findall(r"^ERROR: .*$", text, re.M)
+    return True, False, "bench failed (exit %s, %d errors, first: %s)" % (
+        rc, len(errors), errors[0][7:] if errors else "none listed")
+
+
 def run_outcome(sub):
     """Whether the bench run of a seed ended, and passed, with a note on why not. A run counts as
     ended only with its exit status beside the log, so a log cut short by a crash, a kill or a
@@ -282,23 +305,37 @@ def judge_band(case_path, folder):
 
 
 def judge_ber(folder):
+    """Each point needs a finished run and at least BER_BITS delivered bits compared with the
+    transmitted frames. Flagged frames without a readable number are left out of the scoreboard's
+    count, so their number is printed beside each point."""
     model_path = os.path.join(os.path.dirname(os.path.normpath(folder)), "..", "model", "yardstick.json")
     with open(model_path) as f:
         model = json.load(f)
     ok = True
     for rate in (10e6, 90e6):
         points = []
+        complete = True
         for ebn0 in BER_POINTS:
-            res = run_result(os.path.join(folder, "r%02d_e%02d" % (rate / 1e6, ebn0)))
-            print("%g Mbps %4.1f dB: BER %s over %d bits" % (rate / 1e6, ebn0, res["ber"], res["bits"]))
-            if res["ber"] is None or res["bits"] < BER_BITS:
-                ok = False
+            sub = os.path.join(folder, "r%02d_e%02d" % (rate / 1e6, ebn0))
+            ended, _, note = run_ended(sub)
+            res = run_result(sub)
+            text = open(os.path.join(sub, "run.log")).read() if os.path.exists(os.path.join(sub, "run.log")) else ""
+            left_out = len(re.findall(r"flagged frame, .* by position$", text, re.M))
+            print("%g Mbps %4.1f dB: BER %s over %d bits, %d flagged frames not counted, %s" % (
+                rate / 1e6, ebn0, "not reported" if res["ber"] is None else "%.3e" % res["ber"], res["bits"],
+                left_out, note))
+            if not ended or res["ber"] is None or res["bits"] < BER_BITS:
+                print("%g Mbps %4.1f dB: FAIL, %s" % (
+                    rate / 1e6, ebn0, note if not ended else "fewer than %d bits counted" % BER_BITS))
+                complete = False
                 continue
             points.append({"ebn0_db": ebn0, "ber": res["ber"]})
         rtl = yardstick.ebn0_at(points)
         ref = model["ber"]["%d" % rate]["ebn0_at_1e-3"]
-        good = rtl is not None and ref is not None and rtl - ref <= 0.5
-        print("%g Mbps: Eb/N0 at 1e-3 RTL %s dB, model %s dB: %s" % (rate / 1e6, rtl, ref, "pass" if good else "FAIL"))
+        good = complete and rtl is not None and ref is not None and rtl - ref <= 0.5
+        print("%g Mbps: Eb/N0 at 1e-3 RTL %s dB, model %s dB%s: %s" % (
+            rate / 1e6, "not reached" if rtl is None else "%.2f" % rtl, "not reached" if ref is None else "%.2f" % ref,
+            "" if complete else ", points missing", "pass" if good else "FAIL"))
         ok = ok and good
     return ok
 
@@ -307,9 +344,14 @@ def judge_jitter(folder):
     ok = True
     for name, case in jitter_cases():
         sub = os.path.join(folder, name)
+        ended, _, note = run_ended(sub)
+        if not ended:
+            print("%s: %s: FAIL" % (name, note))
+            ok = False
+            continue
         path = os.path.join(sub, "phase.bin")
         if not os.path.exists(path) or os.path.getsize(path) < 8 * JITTER_BITS:
-            print("%s: no phase record" % name)
+            print("%s: no phase record: FAIL" % name)
             ok = False
             continue
         rec = np.fromfile(path, dtype="<u4").reshape(-1, 2)
@@ -319,8 +361,17 @@ def judge_jitter(folder):
         text = open(os.path.join(sub, "run.log")).read()
         changes = re.findall(r"^\[(\d+)\] STATUS (ST_\w+)", text, re.M)
         track = next((n for n, (_, state) in enumerate(changes) if state == "ST_TRACK"), None)
-        if not track:
-            print("%s: never in TRACK: FAIL" % name)
+        if track is None or track == 0:
+            print("%s: %s: FAIL" % (name, "never in TRACK" if track is None else "TRACK at the first poll"))
+            ok = False
+            continue
+
+        # A point is measured only in track, so a run that leaves TRACK after its first TRACK fails,
+        # because the stretch below would then take in a loss of lock or a second pull-in.
+        left = [(at, state) for at, state in changes[track:] if state != "ST_TRACK"]
+        if left:
+            print("%s: leaves TRACK for %s at sample %s after its first TRACK at sample %s: FAIL" % (
+                name, left[0][1], left[0][0], changes[track][0]))
             ok = False
             continue
         # The first record can come from before reset, when there is no ring index yet. Measure from
@@ -343,9 +394,12 @@ def judge_jitter(folder):
         err -= np.angle(np.mean(np.exp(4j * err))) / 4.0
         bound = program.CAR_TRACK_BLT / 10.0 ** (case["ebn0_db"] / 10.0)
         ratio = np.var(err) / bound
-        good = ratio <= 2.0
-        print("%s: %g Mbps, %4.1f dB: variance %.3e rad^2, bound %.3e, ratio %.2f: %s" % (
-            name, case["rate_bps"] / 1e6, case["ebn0_db"], np.var(err), bound, ratio, "pass" if good else "FAIL"))
+        # Within a factor of two of the bound on either side. A variance far below a lower bound
+        # means that the record or its alignment to the channel phase is wrong.
+        good = 0.5 <= ratio <= 2.0
+        print("%s: %g Mbps, %4.1f dB: variance %.3e rad^2, bound %.3e, ratio %.2f over %d samples, %s: %s" % (
+            name, case["rate_bps"] / 1e6, case["ebn0_db"], np.var(err), bound, ratio, index.size - first, note,
+            "pass" if good else "FAIL"))
         ok = ok and good
     return ok
 
