@@ -388,7 +388,14 @@ def judge_jitter(folder):
             ok = False
             continue
         segments, chan = scenario.build(case)
-        t = index[first:] * d / program.F_CLK
+
+        # The probe's ring index moves in steps of four samples, which at 1 Mbps and 10 kHz stamps
+        # a sawtooth of 0.045 rad on the error. Each record is timed from a straight line through
+        # the index instead, and the largest distance from that line is printed.
+        count = np.arange(index.size - first, dtype=np.float64)
+        slope, offset = np.polyfit(count, index[first:].astype(np.float64), 1)
+        spread = float(np.max(np.abs(index[first:] - (offset + slope * count))))
+        t = (offset + slope * count) * d / program.F_CLK
         err = chan.carrier_phase(t) - phase[first:]
         err = np.angle(np.exp(4j * err)) / 4.0
         err -= np.angle(np.mean(np.exp(4j * err))) / 4.0
@@ -397,9 +404,10 @@ def judge_jitter(folder):
         # Within a factor of two of the bound on either side. A variance far below a lower bound
         # means that the record or its alignment to the channel phase is wrong.
         good = 0.5 <= ratio <= 2.0
-        print("%s: %g Mbps, %4.1f dB: variance %.3e rad^2, bound %.3e, ratio %.2f over %d samples, %s: %s" % (
-            name, case["rate_bps"] / 1e6, case["ebn0_db"], np.var(err), bound, ratio, index.size - first, note,
-            "pass" if good else "FAIL"))
+        print("%s: %g Mbps, %4.1f dB: variance %.3e rad^2, bound %.3e, ratio %.2f over %d samples "
+              "(index within %.1f samples of its line), %s: %s" % (
+                  name, case["rate_bps"] / 1e6, case["ebn0_db"], np.var(err), bound, ratio, index.size - first,
+                  spread, note, "pass" if good else "FAIL"))
         ok = ok and good
     return ok
 
