@@ -949,7 +949,8 @@ them in parallel and judges the logs.
      - 10 and 90 Mbps with 200 kHz and 3 kHz/s at Eb/N0 of 5, 6, 7 and 8 dB, at least 200,000 bits per
        point. The Eb/N0 at BER 1e-3 is interpolated and must be within 0.5 dB of the float model's.
        Every point must come from a run that reached its final checks. The judge prints, beside each
-       point, the flagged frames without a readable number, which the scoreboard leaves out of the count.
+       point, the flagged frames without a readable number, which the scoreboard leaves out of the count,
+       and the good frames over their bound, which most likely were matched to the wrong frame.
    * - ``make top-acq``
      - 16 seeds at 4 Mbps and 5 dB, offsets uniform in ±200 kHz and ramps in ±3 kHz/s, random phase
        and timing offset, 2,048-point estimate, 1,024-bit frames. ``ACQ_SEEDS`` picks the seed set (see

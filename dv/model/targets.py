@@ -307,7 +307,8 @@ def judge_band(case_path, folder):
 def judge_ber(folder):
     """Each point needs a finished run and at least BER_BITS delivered bits compared with the
     transmitted frames. Flagged frames without a readable number are left out of the scoreboard's
-    count, so their number is printed beside each point."""
+    count, and a good frame far over its bound is most likely matched to the wrong frame, so both
+    numbers are printed beside each point."""
     model_path = os.path.join(os.path.dirname(os.path.normpath(folder)), "..", "model", "yardstick.json")
     with open(model_path) as f:
         model = json.load(f)
@@ -321,9 +322,11 @@ def judge_ber(folder):
             res = run_result(sub)
             text = open(os.path.join(sub, "run.log")).read() if os.path.exists(os.path.join(sub, "run.log")) else ""
             left_out = len(re.findall(r"flagged frame, .* by position$", text, re.M))
-            print("%g Mbps %4.1f dB: BER %s over %d bits, %d flagged frames not counted, %s" % (
-                rate / 1e6, ebn0, "not reported" if res["ber"] is None else "%.3e" % res["ber"], res["bits"],
-                left_out, note))
+            over = re.search(r"scoreboard: (\d+) good frames over their error bound", text)
+            print("%g Mbps %4.1f dB: BER %s over %d bits, %d flagged frames not counted, %s good frames over "
+                  "their bound, %s" % (
+                      rate / 1e6, ebn0, "not reported" if res["ber"] is None else "%.3e" % res["ber"], res["bits"],
+                      left_out, over.group(1) if over else "no count of", note))
             if not ended or res["ber"] is None or res["bits"] < BER_BITS:
                 print("%g Mbps %4.1f dB: FAIL, %s" % (
                     rate / 1e6, ebn0, note if not ended else "fewer than %d bits counted" % BER_BITS))
