@@ -17,8 +17,10 @@ The model lives in ``dv/model`` (Python 3.11, NumPy and SciPy).
   a[k] = (-1)^k·d[k]·d[k-1] and modulated with h = 0.5 and a Gaussian frequency pulse of BT = 0.25.
   The phase is built from the closed-form Gaussian phase pulse, evaluated at every 360 MHz sample, so
   any bit rate from 1 to 90 Mbps works with a fractional number of samples per bit.
-- ``channel.py`` adds the signal onset, carrier offset and ramp, frequency steps, phase jumps, fades,
-  dropouts (signal removed, noise kept), saturating bursts (the whole input raised by a level in dB),
+- ``channel.py`` adds the signal onset, carrier offset and ramp, frequency steps, ramp steps
+  (``ramp_steps``, a change of the ramp in Hz/s from a given time), phase jumps, fades, dropouts
+  (signal removed, noise kept, or with ``hold_level`` the noise raised to the total power of signal
+  and noise, so that the input level does not move), saturating bursts (the whole input raised by a level in dB),
   AWGN from the first sample at a given Eb/N0, a static DC offset on I and Q (``dc_offset``, as
   fractions of full scale, added at the converter from the first sample) and the 12-bit ADC with its
   overrange flag. A blank (``blanks``, start and length) replaces the converter output with exact
@@ -109,6 +111,8 @@ classes and one interface with a clocking block, and it reads the case folder gi
   ``STATUS`` at that interval through the whole run, and every ``STATUS`` read of either poller must
   show ``CAR_LOCK`` and ``TIM_LOCK`` clear. The run prints the first 20 reads that show a lock bit and
   fails at the end with their count. It also fails when the poller made no read.
+- A case can list ``STATUS`` bits that must read clear at every poll of a stretch
+  (``status_low``), for example ``TIM_LOCK`` while the signal is replaced by noise.
 - When a case asks for it, the status monitor's record is also checked against the state bounds:
   no timed state may be seen in consecutive polls for longer than its timeout plus one poll
   interval. Since a poll can miss a short exit and re-entry, a run of polls only bounds the time in
@@ -586,6 +590,41 @@ Test plan
        and HOLD within the bound wherever the blank outlasts it, every bit from the start of each
        blank until lock returns flagged, ``CNT_LOCK_LOSS`` and ``CNT_TIMEOUT``, locks and frame sync
        back within 0.5 ms of the short blank and within 4 ms (1 Mbps) or 2 ms of the long one
+   * - Loss of signal at a steady input level
+     - ``los_level_300us_1m``, ``los_level_1ms_1m``, ``los_level_300us_10m``, ``los_level_1ms_10m``,
+       ``los_level_3ms_10m``, ``los_level_300us_90m``, ``los_level_1ms_90m``, ``los_level_3ms_90m``
+     - 12 dB. In TRACK the signal is replaced for 0.3, 1 or 3 ms by noise of the same total power, so
+       the AGC keeps its gain and carrier lock may hold on noise beyond the 256-bit reach of ``lowq``.
+       Every frame that spans the loss is flagged and good frames are exact. Where the loss outlasts
+       the six-window bound of the timing section, no poll from the bound to the end of the loss may
+       show TRACK or ``TIM_LOCK``. Where the run leaves room, TRACK with frame lock returns within
+       0.5 ms of a 0.3 ms loss and 2 ms of a longer one.
+   * - Loss of signal at a steady input level, raw mode
+     - ``los_level_raw_300us_1m``, ``los_level_raw_1ms_10m``, ``los_level_raw_3ms_10m``,
+       ``los_level_raw_1ms_90m``
+     - As above in raw mode, with the strict raw check over the whole run and at least 100 beats
+       matched before the loss. A loss longer than the loss-of-signal bound must also meet the
+       lock-loss, HOLD and first-flag bounds of the timing section and keep TRACK and ``TIM_LOCK``
+       away after the bound.
+   * - Slow deep fade
+     - ``fade_slow_10m``, ``fade_slow_90m``
+     - A 12 dB fade from 12 dB, with raised-cosine ramps of 1.1 ms and 1 ms at the bottom, where the
+       float model's BER is about 0.1. Good frames are exact, every frame below the quality floor for
+       more than 64 bits is flagged, and a good frame follows the fade.
+   * - Carrier step just past the track loop's reach
+     - ``step_outside_1m``, ``step_outside_10m``, ``step_outside_90m``
+     - A frequency step of 0.003 of the bit rate in TRACK. The linear track loop with its 8-bit
+       delay holds a step of 0.0024 of the bit rate within 45°, so this one costs a few 90° slips
+       before the loop holds again. Good frames are exact, three good frames in the run.
+   * - Ramp step past the track loop's reach
+     - ``ramp_step_10m``, ``ramp_step_90m``
+     - A ramp of 2·10^-5·R² Hz/s for 150 bits, twice the ramp that the linear track loop follows
+       within 45°, leaving a step of 0.003 of the bit rate. Checked as the carrier step.
+   * - Saturation burst followed by a 90° jump
+     - ``burst_jump_10m``, ``burst_jump_90m``
+     - 30 dB, a +30 dB burst of 20 µs with a 90° phase jump at its end. Frames that span either are
+       flagged, ``CNT_OVR_BURST`` reads 1 to 2, good frames are exact, two good frames from 300 µs
+       after the burst.
    * - Frames passed over in a search
      - every framed case
      - Every missing frame reported by ``SKIP``, ``GAP`` or ``ABORT``, ``CNT_FRAME_SKIP`` at most one
@@ -599,6 +638,16 @@ Test plan
      - The random checks above, with the checks of the directed cases
 
 The cases that fail on the RTL as committed are listed with their reasons in ``dv/known_issues.txt``.
+
+The loss-of-signal, slow fade, step and burst cases were run alone on the RTL of commit f0e2923, and
+19 of the 21 pass. ``los_level_300us_10m`` misses the return bound that it sets, and
+``fade_slow_90m`` fails on the scoreboard's numbering of unreadable flagged frames. In every
+loss-of-signal case HOLD came within 116 µs at 1 Mbps, 16 µs at 10 Mbps and 2 µs at 90 Mbps,
+``TIM_LOCK`` read clear from the six-window bound on, and no frame or beat with a wrong bit went out
+unflagged. The strict raw check placed every beat, and the first flagged bit lay 286 or 287 bits
+before the loss. The carrier and ramp steps dropped carrier lock within 90 µs at 1 Mbps, 18 µs at
+10 Mbps and 2 µs at 90 Mbps. At 10 and 90 Mbps the controller then went through REACQUIRE and
+VERIFY to a new estimate, which the 0.8 ms runs do not follow to the end.
 
 The acquisition cases and ``noise_2ms`` with its lock poll were run alone on the RTL of commit
 5612975:

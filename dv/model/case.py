@@ -249,6 +249,9 @@ def main(case_path, folder):
         checks.append(("irq_seen", IRQ_BITS[name]))
     for name, from_us, to_us in exp.get("no_state", []):
         checks.append(("no_state", "%d %d %d" % (STATES[name], int(round(from_us * US)), int(round(to_us * US)))))
+    for names, from_us, to_us in exp.get("status_low", []):
+        mask = sum(1 << STATUS_BITS[name] for name in names)
+        checks.append(("status_low", "%08x %d %d" % (mask, int(round(from_us * US)), int(round(to_us * US)))))
     for name, from_us, to_us in exp.get("state_seen", []):
         checks.append(("state_seen", "%d %d %d" % (STATES[name], int(round(from_us * US)), int(round(to_us * US)))))
     # Every timed state must be left within its timeout, with one poll interval for the read

@@ -34,8 +34,8 @@ def _raised_cosine(t, start, length, ramp):
 
 
 class Channel:
-    """Carrier offset and ramp, phase jumps, fades, dropouts, bursts, AWGN, a static DC offset,
-    blanking and the 12-bit ADC.
+    """Carrier offset and ramp, frequency and ramp steps, phase jumps, fades, dropouts, bursts, AWGN,
+    a static DC offset, blanking and the 12-bit ADC.
 
     Times are in seconds from the first streamed sample.
     """
@@ -49,6 +49,7 @@ class Channel:
         self.ramp = params.get("ramp_hz_s", 0.0)
         self.phase0 = np.deg2rad(params.get("phase_deg", 0.0))
         self.steps = sorted((f["at_us"] * 1e-6, f["hz"]) for f in params.get("freq_steps", []))
+        self.ramp_steps = sorted((r["at_us"] * 1e-6, r["hz_s"]) for r in params.get("ramp_steps", []))
         self.jumps = sorted((j["at_us"] * 1e-6, np.deg2rad(j["deg"])) for j in params.get("phase_jumps", []))
         self.fades = params.get("fades", [])
         self.dropouts = params.get("dropouts", [])
@@ -62,6 +63,8 @@ class Channel:
         phase = self.phase0 + 2.0 * np.pi * (self.freq * t + 0.5 * self.ramp * t * t)
         for at, hz in self.steps:
             phase = phase + np.where(t >= at, 2.0 * np.pi * hz * (t - at), 0.0)
+        for at, hz_s in self.ramp_steps:
+            phase = phase + np.where(t >= at, np.pi * hz_s * (t - at) ** 2, 0.0)
         for at, step in self.jumps:
             phase = phase + np.where(t >= at, step, 0.0)
         return phase
@@ -84,6 +87,16 @@ class Channel:
             out |= (t >= start) & (t < start + blank["length_us"] * 1e-6)
         return out
 
+    def noise_gain(self, t):
+        """Noise raised inside a dropout with hold_level, so that the input keeps its total power."""
+        g = np.ones_like(t)
+        for drop in self.dropouts:
+            if drop.get("hold_level", False):
+                start = drop["at_us"] * 1e-6
+                inside = (t >= start) & (t < start + drop["length_us"] * 1e-6)
+                g[inside] = np.sqrt(1.0 + (self.amplitude / self.sigma) ** 2)
+        return g
+
     def burst_gain(self, t):
         g = np.ones_like(t)
         for burst in self.bursts:
@@ -95,6 +108,7 @@ class Channel:
         """Received complex samples in LSB (float) for unit-amplitude baseband."""
         signal = self.amplitude * baseband * self.gain(t) * present * np.exp(1j * self.carrier_phase(t))
         noise = self.sigma / np.sqrt(2.0) * (self.rng.standard_normal(t.size) + 1j * self.rng.standard_normal(t.size))
+        noise *= self.noise_gain(t)
         out = (signal + noise) * self.burst_gain(t) + self.dc
 
         # A down-converter that loses its antenna chain sends exact zeros, without noise or DC

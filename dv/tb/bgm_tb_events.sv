@@ -497,6 +497,14 @@ class bgm_event_board;
           pk_match[i],
           pk_errs[i]
       );
+    foreach (pk_at[i])
+    if (pk_flagged[i] && pk_match[i] >= 0)
+      $display(
+          "flagged packet at %0d matches frame %0d with %0d bit errors",
+          pk_at[i],
+          pk_match[i],
+          pk_errs[i]
+      );
     if (raw_strict) check_raw();
     foreach (must_flag[i]) begin
       int good = good_match(must_flag[i]);

@@ -243,7 +243,7 @@ package bgm_tb_pkg;
         bgm_check chk = new;
         chk.key = key;
         case (key)
-          "counter": void'($fscanf(fd, "%h %d %d", chk.arg0, chk.arg1, chk.arg2));
+          "counter", "status_low": void'($fscanf(fd, "%h %d %d", chk.arg0, chk.arg1, chk.arg2));
           "relock", "good_after", "state_bound":
           void'($fscanf(fd, "%d %d", chk.arg0, chk.arg1));
           "status_final": void'($fscanf(fd, "%h %h", chk.arg0, chk.arg1));
@@ -1827,6 +1827,16 @@ package bgm_tb_pkg;
                   poll.state(n) == bgm_state_e'(chk.arg0[2:0])) begin
                 tb_error($sformatf("STATUS shows %s at sample %0d, not allowed from %0d to %0d",
                                    state_name(poll.status[n]), poll.at[n], chk.arg1, chk.arg2));
+                break;
+              end
+            end
+          end
+          "status_low": begin
+            foreach (poll.at[n]) begin
+              if (poll.at[n] >= chk.arg1 && poll.at[n] <= chk.arg2 &&
+                  (poll.status[n] & 32'(chk.arg0)) != 0) begin
+                tb_error($sformatf("STATUS %08h at sample %0d, bits %08h must be clear from %0d to %0d",
+                                   poll.status[n], poll.at[n], 32'(chk.arg0), chk.arg1, chk.arg2));
                 break;
               end
             end

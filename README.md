@@ -165,7 +165,16 @@ Data integrity
   carrier lock holds on noise for longer, bits between the end of `lowq` and HOLD would go out
   unflagged. The six-window bound of the timing section does not exclude this. A broken carrier that
   turns fast gives wrong bits about 95 bits before carrier lock falls, which framed mode and raw mode
-  cover only through their 256-bit late-flag reach.
+  cover only through their 256-bit late-flag reach. In the `los_level_*` cases, where noise of the
+  same input level replaces the signal for 0.3 to 3 ms, HOLD came within 116 µs at 1 Mbps, 16 µs
+  at 10 Mbps and 2 µs at 90 Mbps, and no unflagged wrong bit or beat came out. In `los_level_3ms_10m` the
+  controller went back from HOLD to TRACK 27 µs into the noise for about 6 µs, on a carrier lock
+  set again by the noise while timing lock was still held. The frames over it were flagged.
+- In the slow fades of `fade_slow_10m` and `fade_slow_90m`, frames whose residual Eb/N0 falls from
+  9 to 4 dB come out good with wrong bits, within the channel bound. The worst is frame 27 of
+  `fade_slow_90m`, with 65 wrong bits in 8,160 at 5.9 to 4.2 dB. The detector section allows this,
+  because the signal-to-noise test may stay quiet above −3 dB, but the error table of the
+  specification asks for flags below about 5 dB.
 - The signal-to-noise test has little margin near 1 dB of residual Eb/N0, where the specification
   allows either outcome: `top-random-16` passed only after its hysteresis was widened to 24. Once set
   near 5 dB the flag clears only at about 4 dB. Clipped bits enter its averages, and a fade already
@@ -204,6 +213,10 @@ Failing cases (`dv/known_issues.txt`)
 - `acq_verify_fallback_estimate_4m`: the lost replay head above.
 - `acq_pullin_1m`, `corner_quarter_rate_1m`, `loop_residual_1m` and `clean_1m`: the 1 Mbps pull-in and
   the frames lost after the onset above.
+- `los_level_300us_10m`: frame lock returns 525 µs after a 300 µs loss of signal that outlasts
+  `TO_HOLD`, against the bench's bound of 500 µs.
+- `fade_slow_90m`: a bench fault. The scoreboard numbers the unreadable flagged frames of the fade by
+  position and so reports a loss that ABORT and SKIP did report.
 - `detect_los_1m` and `detect_carrier_1m`: lock loss, HOLD and the first flag meet the timing
   section's bounds, but flags reach about 290 bits before the loss, while the case expects unflagged
   beats in the 290 µs before it. At 1 Mbps that window holds only 290 bits. By reading, the flags most
