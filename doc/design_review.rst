@@ -452,3 +452,23 @@ acquisition at 1 Mbps.
        and the model in every cycle of the random run), the formal bounds of the controller.
        ``make top-blank_raw_1m``: the estimate that ran over the end of the blank failed, the next
        one started at once, and locks and frame sync were back 2,989 µs after the blank.
+   * - A8
+     - ``make top-clean_1m`` failed after row A3 with 2 good frames of 3. Frames 1 and 2 came out
+       flagged NOTRACK. The settle pass of the rewind started at the Farrow phase left by the
+       reader's jump, 0.43 bit off, only about 100 bits of it followed the presence decision point,
+       and the delivery pass started at the same error. Timing lock fell on the first window after
+       the decision point and returned 512 bits later. The later TRACK of row A3 only changed the
+       phase at which the passes started.
+     - high
+     - When the replay hold falls, the timing unit judges up to two escape blocks on the delivery
+       pass, whatever the detector and lock level, and moves the strobe half a bit when both are
+       over the ratio. The jump leaves the lock detector alone. A 128-bit confirming window on the
+       active-arm detector after the handover was also built. It took 128 µs off PULLIN at 1 Mbps,
+       but in ``make top-acq_verify_fallback_4m`` VERIFY came 33 µs earlier, the half-bit escape
+       jumped on the dropout noise in REACQUIRE, and the carrier did not relock. It was taken out.
+       Timing section.
+     - ``make top-clean_1m``: the replay jump moved the delivery strobe from −0.50 to −0.07 bit
+       about 80 bits before frame 1. Timing lock still fell on the window that spanned the jump
+       and returned one window later, so frame 1 came out flagged NOTRACK and frames 2 to 4 good
+       (3 required). ``make unit-timing`` runs delivery passes after a replay hold and needs a jump
+       from a start beyond 0.4 bit and none within 0.2 bit.

@@ -257,7 +257,50 @@ module bgm_timing
   endfunction
 
   // Only the square-law loop can hang, and only while it runs.
-  assign escape_on = !track_r && !i_freeze && !i_replay_hold && !lock_raw && jump_left_r == '0;
+  // A rewind needs a check as well. Its settle pass starts at a bit phase left by the jump of
+  // the reader, and at 1 Mbps only about 100 bits of that pass follow the presence decision
+  // point, far too few for the track loop to leave the half-bit point. So the delivery pass is
+  // checked once the replay hold has ended, whatever the loop and lock, and a jump there keeps
+  // the lock level. At 5 dB one block exceeds the ratio at a centred strobe in 1 to 4 % of
+  // cases, so the replay jump needs two blocks in a row, and the check ends after them.
+  logic replay_check_r;
+  logic replay_first_r;  // the first replay block was over the ratio
+  logic replay_hold_r;
+  logic settle_r;  // the latest C0 sample belongs to a settle pass
+  logic pull_in_check;
+  logic replay_judge;
+  logic over;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      replay_hold_r <= 1'b0;
+      settle_r      <= 1'b0;
+    end else begin
+      replay_hold_r <= i_replay_hold;
+      if (i_c0_valid) begin
+        settle_r <= i_c0.flags.settle;
+      end
+    end
+  end
+
+  assign replay_judge = escape_judge_r && replay_check_r && !settle_r && !pull_in_check;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || i_freeze) begin
+      replay_check_r <= 1'b0;
+      replay_first_r <= 1'b0;
+    end else if (replay_hold_r && !i_replay_hold) begin
+      replay_check_r <= 1'b1;
+      replay_first_r <= 1'b0;
+    end else if (replay_judge) begin
+      replay_check_r <= over && !replay_first_r;
+      replay_first_r <= over && !replay_first_r;
+    end
+  end
+
+  assign pull_in_check = !track_r && !lock_raw;
+  assign escape_on = (pull_in_check || (replay_check_r && !settle_r)) && !i_freeze &&
+      !i_replay_hold && jump_left_r == '0;
   assign escape_take = sq_valid && sq_strobe && escape_on && escape_fill_r == 2'd2;
 
   always_ff @(posedge i_clk) begin
@@ -373,11 +416,12 @@ module bgm_timing
     end
   end
 
-  assign jump_start = escape_judge_r && escape_on && (BLOCK_W + 1)'(off_sum_r) > on_level_r;
+  assign over = (BLOCK_W + 1)'(off_sum_r) > on_level_r;
+  assign jump_start = escape_judge_r && escape_on && over && (pull_in_check || replay_first_r);
 
   // Half-bit jump
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear || track_r || i_freeze) begin
+    if (!i_rst_n || i_clear || track_start || i_freeze) begin
       jump_left_r <= '0;
       jump_r      <= '0;
     end else if (jump_start) begin
@@ -421,7 +465,7 @@ module bgm_timing
   // says little about the strobe at the end of the window. Its verdict only starts the handover.
   logic lock_clear;
 
-  assign lock_clear = i_clear || track_start || jump_end;
+  assign lock_clear = i_clear || track_start || (jump_end && !track_r);
   assign o_lock     = lock_raw && track_r;
 
   bgm_timing_lock u_lock (
@@ -455,8 +499,9 @@ module bgm_timing
   else $error("timing lock kept over the handover");
 
   a_jump_pull_in :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) jump_start |-> !track_r && !lock_raw)
-  else $error("half-bit jump outside the square-law loop");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    jump_start |-> pull_in_check || replay_first_r)
+  else $error("half-bit jump outside the pull-in and replay checks");
 
   a_jump_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) jump_r <= 0 && jump_r >= -JUMP_STEP);

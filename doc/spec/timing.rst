@@ -222,6 +222,53 @@ Otherwise its sums are cleared.
 The lock detector is cleared in the clock of the last jump step, so its next window is judged on
 the new strobe position.
 
+A rewind needs the same check on the track loop. The settle pass starts at the Farrow phase that
+the reader's jump leaves, which bears no relation to the bits at the target, and at 1 Mbps only
+``SETTLE_LEN`` (about 100 bits) of it follows the presence decision point. The track loop needs
+about 600 bits to leave the half-bit point. In ``top-clean_1m`` the delivery pass started 0.43 bit
+off, timing lock fell on the first window after the decision point and returned 512 bits later,
+and frames 1 and 2 came out flagged NOTRACK. So when ``i_replay_hold`` falls, the unit arms a
+replay check, which judges blocks on the delivery pass (samples without ``flags.settle``) whatever
+the detector and lock level. Because the replay check can act on a locked loop, its jump needs two
+blocks in a row over the ratio, and the check ends with the second block or with the first one
+under it. A replay jump leaves the lock detector as it is, and the window that spans it is
+judged as usual. In ``top-clean_1m`` that window still failed the phase test, so lock returned one
+window later and frame 1 came out flagged NOTRACK, while frames 2 to 4 were good. A mark at the
+oldest sample has no replay hold and gets no replay check.
+
+.. list-table:: Block ratio over 64 bits, NumPy replica of the C0 output at 5.6 samples per bit
+   :header-rows: 1
+
+   * - Eb/N0
+     - strobe error (bit)
+     - one block over 1.25
+     - two blocks in a row over 1.25
+   * - 5 dB
+     - 0
+     - 1.0 %
+     - below 0.2 %
+   * - 5 dB
+     - 0.5
+     - 49 %
+     - 24 %
+   * - 10 dB
+     - 0.5
+     - 76 %
+     - 58 %
+   * - 30 dB
+     - 0
+     - 0
+     - 0
+   * - 30 dB
+     - 0.5
+     - 95 %
+     - 90 %
+
+At 5 dB one block over the ratio is too common at a centred strobe for a locked loop, and the
+half-bit point is caught in only a quarter of the checks. The replay check therefore helps mostly
+at 10 dB and above. A delivery pass that starts 0.25 to 0.4 bit off is seldom moved and is left to
+the track loop, which at B_L·T = 0.001 needs several hundred bits to remove it.
+
 Square-law detector
 """""""""""""""""""
 
@@ -776,6 +823,14 @@ Two further checks stand apart from the loop:
        mean of the first 40 strobe errors
      - 0.06 bit
      - 0.015 bit worst
+   * - replay check: both passes under a replay hold of 1,000 reads (zeros up to 100 reads before
+       its end), track loop at B_L·T = 0.001, delivery passes starting −0.48, −0.05, +0.17 and
+       −0.18 bit off: half-bit jumps
+     - one, from the start beyond 0.4 bit
+     - one
+   * - the same, mean and worst of 40 strobe errors from 1,000 reads after the hold
+     - 0.15 and 0.25 bit
+     - 0.128 bit mean worst (after the jump)
 
 The strobe error in track fell from 0.02 bit rms with the square-law detector to 0.001 bit, because
 the active-arm detector has no pattern noise at its zero on a clean signal. Reset and ``i_clear`` are

@@ -191,20 +191,21 @@ def encode(value, offset):
 
 BLT = 0.005
 BLT_TRACK = 0.0025
+BLT_TRACK_RECEIVER = 0.001
 SPS = 4.6 * (1 + 2e-4)
 START_BITS = 60.37
 N_LOOP = int((N_BITS - 200) * SPS)
 t_in = START_BITS + np.arange(N_LOOP) / SPS
 
 
-def write_loop(stem, amp, zero, slope, c0_power, coef=None, shift=14):
+def write_loop(stem, amp, zero, slope, c0_power, coef=None, shift=14, blt_track=BLT_TRACK):
     """Ring samples and loop settings of one closed-loop run at 4.6 samples per bit, 200 ppm fast."""
     kp, ki = gains(BLT, slope)
     kp_m, kp_s = encode(kp, 14)
     ki_m, ki_s = encode(ki, 22)
     slope_arm = float(np.mean(arm_slope(zero, amp=amp, coef=coef, shift=shift)))
-    kpt_m, kpt_s = encode(gains(BLT_TRACK, slope_arm)[0], 14)
-    kit_m, kit_s = encode(gains(BLT_TRACK, slope_arm)[1], 22)
+    kpt_m, kpt_s = encode(gains(blt_track, slope_arm)[0], 14)
+    kit_m, kit_s = encode(gains(blt_track, slope_arm)[1], 22)
     x_in = amp * sample(t_in, CARRIER)
     np.savetxt(OUT / f"{stem}_in.txt", np.c_[np.round(x_in.real), np.round(x_in.imag)].astype(int), fmt="%d")
     # The replica's C0 output n is centred on sample n + 10, two and a half bits later, so the
@@ -230,6 +231,9 @@ def write_loop(stem, amp, zero, slope, c0_power, coef=None, shift=14):
 
 
 write_loop("loop", AMP, tau0, kd, power)
+# The replay check runs with the track bandwidth of the receiver, with which the delivery pass
+# stays near its start long enough for the check to see it.
+write_loop("loop_replay", AMP, tau0, kd, power, blt_track=BLT_TRACK_RECEIVER)
 
 # AGC TARGET LEVEL
 # Ring samples at the AGC target of 512 through the carrier's default C0 taps (centre tap 0.5 in

@@ -22,6 +22,7 @@ module tb_timing;
   logic gear = 1'b0;
   logic freeze = 1'b0;
   logic rate_reset = 1'b0;
+  logic replay_hold;
   logic lock;
   logic [31:0] rate;
   logic epoch;
@@ -44,7 +45,7 @@ module tb_timing;
       .i_c0        (c0_smp),
       .i_gear      (gear),
       .i_freeze    (freeze),
-      .i_replay_hold(1'b0),
+      .i_replay_hold(replay_hold),
       .i_rate_reset(rate_reset),
       .o_lock      (lock),
       .o_rate      (rate),
@@ -60,6 +61,9 @@ module tb_timing;
   logic [MAX_IN*2-1:0] order_rewind;
   logic [MAX_IN*2-1:0] order_epoch;
   int order_len;
+  localparam int ONSET_LEAD = 100;
+  int hold_lo[2] = '{-1, -1};  // ring reads in [hold_lo, hold_hi) are under the replay hold
+  int hold_hi[2] = '{-1, -1};
   int ovr_lo = -1;  // input samples in [ovr_lo, ovr_hi) carry ovr
   int ovr_hi = -1;
   int loud_lo = -1;  // input samples in [loud_lo, loud_hi) are 2.5 times louder
@@ -78,6 +82,14 @@ module tb_timing;
     if (order[k] >= loud_lo && order[k] < loud_hi) begin
       s.i = RING_W'(5 * in_i[order[k]] / 2);
       s.q = RING_W'(5 * in_q[order[k]] / 2);
+    end
+    // Reads under the replay hold come before the onset, so the loop cannot settle on them. The
+    // onset lies ONSET_LEAD reads before the end of the hold, as the presence decision point
+    // follows the onset.
+    if ((k >= hold_lo[0] && k < hold_hi[0] - ONSET_LEAD) ||
+        (k >= hold_lo[1] && k < hold_hi[1] - ONSET_LEAD)) begin
+      s.i = '0;
+      s.q = '0;
     end
     s.flags.settle = order_settle[k];
     s.flags.rewind = order_rewind[k];
@@ -98,6 +110,9 @@ module tb_timing;
     rd_smp0 = (rd_pos < order_len) ? ring_entry(rd_pos) : '0;
     rd_smp1 = (rd_pos + 1 < order_len) ? ring_entry(rd_pos + 1) : '0;
   end
+
+  assign replay_hold = (rd_pos >= hold_lo[0] && rd_pos < hold_hi[0]) ||
+      (rd_pos >= hold_lo[1] && rd_pos < hold_hi[1]);
 
   // Ring read and position probe share one block so that both see the values before the edge.
   int out_count;
@@ -236,6 +251,8 @@ module tb_timing;
   corr_ref_t expect_q[$];
   longint jump_used = 0;  // escape step taken by the loop at the last output
   int jumps = 0;
+  int jumps_before;
+  real settle_start;  // strobe error at the start of the last settle pass
   int jumps_near_centre = 0;
   int pops;
   int corr_checked;
@@ -449,7 +466,14 @@ module tb_timing;
   endtask
 
   // CLOSED LOOP AND REWIND
-  task automatic loop_case(string stem, int mark, int settle, bit with_ovr = 1'b0);
+  // With hold set, both passes start under the replay hold for that many ring reads, as before
+  // the presence decision point, and the delivery pass is checked from CHECK_AFTER_HOLD reads
+  // after the hold, which leaves room for two check blocks and a half-bit jump. The replay cases
+  // run the track loop at the bandwidth of the receiver.
+  localparam int CHECK_AFTER_HOLD = 1000;
+  localparam int REPLAY_MARKS[4] = '{9002, 9004, 9005, 9008};
+
+  task automatic loop_case(string stem, int mark, int settle, bit with_ovr = 1'b0, int hold = 0);
     int fd, fixed, kp_m, kp_s, ki_m, ki_s, n, part_a, p2_start;
     int kpt_m, kpt_s, kit_m, kit_s, switch_at;
     real mean_before, mean_after;
@@ -493,6 +517,10 @@ module tb_timing;
       order_epoch[p2_start+k] = 1'b0;
     end
     order_len = p2_start + n - mark;
+    if (hold > 0) begin
+      hold_lo = '{part_a, p2_start};
+      hold_hi = '{part_a + hold, p2_start + hold};
+    end
 
     mode = 2;
     pulse_reset(1'b0);
@@ -606,8 +634,9 @@ module tb_timing;
         p1_first = strobe_err[k];
         p1_seen  = 1'b1;
       end
-      if (strobe_src[k] > p2_start + 8 && p2_checked < 40) begin
-        if (fabs(strobe_err[k]) > 0.15)
+      if (strobe_src[k] > p2_start + 8 + (hold > 0 ? hold + CHECK_AFTER_HOLD : 0) &&
+          p2_checked < 40) begin
+        if (fabs(strobe_err[k]) > (hold > 0 ? 0.25 : 0.15))
           $fatal(1, "delivery pass strobe %0d off by %.3f bit", p2_checked, strobe_err[k]);
         p2_sum += strobe_err[k];
         p2_checked++;
@@ -619,13 +648,18 @@ module tb_timing;
     $display(
         "rewind: settle pass starts %.3f bit off, rate change %.2e, %0d delivery strobes average %.3f bit",
         p1_first, rate_p1_end - rate_p1_start, p2_checked, p2_sum / p2_checked);
-    if (fabs(p2_sum / p2_checked) > 0.06) $fatal(1, "timing not carried into the delivery pass");
+    // After a replay jump the slow track loop still has up to 0.15 bit to remove.
+    if (fabs(p2_sum / p2_checked) > (hold > 0 ? 0.15 : 0.06))
+      $fatal(1, "timing not carried into the delivery pass");
+    settle_start = p1_first;
     if (fabs(sum / count) > 0.04) $fatal(1, "timing offset %.4f bit", sum / count);
     if ($sqrt(sum2 / count) > 0.06) $fatal(1, "timing jitter %.4f bit", $sqrt(sum2 / count));
     if (fabs(rate_err / rate_true) > 3e-4) $fatal(1, "rate error %.2e", rate_err / rate_true);
     if (!lock_a) $fatal(1, "timing lock not declared");
     if (rate_p1_end != rate_p1_start) $fatal(1, "integrator moved during the settle pass");
     if (p2_checked < 40) $fatal(1, "too few delivery strobes");
+    hold_lo = '{-1, -1};
+    hold_hi = '{-1, -1};
   endtask
 
   // ACTIVE-ARM DETECTOR ON ITS OWN
@@ -754,6 +788,13 @@ module tb_timing;
     loop_case("loop", 9002, 2801);
     loop_case("loop", 9003, 2802);
     loop_case("loop", 9004, 2804);
+    foreach (REPLAY_MARKS[k]) begin
+      jumps_before = jumps;
+      loop_case("loop_replay", REPLAY_MARKS[k], 1008, 1'b0, 1000);
+      $display("replay hold: %0d half-bit jumps", jumps - jumps_before);
+      if (fabs(settle_start) > 0.4 && jumps == jumps_before)
+        $fatal(1, "no half-bit jump on a delivery pass that starts %.3f bit off", settle_start);
+    end
 
     // Ring at the AGC target through the default C0 taps, the level of the full receiver
     load_taps("c0_taps_default.txt", 15);

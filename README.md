@@ -32,7 +32,8 @@ through an APB4 register port and one level interrupt. Four instances are meant 
 - Staged loop handover: the carrier keeps its every-sample detector until VERIFY, and the timing loop
   moves to its active-arm detector, with its rate restarted from nominal, only after a pull-in window
   has passed the lock tests. Timing lock is reported only on the active-arm detector. A square-law
-  pull-in resting at the half-bit point is moved half a bit.
+  pull-in resting at the half-bit point is moved half a bit, and so is a delivery pass after a
+  rewind that two checks in a row find there.
 - Loop delays that carry the narrow detector error, with the gains applied after the fixed delay.
 - DC tracker with a fast gear after a clear and a slow corner that falls with D at 2 and 1 Mbps, so
   that it stays clear of the centre of a low-rate signal.
@@ -184,12 +185,18 @@ Missed targets and checks
   A rule that sets lock only after a whole window above the on level slowed acquisition and broke
   the same case. None is in the design.
 - 1 Mbps pull-in: `acq_pullin_1m` reaches TRACK 2.88 ms after the onset against 2.5 ms,
-  `loop_residual_1m` and `clean_1m` get only 2 of 3 good frames in their runs, and
-  `corner_quarter_rate_1m` reaches TRACK 3.78 ms after the onset through a reacquisition. The
-  programmed estimate lead never applies (design review A1). The staged loop handover adds one
-  256-bit timing window to PULLIN, which costs 256 µs at 1 Mbps, and `clean_1m`, which passed before
-  it, now fails. Timing lock is judged only every 256 bits, and carrier lock and arm parity take fixed
-  bit counts, which cost four times as long at 1 Mbps as at 4 Mbps.
+  `loop_residual_1m` gets only 2 of 3 good frames in its run, and `corner_quarter_rate_1m` reaches
+  TRACK 3.78 ms after the onset through a reacquisition. The programmed estimate lead never applies
+  (design review A1). The staged loop handover adds one 256-bit timing window to PULLIN, which costs
+  256 µs at 1 Mbps. Timing lock is judged only every 256 bits, and carrier lock and arm parity take
+  fixed bit counts, which cost four times as long at 1 Mbps as at 4 Mbps. A confirming window of
+  128 bits on the active-arm detector took 128 µs off PULLIN (`acq_pullin_1m` reached TRACK
+  2.75 ms after the onset), but it moved VERIFY of `acq_verify_fallback_4m` 33 µs earlier, and that
+  case then failed (design review A8). It is not in the design.
+- `clean_1m` failed after the staged handover because frames 1 and 2 came out flagged NOTRACK, not
+  because TRACK came later. The delivery pass after the rewind started 0.43 bit off, and timing
+  lock fell on the first window after the presence decision point. The replay check of the timing
+  section moves such a start half a bit, and the case passes again.
 - `make top-margins`, `make top-jitter` and `make top-ber` were not run on this RTL.
 - Layout (`make pnr`): 17 of the 28 layout units pass (see `syn/README.rst`). `bgm_c0_filter`
   did not finish in two attempts (best figure: detailed routing unfinished, 2,956 violations at
@@ -202,8 +209,8 @@ Missed targets and checks
 Failing cases (`dv/known_issues.txt`)
 
 - `acq_verify_fallback_estimate_4m`: the lost replay head above.
-- `acq_pullin_1m`, `corner_quarter_rate_1m`, `loop_residual_1m` and `clean_1m`: the 1 Mbps pull-in and
-  the frames lost after the onset above.
+- `acq_pullin_1m`, `corner_quarter_rate_1m` and `loop_residual_1m`: the 1 Mbps pull-in and the
+  frames lost after the onset above.
 - `detect_los_1m` and `detect_carrier_1m`: lock loss, HOLD and the first flag meet the timing
   section's bounds, but flags reach about 290 bits before the loss, while the case expects unflagged
   beats in the 290 µs before it. At 1 Mbps that window holds only 290 bits. By reading, the flags most
@@ -217,9 +224,16 @@ Weaknesses found by review, probes and reading
   150 kHz and 1 Mbps. A fix was built but made the frames after the second lock of
   `corner_quarter_rate_1m` come out flagged EXCURSION, and it is not in the design.
 - The half-bit escape of the square-law pull-in was tuned on the noise-free unit model, so at low
-  Eb/N0 it may not fire. On noise in PULLIN it can jump at random, which was not tested. No unit test
-  starts the loop at the half-bit point, and only `top-doppler_1m` exercises it. Its logic sits in
-  `bgm_timing`, which is in no layout unit.
+  Eb/N0 it may not fire. On noise it can jump at random. With the 128-bit confirming window (not in
+  the design) it jumped on the dropout noise of `acq_verify_fallback_4m` in REACQUIRE, left the
+  strobe at the half-bit point when the signal returned, and the carrier did not relock before
+  `TO_REACQ`. No unit test starts the square-law loop at the half-bit point, and only
+  `top-doppler_1m` exercises it. Its logic sits in `bgm_timing`, which is in no layout unit.
+- The replay check needs two 64-bit blocks in a row over the ratio, so at 5 dB it catches a delivery
+  pass at the half-bit point in only about a quarter of the rewinds. A pass that starts 0.25 to
+  0.4 bit off is left to the track loop, which needs several hundred bits. A mark at the oldest
+  sample has no replay hold and gets no check. The pass-1 start phase itself is arbitrary, because
+  the reader's jump is not a whole number of bits.
 - A carrier lock held while the carrier slips is not caught before VERIFY, and the estimate after a
   second VERIFY loss is not shortened. After two immediate estimate restarts with presence high the
   controller waits for a presence rise or the `TO_PRESENCE` retry.
