@@ -744,6 +744,12 @@ target and the default C0 taps, the level of the full receiver. A square-law det
 later stretch is played 2.5 times louder, and a detector without either rule moves the rate there and
 fails. The bench's C0 model saturates to 16 bits like the filter.
 
+Four more loop runs use the track bandwidth of the receiver (B_L·T = 0.001) and drive
+``i_replay_hold`` over the first 1,000 reads of both passes, with zeros up to 100 reads before its
+end, as before an onset. Their settle passes are only 8 reads longer than the hold, so the
+delivery pass starts where the settle pass started. The bench requires a half-bit jump on the
+pass that starts beyond 0.4 bit off and none within 0.2 bit of the centre.
+
 Two further checks stand apart from the loop:
 
 - A second ``bgm_ted`` in track takes derotated C0 samples of the replica at timing offsets of −0.1, 0
