@@ -124,14 +124,15 @@ the Farrow) and are explained after the tables.
      - CAR_LOCK
      - RO
      - 0
-     - Carrier lock
+     - Carrier lock detector level. Reads 0 in IDLE, PRESENCE and ESTIMATE, where the detector is
+       held clear.
    * -
      -
      - 5
      - TIM_LOCK
      - RO
      - 0
-     - Timing lock
+     - Timing lock on the active-arm detector. Reads 0 in IDLE, PRESENCE and ESTIMATE.
    * -
      -
      - 6

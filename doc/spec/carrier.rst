@@ -53,6 +53,10 @@ Ports
      - in
      - frequency and ramp corrections are zero and the lock detector ignores strobes, so it keeps its
        level (a replay before the presence decision point)
+   * - ``i_lock_clear``
+     - in
+     - the lock detector is held as after ``i_clear`` and ``o_lock`` is low (IDLE, PRESENCE,
+       ESTIMATE). The loop runs on.
    * - ``o_lock``
      - out
      - phase lock level
@@ -498,8 +502,10 @@ Both averages start at zero after a clear, so the first strobes of noise give a 
 between −1 and 1. For an average over 2^window strobes that started from zero, the spread of the
 ratio on noise is 1.47 times its settled value after one window and within 5 % of it after four.
 With a wait of one window, noise still set lock in one of the 16 runs of ``make top-falselock``,
-about 70 bits after the reset. The wait is therefore four windows. The clear is only applied at an
-enable, a soft reset and a disable, so the wait does not delay an acquisition.
+about 70 bits after the reset. The wait is therefore four windows. The clear is applied at an
+enable, a soft reset and a disable, and the controller holds it in IDLE, PRESENCE and ESTIMATE
+(``i_lock_clear``, controller section). The wait therefore runs in the first 4·2^window bits of
+PULLIN.
 
 On settled noise the ratio still passes the on level in short excursions. In the same 16 runs two
 set lock in ESTIMATE, for 15 and 56 bits, and ``STATUS.CAR_LOCK`` read 1 there. A model of the
@@ -513,9 +519,13 @@ the onset against 2.17 ms, and ``make top-dropout_markers_10m`` failed. In that 
 loop is frozen in HOLD after a dropout with a small frequency error, the ratio drifts between 26
 and −9, and only a single pass above the on level brings lock back before ``TO_HOLD``. A run of 16
 strobes failed the same case. The rule was taken out, and ``make top-acq`` then gave 14 of 16 seeds in TRACK 1.90 to
-2.17 ms after the onset, as before the change. Carrier lock on settled noise is therefore not
-excluded. It needs the on level further above the noise spread, for example a longer default
-window, or a run rule that does not apply in HOLD, which the detector cannot see.
+2.17 ms after the onset, as before the change.
+
+The detector is now held clear while the controller is in IDLE, PRESENCE or ESTIMATE, where the
+loop has no estimate and the controller reads no carrier lock, so those excursions no longer reach
+``STATUS.CAR_LOCK``. From PULLIN on, carrier lock on settled noise is still not excluded. That
+needs the on level further above the noise spread, for example a longer default window, or a run
+rule that does not apply in HOLD, which the detector cannot see.
 
 The ratio does not depend on the input level, so a falling level alone never moves it. On exact
 zeros at ``o_c0`` both averages decay at the same rate and keep the locked ratio, until the leak

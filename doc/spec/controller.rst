@@ -28,7 +28,7 @@ States and outputs
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 10 10 10 10 10 10 10 14
+   :widths: 15 9 9 9 9 9 9 9 9 13
 
    * - State (code)
      - ``o_est_collect``
@@ -38,6 +38,7 @@ States and outputs
      - ``o_track``
      - ``o_freeze``
      - ``o_tim_freeze``
+     - ``o_lock_clear``
      - Timeout
    * - IDLE (0)
      - 0
@@ -46,6 +47,7 @@ States and outputs
      - 0
      - 0
      - 0
+     - 1
      - 1
      - none
    * - PRESENCE (1)
@@ -56,6 +58,7 @@ States and outputs
      - 0
      - 0
      - 1
+     - 1
      - ``TO_PRESENCE``
    * - ESTIMATE (2)
      - 0
@@ -65,11 +68,13 @@ States and outputs
      - 0
      - 0
      - 1
+     - 1
      - ``TO_ESTIMATE``
    * - PULLIN (3)
      - 0
      - 0
      - lock
+     - 0
      - 0
      - 0
      - 0
@@ -83,6 +88,7 @@ States and outputs
      - 0
      - 0
      - 0
+     - 0
      - ``TO_VERIFY``
    * - TRACK (5)
      - 0
@@ -90,6 +96,7 @@ States and outputs
      - 1
      - 1
      - 1
+     - 0
      - 0
      - 0
      - none
@@ -101,11 +108,13 @@ States and outputs
      - 0
      - 1
      - 1
+     - 0
      - ``TO_HOLD``
    * - REACQUIRE (7)
      - 0
      - 0
      - lock
+     - 0
      - 0
      - 0
      - 0
@@ -149,6 +158,15 @@ needed more than 1 ms to undo it. ``o_nco_est_load`` also zeroes the timing inte
 starts at the nominal rate. The carrier loop runs free before PULLIN, and the estimate load then sets
 its frequency. Holding the carrier as well would delay its phase lock to PULLIN, and the frequency
 transient of that late pull-in is still decaying in TRACK, where the excursion detector flags it.
+
+``o_lock_clear`` goes to the carrier lock detector and holds it clear in IDLE, PRESENCE and
+ESTIMATE. The loop runs there without an estimate, and no transition in those states reads carrier
+lock, so its level would judge nothing. On noise it still passed the on level in short excursions
+(two of the 16 runs of ``make top-falselock`` set it in ESTIMATE), and ``STATUS.CAR_LOCK`` showed
+them. Timing lock is already low in these states, because the timing unit reports it only with the
+track gear. Both lock bits of ``STATUS`` therefore judge only a loop that has been started from an
+estimate. The detector's wait of four windows after a clear now starts at PULLIN, so an acquisition
+sees no carrier lock in its first 4·2^window bits of PULLIN (256 bits at the reset value).
 
 Replay hold
 ^^^^^^^^^^^
