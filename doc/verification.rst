@@ -1161,6 +1161,10 @@ On the RTL of commit 511b46b, where carrier lock waits four windows after a clea
 passed. Seed 3 no longer reads a lock bit. Seeds 10 and 11 still read ``CAR_LOCK`` in ESTIMATE (one
 and three reads), and ``TIM_LOCK`` was never read set.
 
+With the carrier lock detector held clear in IDLE, PRESENCE and ESTIMATE, ``make top-falselock``
+passed 16 of 16 seeds and no ``STATUS`` read showed a lock bit, so the target is met. On the same
+tree before the change it gave 14 of 16, with seeds 10 and 11 failing as above.
+
 Float model results
 -------------------
 
