@@ -1163,7 +1163,12 @@ and three reads), and ``TIM_LOCK`` was never read set.
 
 With the carrier lock detector held clear in IDLE, PRESENCE and ESTIMATE, ``make top-falselock``
 passed 16 of 16 seeds and no ``STATUS`` read showed a lock bit, so the target is met. On the same
-tree before the change it gave 14 of 16, with seeds 10 and 11 failing as above.
+tree before the change it gave 14 of 16, with seeds 10 and 11 failing as above. The four-window
+wait of the detector then runs at the start of PULLIN. ``make top-acq`` still passed 16 of 16 seeds,
+with TRACK 2.02 to 2.33 ms after the onset and a worst timing error at the first lock of 0.105 bit.
+Against a run of the same seeds on the RTL before the change, with only a Farrow change for lost
+replay heads, 14 seeds reached TRACK at the same sample, seed 6 came 9 µs later and seed 10 52 µs
+earlier.
 
 Float model results
 -------------------
