@@ -399,7 +399,7 @@ acquisition at 1 Mbps.
        windows. Two of the 16 runs still set carrier lock on settled noise in ESTIMATE. A rule
        that needs the set test to hold for a window in a row kept it out, but slowed acquisition
        and failed ``make top-dropout_markers_10m``, so it was taken out. The controller now holds
-       the detector clear in IDLE, PRESENCE and ESTIMATE (``o_lock_clear``), where the loop has no
+       carrier lock low in IDLE, PRESENCE and ESTIMATE (``o_lock_inhibit``), where the loop has no
        estimate and no transition reads carrier lock, so ``STATUS.CAR_LOCK`` reads 0 there. Carrier
        lock on settled noise from PULLIN on is still not excluded.
      - ``make unit-carrier`` (600 bits of noise straight after a clear, on which the set and clear

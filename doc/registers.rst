@@ -124,8 +124,8 @@ the Farrow) and are explained after the tables.
      - CAR_LOCK
      - RO
      - 0
-     - Carrier lock detector level. Reads 0 in IDLE, PRESENCE and ESTIMATE, where the detector is
-       held clear.
+     - Carrier lock detector level. Reads 0 in IDLE, PRESENCE and ESTIMATE, where lock is held
+       low.
    * -
      -
      - 5

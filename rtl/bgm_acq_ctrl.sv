@@ -46,7 +46,7 @@ module bgm_acq_ctrl
     output logic               o_gear,
     output logic               o_freeze,
     output logic               o_tim_freeze,
-    output logic               o_lock_clear,     // carrier lock detector held clear
+    output logic               o_lock_inhibit,   // carrier lock held low
     output logic               o_replay_hold,
     output logic               o_nco_est_load,
     output logic               o_nco_rescale,
@@ -805,8 +805,9 @@ module bgm_acq_ctrl
 
   // CARRIER LOCK BEFORE PULLIN
   // The carrier loop runs there without an estimate and the controller takes no lock from it, so
-  // its detector is held clear. STATUS.CAR_LOCK then never shows a level formed on noise.
-  assign o_lock_clear    = state_r inside {ST_IDLE, ST_PRESENCE, ST_ESTIMATE};
+  // lock is held low. The detector averages run on, so that PULLIN is not delayed by their wait
+  // after a clear.
+  assign o_lock_inhibit  = state_r inside {ST_IDLE, ST_PRESENCE, ST_ESTIMATE};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -53,10 +53,10 @@ Ports
      - in
      - frequency and ramp corrections are zero and the lock detector ignores strobes, so it keeps its
        level (a replay before the presence decision point)
-   * - ``i_lock_clear``
+   * - ``i_lock_inhibit``
      - in
-     - the lock detector is held as after ``i_clear`` and ``o_lock`` is low (IDLE, PRESENCE,
-       ESTIMATE). The loop runs on.
+     - lock is refused and ``o_lock`` is low (IDLE, PRESENCE, ESTIMATE). The averages and the
+       count since the clear run on.
    * - ``o_lock``
      - out
      - phase lock level
@@ -475,7 +475,7 @@ each update:
 
 A clean locked signal gives C/L = 0.28 (71/256) and noise alone gives 0. Defaults are window 6, on 32
 and off 16. ``o_lock`` changes six clocks after the strobe sample leaves ``o_c0``, and drops in the
-clock after ``i_clear``. The level floor of 256 is the parameter ``LEVEL_MIN``, and the shifts are
+clock after ``i_clear`` or ``i_lock_inhibit``. The level floor of 256 is the parameter ``LEVEL_MIN``, and the shifts are
 arithmetic.
 
 The thresholds are set from the lowest Eb/N0 the link must hold and from noise alone:
@@ -502,10 +502,8 @@ Both averages start at zero after a clear, so the first strobes of noise give a 
 between −1 and 1. For an average over 2^window strobes that started from zero, the spread of the
 ratio on noise is 1.47 times its settled value after one window and within 5 % of it after four.
 With a wait of one window, noise still set lock in one of the 16 runs of ``make top-falselock``,
-about 70 bits after the reset. The wait is therefore four windows. The clear is applied at an
-enable, a soft reset and a disable, and the controller holds it in IDLE, PRESENCE and ESTIMATE
-(``i_lock_clear``, controller section). The wait therefore runs in the first 4·2^window bits of
-PULLIN.
+about 70 bits after the reset. The wait is therefore four windows. The clear is only applied at an
+enable, a soft reset and a disable, so the wait does not delay an acquisition.
 
 On settled noise the ratio still passes the on level in short excursions. In the same 16 runs two
 set lock in ESTIMATE, for 15 and 56 bits, and ``STATUS.CAR_LOCK`` read 1 there. A model of the
@@ -521,9 +519,9 @@ and −9, and only a single pass above the on level brings lock back before ``TO
 strobes failed the same case. The rule was taken out, and ``make top-acq`` then gave 14 of 16 seeds in TRACK 1.90 to
 2.17 ms after the onset, as before the change.
 
-The detector is now held clear while the controller is in IDLE, PRESENCE or ESTIMATE, where the
-loop has no estimate and the controller reads no carrier lock, so those excursions no longer reach
-``STATUS.CAR_LOCK``. From PULLIN on, carrier lock on settled noise is still not excluded. That
+Lock is now refused and dropped while ``i_lock_inhibit`` is high, which the controller holds in IDLE,
+PRESENCE and ESTIMATE, where the loop has no estimate and no transition reads carrier lock. Those
+excursions then no longer reach ``STATUS.CAR_LOCK``. From PULLIN on, carrier lock on settled noise is still not excluded. That
 needs the on level further above the noise spread, for example a longer default window, or a run
 rule that does not apply in HOLD, which the detector cannot see.
 

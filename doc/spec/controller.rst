@@ -38,7 +38,7 @@ States and outputs
      - ``o_track``
      - ``o_freeze``
      - ``o_tim_freeze``
-     - ``o_lock_clear``
+     - ``o_lock_inhibit``
      - Timeout
    * - IDLE (0)
      - 0
@@ -159,14 +159,16 @@ starts at the nominal rate. The carrier loop runs free before PULLIN, and the es
 its frequency. Holding the carrier as well would delay its phase lock to PULLIN, and the frequency
 transient of that late pull-in is still decaying in TRACK, where the excursion detector flags it.
 
-``o_lock_clear`` goes to the carrier lock detector and holds it clear in IDLE, PRESENCE and
-ESTIMATE. The loop runs there without an estimate, and no transition in those states reads carrier
-lock, so its level would judge nothing. On noise it still passed the on level in short excursions
-(two of the 16 runs of ``make top-falselock`` set it in ESTIMATE), and ``STATUS.CAR_LOCK`` showed
-them. Timing lock is already low in these states, because the timing unit reports it only with the
-track gear. Both lock bits of ``STATUS`` therefore judge only a loop that has been started from an
-estimate. The detector's wait of four windows after a clear now starts at PULLIN, so an acquisition
-sees no carrier lock in its first 4·2^window bits of PULLIN (256 bits at the reset value).
+``o_lock_inhibit`` goes to the carrier lock detector and holds carrier lock low in IDLE, PRESENCE
+and ESTIMATE. The loop runs there without an estimate, and no transition in those states reads
+carrier lock, so its level would judge nothing. On noise it still passed the on level in short
+excursions (two of the 16 runs of ``make top-falselock`` set it in ESTIMATE), and
+``STATUS.CAR_LOCK`` showed them. Timing lock is already low in these states, because the timing
+unit reports it only with the track gear. Both lock bits of ``STATUS`` therefore judge only a loop
+that has been started from an estimate. The detector's averages run on under the inhibit, so lock
+can be set at the first compare in PULLIN. We first held the detector clear instead. Its wait of
+four windows after a clear then ran at the start of PULLIN, which delayed the first VERIFY of
+``acq_verify_fallback_estimate_4m`` by 28 µs and moved the case's fallback off its dropouts.
 
 Replay hold
 ^^^^^^^^^^^
