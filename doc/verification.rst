@@ -124,11 +124,12 @@ classes and one interface with a clocking block, and it reads the case folder gi
 
 A frame is flagged when any of ``TUSER[8:0]`` or ``TUSER.SKIP`` (bit 12) on its last beat is set,
 so a frame with SKIP is never good. Every received frame is identified by the number in its first
-32 bits. A number that fails its CRC is not used, and the frame is then taken to be the next one
-expected. When it has more wrong bits than that frame's bound, it is taken for the first of the next
-four frames that it matches within their bound, because the frame expected may have been lost on a
-missed marker. Because the field has a Hamming distance of 4, up to three wrong bits never turn one
-frame number into another. A good frame must have the length of its transmitted
+32 bits. A number that fails its CRC is not used. The frame is then placed by its payload on the
+transmitted frame of its length, from four before the expected frame to 64 after it, that it matches
+with the fewest wrong bits, and a tie goes to the expected frame or the nearest after it. A frame
+with more wrong bits than a fifth of its length matches nothing. A good frame that matches nothing
+fails, and a flagged one is left unplaced. Because the field has a Hamming distance of 4, up to three
+wrong bits never turn one frame number into another. A good frame must have the length of its transmitted
 frame and must not repeat a frame already delivered good or come before one already identified by its
 number.
 
@@ -150,7 +151,12 @@ in one of these ways:
 - the later frame carries ``SKIP`` (a frame synchronizer search passed over it) or ``GAP`` (samples
   were dropped, for example the acquisition samples of the old configuration that a rewind never
   replays after a commit),
-- the earlier frame, or an unidentified frame between the two, carries ``ABORT``.
+- the frame delivered just before the missing frames carries ``ABORT``.
+
+Flagged frames left unplaced between the two delivered frames stand for any of the frames between
+them, in order, and their own ``ABORT``, ``SKIP`` and ``GAP`` count where they stand. The check passes
+when at least one such placement leaves every run of missing frames reported. An unplaced frame may
+also stand for no frame, because a flagged frame can be noise.
 
 A missing frame is found by the frame numbers in the payload. In a case whose onset lies in the run at
 4 Mbps or below, the same rule covers the frames from the first after the onset up to the first

@@ -22,7 +22,8 @@ package bgm_tb_pkg;
   localparam real NCO_TOLERANCE_RATE = 0.002;
   localparam int MATCH_WINDOW = 64;  // frames searched ahead when matching a received frame
   localparam int SEQ_BITS = 32;  // frame number and its CRC at the head of every payload
-  localparam int POSITION_AHEAD = 4;  // frames tried after the expected one for an unread number
+  localparam int MATCH_AHEAD = 64;  // frames tried after the expected one for an unread number
+  localparam int MATCH_BACK = 4;  // and before it
   localparam logic [31:0] SEQ_WHITEN = 32'h5A3C_96E1;
   localparam logic [15:0] SEQ_POLY = 16'h1021;
   localparam longint COMMIT_LIMIT = 1_080_000;  // 3 ms
@@ -742,13 +743,15 @@ package bgm_tb_pkg;
 
   // SCOREBOARD
   // Frames are identified by the number the model writes at the head of each payload. A frame whose
-  // number fails its check is taken to be the next one expected.
+  // number fails its check is placed by the best match of its payload near the expected frame.
   class bgm_scoreboard;
     bgm_case tc;
     int      expected;  // index of the next transmitted frame
     int      last_numbered;  // highest frame identified by its number
     bit      licence;  // hardware reset, soft reset or disable since the last delivered frame
-    bit      abort_since;  // frame with ABORT since the last delivered frame
+    bit      abort_since;  // ABORT on the last delivered frame
+    bit      unplaced_abort[$];  // flagged frames since then that match no transmitted frame
+    bit      unplaced_report[$];  // SKIP, GAP or a licence before them
     bit      streaming;
     bit      seen_any;
     int      good;
@@ -822,42 +825,79 @@ package bgm_tb_pkg;
       return n;
     endfunction
 
-    // Frame index of a received frame, by its number or else by position, -1 when neither fits.
-    // After a loss the next frame expected may never come, so a frame beyond its error bound there
-    // is taken for the first of the next few that it matches within their bound.
+    // Frame index of a received frame, by its number or else by the transmitted frame of its length
+    // that it matches best near the expected one, -1 when neither fits. A frame with more wrong bits
+    // than a fifth of its length matches nothing.
     function int identify(bgm_rx_frame rx, output bit numbered);
       int j = read_number(rx);
-      int last = expected + POSITION_AHEAD;
+      int first = expected - MATCH_BACK;
+      int last = expected + MATCH_AHEAD;
+      int best = -1;
+      int best_errs = rx.bits() / 5 + 1;
       numbered = j >= 0;
       if (numbered) return j;
       unnumbered++;
-      if (expected >= tc.frames.size() || rx.bits() > tc.frames[expected].bits) return -1;
+      if (first < 0) first = 0;
       if (last >= tc.frames.size()) last = tc.frames.size() - 1;
-      if (distance(rx, tc.frames[expected]) > tc.frames[expected].limit) begin
-        for (int k = expected + 1; k <= last; k++) begin
-          if (rx.bits() == tc.frames[k].bits && distance(rx, tc.frames[k]) <= tc.frames[k].limit)
-            return k;
+
+      // Expected frame and those after it first, so that a tie never picks an earlier frame
+      for (int n = 0; n <= last - first; n++) begin
+        int k = (expected + n <= last) ? expected + n : expected + n - (last - first + 1);
+        int errs = 0;
+        if (k < first || rx.bits() != tc.frames[k].bits) continue;
+        for (int b = 0; b < rx.bits() && errs < best_errs; b++)
+          errs += int'(rx.hard_bit(b) != tc.frames[k].hard_bit(b));
+        if (errs < best_errs) begin
+          best = k;
+          best_errs = errs;
         end
       end
-      return expected;
+      return best;
     endfunction
 
     // Transmitted frames between the last delivered one and this one that never arrived. Apart
-    // from a reset or close, only SKIP or GAP on this frame or ABORT on the one before may report
-    // them. From the onset at 4 Mbps or below this holds before the first delivered frame too.
+    // from a reset or close, only SKIP or GAP on the frame after a missing run or ABORT on the one
+    // before it may report the run. Flagged frames that match nothing in between may stand for any
+    // frames in order, so the check passes when some placement of them leaves every run reported.
+    // From the onset at 4 Mbps or below this holds before the first delivered frame too.
     function void check_skip(bgm_rx_frame rx, int j);
-      bit reported = rx.user[USER_SKIP_BIT] || rx.user[USER_GAP] || abort_since;
+      int nodes = unplaced_abort.size() + 2;
+      int span = j - expected + 2;  // slots from the last delivered frame to this one
+      bit reach[][];
+      int prior[];  // complete frames in the slots before each slot
       int missing = 0;
       for (int k = expected; k < j; k++) missing += int'(tc.frames[k].complete);
       if (rx.user[USER_SKIP_BIT])
         $display("[%0d] frame %0d carries SKIP, %0d complete frames missing before it", rx.at, j,
                  missing);
-      if (licence || reported || missing == 0) return;
+      if (missing == 0 || span < 2) return;
+
+      // Slot s holds frame expected - 1 + s
+      prior = new[span];
+      prior[0] = 0;
+      for (int slot = 1; slot < span; slot++)
+        prior[slot] = prior[slot-1] + ((slot > 1) ? int'(tc.frames[expected+slot-2].complete) : 0);
+      reach = new[nodes];
+      foreach (reach[n]) reach[n] = new[span];
+      reach[0][0] = 1;
+      for (int n = 1; n < nodes; n++) begin
+        bit after_abort = (n == 1) ? abort_since : unplaced_abort[n-2];
+        bit report = (n == nodes - 1) ?
+            (rx.user[USER_SKIP_BIT] || rx.user[USER_GAP] || licence) : unplaced_report[n-1];
+        int low = (n == nodes - 1) ? span - 1 : 0;
+        for (int s = low; s < span; s++) begin
+          for (int p = 0; p <= s && !reach[n][s]; p++) begin
+            if (!reach[n-1][p]) continue;
+            if (after_abort || report || s <= p + 1 || prior[s] == prior[p+1]) reach[n][s] = 1;
+          end
+        end
+      end
+      if (reach[nodes-1][span-1]) return;
       for (int k = expected; k < j; k++) begin
         if (tc.frames[k].complete) begin
           tb_error($sformatf(
-                   "[%0d] frame %0d lost with no reset or close, no SKIP or GAP on frame %0d and no ABORT before it",
-                   rx.at, k, j));
+                   "[%0d] frame %0d lost with no reset or close, no SKIP or GAP on frame %0d and no ABORT before it (%0d unmatched flagged frames between)",
+                   rx.at, k, j, nodes - 2));
           break;
         end
       end
@@ -907,6 +947,14 @@ package bgm_tb_pkg;
       if (j >= expected) expected = j + 1;
       licence = 0;
       abort_since = 0;
+      unplaced_abort.delete();
+      unplaced_report.delete();
+    endfunction
+
+    function void unplaced(bgm_rx_frame rx);
+      unplaced_abort.push_back(rx.user[USER_ABORT]);
+      unplaced_report.push_back(rx.user[USER_SKIP_BIT] || rx.user[USER_GAP] || licence);
+      licence = 0;
     endfunction
 
     function void received(bgm_rx_frame rx);
@@ -922,7 +970,7 @@ package bgm_tb_pkg;
       if (rx.user[USER_SKIP_BIT]) skip_since_reset++;
       j = identify(rx, numbered);
       if (numbered) how = "by number";
-      else how = "by position";
+      else how = "by content";
 
       if (rx.flagged()) begin
         flagged++;
@@ -936,8 +984,10 @@ package bgm_tb_pkg;
             bit_errors += longint'(distance(rx, tc.frames[j]));
           end
           delivered(rx, j, numbered);
+          if (rx.user[USER_ABORT]) abort_since = 1;
+        end else begin
+          unplaced(rx);
         end
-        if (rx.user[USER_ABORT]) abort_since = 1;
         return;
       end
 
@@ -945,7 +995,7 @@ package bgm_tb_pkg;
       good_since_reset++;
       soft_stats(rx);
       if (j < 0) begin
-        tb_error($sformatf("[%0d] good frame of %0d beats has no readable number and no frame is due",
+        tb_error($sformatf("[%0d] good frame of %0d beats has no readable number and matches no frame",
                            rx.at, rx.beats.size()));
         seen_any = 1;
         return;

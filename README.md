@@ -213,8 +213,6 @@ Failing cases (`dv/known_issues.txt`)
   the frames lost after the onset above.
 - `los_level_300us_10m`: frame lock returns 525 µs after a 300 µs loss of signal that outlasts
   `TO_HOLD`, against the bench's bound of 500 µs.
-- `fade_slow_90m`: a bench fault. The scoreboard numbers the unreadable flagged frames of the fade by
-  position and so reports a loss that ABORT and SKIP did report.
 - `detect_los_1m` and `detect_carrier_1m`: lock loss, HOLD and the first flag meet the timing
   section's bounds, but flags reach about 290 bits before the loss, while the case expects unflagged
   beats in the 290 µs before it. At 1 Mbps that window holds only 290 bits. By reading, the flags most
@@ -249,9 +247,11 @@ Weaknesses found by review, probes and reading
   event, no bound on commit completion and no relock time after a reset, so the random bench checks only
   what is fixed (signs, at least one, monotone). Whether a raw-mode close beat counts in
   `CNT_FRAME_FLAGGED` is not specified, and a soft value of 0 counts as data 0.
-- The scoreboard takes a good frame whose number fails its check to be the next expected frame, or,
-  when it is over that frame's error bound, the first of the next four frames whose bound it meets. A
-  frame skipped as well can then be reported as bit errors rather than as a loss. A wrong raw beat is
+- The scoreboard places a frame whose number fails its check on the frame of its length, from four
+  before the expected one to 64 after it, that its payload matches best, and a frame with more wrong
+  bits than a fifth of its length matches none. A flagged frame that matches none may stand for any
+  missing frame, so a loss beside such frames passes when some order of them leaves every missing run
+  reported. A frame more than 64 frames after the expected one is not placed. A wrong raw beat is
   reported twice. The lock-loss cases take lock loss at the first 1 µs poll (0.2 µs at 90 Mbps) where
   either lock is low. The long blanks of the blank cases must return within 4 ms at 1 Mbps and 2 ms at
   10 and 90 Mbps, bounds that the bench sets and the specification does not give.
