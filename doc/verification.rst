@@ -688,6 +688,15 @@ before the loss. The carrier and ramp steps dropped carrier lock within 90 µs a
 10 Mbps and 2 µs at 90 Mbps. At 10 and 90 Mbps the controller then went through REACQUIRE and
 VERIFY to a new estimate, which the 0.8 ms runs do not follow to the end.
 
+With the scoreboard placing frames of an unreadable number by their payload, ``fade_slow_90m``
+passes. Of the ten flagged frames of its 0 dB stretch, five are placed on frames 28, 29, 40, 45 and
+46, and five match nothing, three of them with ``ABORT``. The ``make top-ber`` case ``r90_e05`` (seed
+3140, 90 Mbps, 5 dB), run alone, passes with its first delivered frame placed on frame 21. We checked
+the new rules on copies of these two cases. Inverting the expected payload of frame 21 after its
+number fails the first good frame as matching nothing. Cutting the samples of frame 40 from the BER
+stimulus gives a loss of frame 40 with one unplaced flagged frame between frames 39 and 42, and
+cutting frame 52 from the fade stimulus gives a loss of frame 52. Both are reported as errors.
+
 The acquisition cases and ``noise_2ms`` with its lock poll were run alone on the RTL of commit
 5612975:
 
