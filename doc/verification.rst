@@ -124,11 +124,12 @@ classes and one interface with a clocking block, and it reads the case folder gi
 
 A frame is flagged when any of ``TUSER[8:0]`` or ``TUSER.SKIP`` (bit 12) on its last beat is set,
 so a frame with SKIP is never good. Every received frame is identified by the number in its first
-32 bits. A number that fails its CRC is not used, and the frame is then taken to be the next one
-expected. When it has more wrong bits than that frame's bound, it is taken for the first of the next
-four frames that it matches within their bound, because the frame expected may have been lost on a
-missed marker. Because the field has a Hamming distance of 4, up to three wrong bits never turn one
-frame number into another. A good frame must have the length of its transmitted
+32 bits. A number that fails its CRC is not used. The frame is then placed by its payload on the
+transmitted frame of its length, from four before the expected frame to 64 after it, that it matches
+with the fewest wrong bits, and a tie goes to the expected frame or the nearest after it. A frame
+with more wrong bits than a fifth of its length matches nothing. A good frame that matches nothing
+fails, and a flagged one is left unplaced. Because the field has a Hamming distance of 4, up to three
+wrong bits never turn one frame number into another. A good frame must have the length of its transmitted
 frame and must not repeat a frame already delivered good or come before one already identified by its
 number.
 
@@ -150,7 +151,12 @@ in one of these ways:
 - the later frame carries ``SKIP`` (a frame synchronizer search passed over it) or ``GAP`` (samples
   were dropped, for example the acquisition samples of the old configuration that a rewind never
   replays after a commit),
-- the earlier frame, or an unidentified frame between the two, carries ``ABORT``.
+- the frame delivered just before the missing frames carries ``ABORT``.
+
+Flagged frames left unplaced between the two delivered frames stand for any of the frames between
+them, in order, and their own ``ABORT``, ``SKIP`` and ``GAP`` count where they stand. The check passes
+when at least one such placement leaves every run of missing frames reported. An unplaced frame may
+also stand for no frame, because a flagged frame can be noise.
 
 A missing frame is found by the frame numbers in the payload. In a case whose onset lies in the run at
 4 Mbps or below, the same rule covers the frames from the first after the onset up to the first
@@ -681,6 +687,15 @@ unflagged. The strict raw check placed every beat, and the first flagged bit lay
 before the loss. The carrier and ramp steps dropped carrier lock within 90 µs at 1 Mbps, 18 µs at
 10 Mbps and 2 µs at 90 Mbps. At 10 and 90 Mbps the controller then went through REACQUIRE and
 VERIFY to a new estimate, which the 0.8 ms runs do not follow to the end.
+
+With the scoreboard placing frames of an unreadable number by their payload, ``fade_slow_90m``
+passes. Of the ten flagged frames of its 0 dB stretch, five are placed on frames 28, 29, 40, 45 and
+46, and five match nothing, three of them with ``ABORT``. The ``make top-ber`` case ``r90_e05`` (seed
+3140, 90 Mbps, 5 dB), run alone, passes with its first delivered frame placed on frame 21. We checked
+the new rules on copies of these two cases. Inverting the expected payload of frame 21 after its
+number fails the first good frame as matching nothing. Cutting the samples of frame 40 from the BER
+stimulus gives a loss of frame 40 with one unplaced flagged frame between frames 39 and 42, and
+cutting frame 52 from the fade stimulus gives a loss of frame 52. Both are reported as errors.
 
 The acquisition cases and ``noise_2ms`` with its lock poll were run alone on the RTL of commit
 5612975:
