@@ -780,8 +780,11 @@ aside. Times are from the ``STATUS`` poll.
 Frame integrity across acquisition and replay
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The cases of the three rows above were run with their own targets, two at a time, on the RTL of
-commit f0e2923, with ``STATUS`` polled every microsecond. Times are from the poll and from the onset of each case.
+The cases of the three rows above were first run with their own targets, two at a time, on the RTL
+of commit f0e2923, with ``STATUS`` polled every microsecond. Times are from the poll and from the onset
+of each case. The three lost-head cases failed there and were run again after the Farrow was made to
+hold the gap of the delivery pass for its first output. They pass on that RTL, which is the RTL of this
+release, and the rows give both runs.
 
 .. list-table::
    :header-rows: 1
@@ -791,19 +794,21 @@ commit f0e2923, with ``STATUS`` polled every microsecond. Times are from the pol
      - Result
      - Seen
    * - ``acq_head_lost_10m``
-     - fail
+     - pass
      - TRACK 1.92 ms after the onset, ``CNT_HEAD_LOST`` 1 and ``HEAD_LOST`` raised. Frames 1 to 3 are
-       not delivered, and frame 4, the first delivered, is good with neither ``GAP`` nor ``SKIP``
+       not delivered. On f0e2923 frame 4, the first delivered, was good with neither ``GAP`` nor
+       ``SKIP``, and it now carries ``GAP``
    * - ``acq_head_lost_4m``
-     - fail
+     - pass
      - TRACK 3.83 ms after the onset, ``CNT_HEAD_LOST`` 1 and ``HEAD_LOST`` raised. Frames 1 to 4 are
-       not delivered, and frame 5, the first delivered, carries ``NOTRACK`` but neither ``GAP`` nor
-       ``SKIP``
+       not delivered. On f0e2923 frame 5, the first delivered, carried ``NOTRACK`` but neither
+       ``GAP`` nor ``SKIP``, and it now carries ``GAP``
    * - ``acq_commit_head_lost_1m``
-     - fail
+     - pass
      - The commit lands in PULLIN. TRACK 2.68 ms after the onset, HOLD 7 µs later with timing lock
-       low and TRACK again 155 µs after that. ``CNT_HEAD_LOST`` 1, frames 1 to 4 not delivered, and
-       frame 5, the first delivered, carries ``NOTRACK`` but neither ``GAP`` nor ``SKIP``
+       low and TRACK again 155 µs after that. ``CNT_HEAD_LOST`` 1, frames 1 to 4 not delivered. On
+       f0e2923 frame 5, the first delivered, carried ``NOTRACK`` but neither ``GAP`` nor ``SKIP``, and
+       the case now passes
    * - ``acq_head_lost_90m``
      - pass
      - TRACK 1.87 ms after the onset, ``CNT_HEAD_LOST`` 0, 9 good frames and none missing after
