@@ -403,12 +403,10 @@ acquisition at 1 Mbps.
      - medium
      - The carrier lock detector sets lock only after 4·2^window strobes since the last reset or
        clear (carrier section, Lock detector). The timing detector already judged only full
-       windows. Two of the 16 runs still set carrier lock on settled noise in ESTIMATE. A rule
-       that needs the set test to hold for a window in a row kept it out, but slowed acquisition
-       and failed ``make top-dropout_markers_10m``, so it was taken out. The controller now holds
-       carrier lock low in IDLE, PRESENCE and ESTIMATE (``o_lock_inhibit``), where the loop has no
-       estimate and no transition reads carrier lock, so ``STATUS.CAR_LOCK`` reads 0 there. Carrier
-       lock on settled noise from PULLIN on is still not excluded.
+       windows. Carrier lock on settled noise is not excluded: two of the 16 runs still set it in
+       ESTIMATE. A rule that needs the set test to hold for a window in a row kept it out, but
+       slowed acquisition and failed ``make top-dropout_markers_10m``, so it was taken out. This
+       is open.
      - ``make unit-carrier`` (600 bits of noise straight after a clear, on which the set and clear
        tests without the wait set lock), ``make top-falselock``, ``make top-noise_2ms``
    * - L4

@@ -124,15 +124,14 @@ the Farrow) and are explained after the tables.
      - CAR_LOCK
      - RO
      - 0
-     - Carrier lock detector level. Reads 0 in IDLE, PRESENCE and ESTIMATE, where lock is held
-       low.
+     - Carrier lock
    * -
      -
      - 5
      - TIM_LOCK
      - RO
      - 0
-     - Timing lock on the active-arm detector. Reads 0 in IDLE, PRESENCE and ESTIMATE.
+     - Timing lock
    * -
      -
      - 6

@@ -251,11 +251,6 @@ Acquisition and recovery
      - lock (to VERIFY)
      - ``TO_REACQ``, then ESTIMATE
 
-``STATUS.CAR_LOCK`` and ``STATUS.TIM_LOCK`` give the lock detectors' verdicts on loops that the
-controller has started from an estimate, that is from PULLIN on. In IDLE, PRESENCE and ESTIMATE the
-carrier lock is held low and timing lock is not reported, so both bits read 0 there. On
-noise alone a lock bit can be set only after an estimate has passed the estimator's threshold.
-
 The ring is written continuously and every sample has a 40-bit absolute index. When presence is declared
 in a state without lock and no mark is held, the ring's mark is set to the write index less the presence
 detector's fixed decision latency, so it falls near the signal onset. A later presence rise in the same

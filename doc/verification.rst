@@ -1340,19 +1340,6 @@ On the RTL of commit 511b46b, where carrier lock waits four windows after a clea
 passed. Seed 3 no longer reads a lock bit. Seeds 10 and 11 still read ``CAR_LOCK`` in ESTIMATE (one
 and three reads), and ``TIM_LOCK`` was never read set.
 
-With carrier lock held low in IDLE, PRESENCE and ESTIMATE (``o_lock_inhibit``), ``make
-top-falselock`` passed 16 of 16 seeds and no ``STATUS`` read showed a lock bit, so the target is met.
-On the same tree before the change it gave 14 of 16, with seeds 10 and 11 failing as above.
-
-We first held the detector clear in those states. That also gave 16 of 16 here, and ``make
-top-acq`` passed 16 of 16 seeds with TRACK 2.02 to 2.33 ms after the onset, but its wait of four
-windows after a clear then ran at the start of PULLIN. Against the RTL before the change, seed 6
-reached TRACK 9 µs later and seed 10 52 µs earlier, and in ``acq_verify_fallback_estimate_4m`` the
-first VERIFY came 28 µs later, so REACQUIRE no longer relocked before the second dropout and the
-case failed its state checks. With the inhibit the averages run on, and that case follows the
-timeline of the RTL before the change to the sample, failing only on the unflagged loss listed in
-the known issues.
-
 Float model results
 -------------------
 

@@ -46,7 +46,6 @@ module bgm_acq_ctrl
     output logic               o_gear,
     output logic               o_freeze,
     output logic               o_tim_freeze,
-    output logic               o_lock_inhibit,   // carrier lock held low
     output logic               o_replay_hold,
     output logic               o_nco_est_load,
     output logic               o_nco_rescale,
@@ -802,12 +801,6 @@ module bgm_acq_ctrl
   assign o_ev_false_lock = ev_false_lock_r;
   assign o_ev_est_fail   = ev_est_fail_r;
   assign o_ev_timeout    = ev_timeout_r;
-
-  // CARRIER LOCK BEFORE PULLIN
-  // The carrier loop runs there without an estimate and the controller takes no lock from it, so
-  // lock is held low. The detector averages run on, so that PULLIN is not delayed by their wait
-  // after a clear.
-  assign o_lock_inhibit  = state_r inside {ST_IDLE, ST_PRESENCE, ST_ESTIMATE};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

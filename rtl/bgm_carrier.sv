@@ -17,7 +17,6 @@ module bgm_carrier
     input  logic                 i_gear,
     input  logic                 i_freeze,
     input  logic                 i_replay_hold,
-    input  logic                 i_lock_inhibit,
     output logic                 o_lock,
     output logic                 o_err_valid,
     output logic signed   [15:0] o_err
@@ -116,7 +115,6 @@ module bgm_carrier
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_clear   (i_clear),
-      .i_inhibit (i_lock_inhibit),
       .i_cfg_load(cfg_load_r),
       .i_cfg     (cfg_r.car_lock),
       .i_valid   (o_c0_valid),

@@ -7,7 +7,6 @@ module bgm_phase_lock
     input  logic          i_clk,
     input  logic          i_rst_n,
     input  logic          i_clear,
-    input  logic          i_inhibit,
     input  logic          i_cfg_load,
     input  bgm_lock_cfg_t i_cfg,
     input  logic          i_valid,
@@ -73,7 +72,6 @@ module bgm_phase_lock
       if (!lock_r && full_r && !quiet_r && contrast_scaled_r > on_level_r) lock_nxt = 1'b1;
       if (lock_r && (quiet_r || contrast_scaled_r < off_level_r)) lock_nxt = 1'b0;
     end
-    if (i_inhibit) lock_nxt = 1'b0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -132,12 +130,10 @@ module bgm_phase_lock
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
       o_lock
   ) |-> $past(
-      step_r[4] || i_clear || i_inhibit
+      step_r[4] || i_clear
   ));
   a_clear_drops_lock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> !o_lock);
-  a_inhibit_drops_lock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inhibit |=> !o_lock);
   a_strobe_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) strobe |=> !strobe ##1 !strobe);
   a_set_needs_full_window :

@@ -144,7 +144,6 @@ module bgm_top
   logic               gear;
   logic               freeze;
   logic               tim_freeze;
-  logic               car_lock_inhibit;
   logic               replay_hold;
   logic               nco_est_load;
   logic               nco_rescale;
@@ -326,7 +325,6 @@ module bgm_top
     .i_gear        (gear),
     .i_freeze      (freeze),
     .i_replay_hold (replay_hold),
-    .i_lock_inhibit(car_lock_inhibit),
     .o_lock        (car_lock),
     .o_err_valid   (car_phase_err_valid),
     .o_err         (car_phase_err)
@@ -435,7 +433,6 @@ module bgm_top
     .o_gear          (gear),
     .o_freeze        (freeze),
     .o_tim_freeze    (tim_freeze),
-    .o_lock_inhibit  (car_lock_inhibit),
     .o_replay_hold   (replay_hold),
     .o_nco_est_load  (nco_est_load),
     .o_nco_rescale   (nco_rescale),

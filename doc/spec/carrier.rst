@@ -53,10 +53,6 @@ Ports
      - in
      - frequency and ramp corrections are zero and the lock detector ignores strobes, so it keeps its
        level (a replay before the presence decision point)
-   * - ``i_lock_inhibit``
-     - in
-     - lock is refused and ``o_lock`` is low (IDLE, PRESENCE, ESTIMATE). The averages and the
-       count since the clear run on.
    * - ``o_lock``
      - out
      - phase lock level
@@ -475,7 +471,7 @@ each update:
 
 A clean locked signal gives C/L = 0.28 (71/256) and noise alone gives 0. Defaults are window 6, on 32
 and off 16. ``o_lock`` changes six clocks after the strobe sample leaves ``o_c0``, and drops in the
-clock after ``i_clear`` or ``i_lock_inhibit``. The level floor of 256 is the parameter ``LEVEL_MIN``, and the shifts are
+clock after ``i_clear``. The level floor of 256 is the parameter ``LEVEL_MIN``, and the shifts are
 arithmetic.
 
 The thresholds are set from the lowest Eb/N0 the link must hold and from noise alone:
@@ -517,13 +513,9 @@ the onset against 2.17 ms, and ``make top-dropout_markers_10m`` failed. In that 
 loop is frozen in HOLD after a dropout with a small frequency error, the ratio drifts between 26
 and −9, and only a single pass above the on level brings lock back before ``TO_HOLD``. A run of 16
 strobes failed the same case. The rule was taken out, and ``make top-acq`` then gave 14 of 16 seeds in TRACK 1.90 to
-2.17 ms after the onset, as before the change.
-
-Lock is now refused and dropped while ``i_lock_inhibit`` is high, which the controller holds in IDLE,
-PRESENCE and ESTIMATE, where the loop has no estimate and no transition reads carrier lock. Those
-excursions then no longer reach ``STATUS.CAR_LOCK``. From PULLIN on, carrier lock on settled noise is still not excluded. That
-needs the on level further above the noise spread, for example a longer default window, or a run
-rule that does not apply in HOLD, which the detector cannot see.
+2.17 ms after the onset, as before the change. Carrier lock on settled noise is therefore not
+excluded. It needs the on level further above the noise spread, for example a longer default
+window, or a run rule that does not apply in HOLD, which the detector cannot see.
 
 The ratio does not depend on the input level, so a falling level alone never moves it. On exact
 zeros at ``o_c0`` both averages decay at the same rate and keep the locked ratio, until the leak

@@ -28,7 +28,7 @@ States and outputs
 
 .. list-table::
    :header-rows: 1
-   :widths: 15 9 9 9 9 9 9 9 9 13
+   :widths: 16 10 10 10 10 10 10 10 14
 
    * - State (code)
      - ``o_est_collect``
@@ -38,7 +38,6 @@ States and outputs
      - ``o_track``
      - ``o_freeze``
      - ``o_tim_freeze``
-     - ``o_lock_inhibit``
      - Timeout
    * - IDLE (0)
      - 0
@@ -47,7 +46,6 @@ States and outputs
      - 0
      - 0
      - 0
-     - 1
      - 1
      - none
    * - PRESENCE (1)
@@ -58,7 +56,6 @@ States and outputs
      - 0
      - 0
      - 1
-     - 1
      - ``TO_PRESENCE``
    * - ESTIMATE (2)
      - 0
@@ -68,13 +65,11 @@ States and outputs
      - 0
      - 0
      - 1
-     - 1
      - ``TO_ESTIMATE``
    * - PULLIN (3)
      - 0
      - 0
      - lock
-     - 0
      - 0
      - 0
      - 0
@@ -88,7 +83,6 @@ States and outputs
      - 0
      - 0
      - 0
-     - 0
      - ``TO_VERIFY``
    * - TRACK (5)
      - 0
@@ -96,7 +90,6 @@ States and outputs
      - 1
      - 1
      - 1
-     - 0
      - 0
      - 0
      - none
@@ -108,13 +101,11 @@ States and outputs
      - 0
      - 1
      - 1
-     - 0
      - ``TO_HOLD``
    * - REACQUIRE (7)
      - 0
      - 0
      - lock
-     - 0
      - 0
      - 0
      - 0
@@ -158,17 +149,6 @@ needed more than 1 ms to undo it. ``o_nco_est_load`` also zeroes the timing inte
 starts at the nominal rate. The carrier loop runs free before PULLIN, and the estimate load then sets
 its frequency. Holding the carrier as well would delay its phase lock to PULLIN, and the frequency
 transient of that late pull-in is still decaying in TRACK, where the excursion detector flags it.
-
-``o_lock_inhibit`` goes to the carrier lock detector and holds carrier lock low in IDLE, PRESENCE
-and ESTIMATE. The loop runs there without an estimate, and no transition in those states reads
-carrier lock, so its level would judge nothing. On noise it still passed the on level in short
-excursions (two of the 16 runs of ``make top-falselock`` set it in ESTIMATE), and
-``STATUS.CAR_LOCK`` showed them. Timing lock is already low in these states, because the timing
-unit reports it only with the track gear. Both lock bits of ``STATUS`` therefore judge only a loop
-that has been started from an estimate. The detector's averages run on under the inhibit, so lock
-can be set at the first compare in PULLIN. We first held the detector clear instead. Its wait of
-four windows after a clear then ran at the start of PULLIN, which delayed the first VERIFY of
-``acq_verify_fallback_estimate_4m`` by 28 µs and moved the case's fallback off its dropouts.
 
 Replay hold
 ^^^^^^^^^^^

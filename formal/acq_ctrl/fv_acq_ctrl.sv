@@ -79,7 +79,6 @@ module fv_acq_ctrl
       .o_gear         (),
       .o_freeze       (),
       .o_tim_freeze   (),
-      .o_lock_inhibit (),
       .o_replay_hold  (),
       .o_nco_est_load (),
       .o_nco_rescale  (),

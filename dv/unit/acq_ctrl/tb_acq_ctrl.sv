@@ -50,7 +50,6 @@ module tb_acq_ctrl;
   logic                      gear;
   logic                      freeze;
   logic                      tim_freeze;
-  logic                      lock_inhibit;
   logic                      replay_hold;
   logic                      nco_est_load;
   logic                      nco_rescale;
@@ -101,7 +100,6 @@ module tb_acq_ctrl;
       .o_gear         (gear),
       .o_freeze       (freeze),
       .o_tim_freeze   (tim_freeze),
-      .o_lock_inhibit (lock_inhibit),
       .o_replay_hold  (replay_hold),
       .o_nco_est_load (nco_est_load),
       .o_nco_rescale  (nco_rescale),
@@ -596,8 +594,6 @@ module tb_acq_ctrl;
       if (freeze !== (m_state == ST_HOLD)) fail("o_freeze");
       if (tim_freeze !== (m_state inside {ST_IDLE, ST_PRESENCE, ST_ESTIMATE, ST_HOLD}))
         fail("o_tim_freeze");
-      if (lock_inhibit !== (m_state inside {ST_IDLE, ST_PRESENCE, ST_ESTIMATE}))
-        fail("o_lock_inhibit");
       if (replay_hold !== m_replay_hold) fail("o_replay_hold");
       if (est_start !== m_pulse.est_start) fail("o_est_start");
       if (mark_set !== m_pulse.mark_set) fail("o_mark_set");

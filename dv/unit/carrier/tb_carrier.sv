@@ -55,7 +55,6 @@ module tb_carrier;
       .i_gear      (gear),
       .i_freeze    (freeze),
       .i_replay_hold(1'b0),
-      .i_lock_inhibit(1'b0),
       .o_lock      (lock),
       .o_err_valid (err_valid),
       .o_err       (err)
@@ -92,7 +91,6 @@ module tb_carrier;
       .i_gear      (loop_gear),
       .i_freeze    (1'b0),
       .i_replay_hold(1'b0),
-      .i_lock_inhibit(1'b0),
       .o_lock      (loop_lock),
       .o_err_valid (loop_err_valid),
       .o_err       (loop_err)
