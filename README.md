@@ -24,9 +24,7 @@ through an APB4 register port and one level interrupt. Four instances are meant 
 - Laurent C0 matched filter with 11 programmable symmetric coefficients, Costas loop with an
   every-sample detector in pull-in and a per-bit active-arm detector in track, optional third-order
   ramp path, phase lock and excursion detectors. Carrier lock is set only four windows after a
-  clear, and a level floor drops it on exact zeros or any other input too weak to judge. Before
-  PULLIN (IDLE, PRESENCE and ESTIMATE) the controller holds carrier lock low, because no loop has
-  been started from an estimate yet.
+  clear, and a level floor drops it on exact zeros or any other input too weak to judge.
 - Timing loop on the C0 output: a squared-signal Gardner detector in pull-in and an active-arm Gardner
   detector from verify on, with a lock detector that sets lock on the timing phase and line strength
   and drops it on a failed phase test or on two weak windows in a row. A `TIM_LOCK_CFG` write with a
