@@ -91,35 +91,39 @@ Individual targets: `make lint`, `make elab`, `make test`, `make unit-<name>`, `
 `make top-random SEEDS=N` sit outside `make ci`, and `make top-acq ACQ_SEEDS=1` runs a second set of
 acquisition seeds, drawn apart from the reference set. In `make ci` the suite runs once on coverage
 builds, which serve both `make test` and `make coverage`, while the formal proofs run beside it.
-`.ci/run` on a clean clone of commit 1474f15 passed in 32 minutes on 8 cores that it shared with
-the recovery target and six layout runs: 29 minutes for the suite with coverage, with the formal
-proofs (5 minutes) beside it, and 2 minutes for the mutants. `make synth` takes the full-size
+`.ci/run` on a clean clone of commit c66cc9c passed in 57 minutes on 8 cores that it shared with
+the sign-off targets, synthesis and layout runs: 52 minutes for the suite of 122 tests with coverage,
+with the formal proofs (9 minutes) beside it, and 4 minutes for the mutants. The CI run of
+commit f0e2923, with 85 tests and on a machine of its own, took 15 minutes. How long the present
+suite takes on an unshared machine was not measured. `make synth` takes the full-size
 design, while `make pnr` lays out every unit of `bgm_top` one by one, or by its sub-units, from the
 same configuration and SDC in `syn/`, because the full design is far past 40,000 cells (see `syn/README.rst`). The bench's constraint solver needs `z3` at run time,
 which `.ci/run` installs with the other tools.
 
 ## Measured results
 
-Each figure names the make target that measured it and comes from the RTL and testbench of commit
-1474f15 (the two acquisition sets, false lock and recovery ran on its RTL twin 511b46b, which differs
-only in `dv/known_issues.txt` and a mutant row). The runs shared the machine with layout runs and
-other simulations.
+Each figure names the make target that measured it and comes from the RTL of commit c66cc9c. The
+targets, synthesis and gate-level runs ran from a frozen copy of that commit on a machine that also
+ran layouts, CI and other simulations. Layout results name their own copies in `syn/README.rst`.
 
 | Measure | Requirement | Result | Target |
 | --- | --- | --- | --- |
 | Acquisition, 4 Mbps, 5 dB, 2,048 points, reference set of 16 seeds | 15 of 16 within 2.5 ms, no bit lost, timing error at the first timing lock within ±0.125 bit (timing section) | 16 of 16 (met). TRACK 2.03 to 2.33 ms after the onset, worst timing error at the first lock 0.104 bit | `make top-acq` |
-| The same on a second set of 16 seeds, drawn apart from the first and run only on this RTL | as above | 15 of 16 (met). Seed 15 reaches TRACK 2.70 ms after the onset with a timing error of +0.131 bit. The others reach TRACK 1.99 to 2.31 ms after the onset, worst timing error 0.067 bit | `make top-acq ACQ_SEEDS=1` |
+| The same on a second set of 16 seeds, drawn apart from the first | as above | not run on this RTL | `make top-acq ACQ_SEEDS=1` |
 | False lock, 2 ms of noise, 16 seeds | no lock | The controller declares no lock on any seed, but `STATUS.CAR_LOCK` reads 1 in ESTIMATE in seeds 10 and 11 (1 and 3 of 612 reads), so 14 of 16 pass (not met) | `make top-falselock` |
-| Lock and frame sync after a 100 µs dropout, 16 seeds per rate | within 0.5 ms, spanning frames flagged | 64 of 64 (met). Worst returns 78.5, 68.4, 147.9 and 363.8 µs at 1, 4, 10 and 90 Mbps, and every seed was locked when the dropout began | `make top-recovery` |
-| Default test suite | all pass | 78 of 85 pass (17 unit tests, 56 directed and 12 random top-level cases). The 7 failing cases are listed in `dv/known_issues.txt` | `make test` |
-| Hand-written RTL line and branch coverage | 90 % | 98.5 % of lines and 97.2 % of branches, with the three generated constant tables excluded (each with its reason in `dv/coverage/exclusions.txt`). All 32 cover points of the test plan hit | `make coverage` |
+| Lock and frame sync after a 100 µs dropout, 16 seeds per rate | within 0.5 ms, spanning frames flagged | 64 of 64 (met). Worst returns 78.5, 68.4, 147.9 and 363.8 µs at 1, 4, 10 and 90 Mbps, and every seed was locked when the dropout began. The last 46 runs were started by a second runner at higher parallelism with the same command, and the target's judge was run on all 64 | `make top-recovery` |
+| Phase jitter in TRACK, 1, 10 and 90 Mbps at 5, 7 and 10 dB | within a factor of two of the bound | not run on this RTL | `make top-jitter` |
+| BER 10^-3 at 10 and 90 Mbps, 200 kHz and 3 kHz/s, 200,000 bits per point | within 0.5 dB of the float model | not run on this RTL | `make top-ber` |
+| Default test suite | all pass | 116 of 122 pass (17 unit tests, 93 directed and 12 random top-level cases). The 6 failing cases are listed in `dv/known_issues.txt` | `make test` |
+| Hand-written RTL line and branch coverage | 90 % | 98.5 % of lines and 97.3 % of branches, with the three generated constant tables excluded (each with its reason in `dv/coverage/exclusions.txt`). All 32 cover points of the test plan hit | `make coverage` |
 | Formal proofs | all proved | All 9 tasks pass: acq_ctrl bounds proved unbounded (19 assertions), NCO continuity by induction at depth 4, ring order by induction at depth 3 (38 assertions) and bounded at depth 32, ring data bounded at depth 24, epoch carry at 4-bit indices proved unbounded and bounded at depth 24, covers reached | `make formal` |
-| Mutants | 30, at most two waived | 29 killed, 1 waived (M07, equivalent after reset, `dv/mutants/waivers.tsv`). The row of M33 was pointed at its moved line before the run | `make mutants` |
-| Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | 17 of 28 layout units pass (not met): `bgm_est_peak`, `bgm_nco_phase`, `bgm_derotator`, `bgm_decim_comp`, `bgm_acq_ctrl`, `bgm_phase_lock` and `bgm_timing_loop` from this round, and ten from earlier releases whose sources this release changes in comments at most. The pass of `bgm_framesync` no longer stands, because this release changes its logic (see `syn/README.rst`) | `make pnr` |
+| Mutants | 30, at most two waived | 29 killed, 1 waived (M07, equivalent after reset, `dv/mutants/waivers.tsv`). The rows of M18 and M31 were pointed at the lines that the Farrow split moved them to before the run | `make mutants` |
+| Synthesis of the full block | no negative setup slack at WC and BC, about 470,000 cells | 398,453 cells and 34 macros. Worst setup slack +897.1 ps at WC and +1,033.4 ps at BC, no failing endpoint (see `syn/README.rst`) | `make synth` |
+| Netlist from X | control outputs known after reset | passes: `o_pready`, `o_pslverr`, `o_tvalid`, `o_tlast` and `o_irq` known at the release of reset and for 64 cycles after it | `make gate-xreset` |
+| Netlist, one top-level case | passes | not run on this RTL | `make gate-top` |
+| Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | 20 of 31 layout units pass (not met). The C0 filter and the Farrow are now laid out by their parts, and `bgm_c0_fold`, `bgm_c0_products` and `bgm_farrow_arm` pass. `bgm_c0_sum` and `bgm_farrow_control` were still running, and nine units were stopped or not started (see `syn/README.rst`) | `make pnr` |
 
-`make top-jitter`, `make top-ber`, `make top-margins`, `make synth`, `make gate-xreset` and
-`make gate-top` were not run on this RTL, so the phase-jitter and BER figures, the cell count, the
-slack before placement and both gate-level results are not given here.
+`make top-acq ACQ_SEEDS=1`, `make top-jitter`, `make top-ber`, `make top-margins` and `make gate-top` were not run on this RTL, so those rows give no figure.
 
 ## Limits
 
@@ -133,11 +137,18 @@ slack before placement and both gate-level results are not given here.
 
 Each item is a missed target, a weakness found by a test, a probe, a review or by reading, or a part not
 yet built. Failing test cases are listed with their reasons in `dv/known_issues.txt`, and the review
-and later cases are in `doc/design_review.rst`. The block is not ready for release, because several
-sign-off runs are missing.
+and later cases are in `doc/design_review.rst`. The block is not ready for release: 11 of its 31
+layout units have not passed, lock status on noise misses its target, some sign-off runs were not
+made on this RTL, and a neighbouring RTL showed an unflagged wrong bit whose cause was not found.
 
 Data integrity
 
+- A lock trajectory that differs only slightly from this RTL's can pass on a wrong bit unflagged.
+  With the carrier lock held low before PULLIN (commit 51fe098, not in the design), `blank_raw_1m`
+  gave one raw beat at stream bit 7,016 with a wrong bit and no flag after its 1 Mbps blank, and
+  `top-random-10` (28.9 Mbps, D = 2) stopped on the assertion `a_mu_window` of the Farrow control.
+  Both pass on this RTL. The cause of either was not found, so the same faults may be reached on this
+  RTL by a link that the suite does not hold.
 - After a lost replay head the frames between the mark and the start of delivery are lost, though
   reported. In `acq_verify_fallback_estimate_4m` two VERIFY failures lead to a new estimate and TRACK
   4.25 ms after the onset. Frames 1 to 6 are not delivered, `CNT_HEAD_LOST` counts 1 and frame 7, the
@@ -173,8 +184,8 @@ Data integrity
 - In the slow fades of `fade_slow_10m` and `fade_slow_90m`, frames whose residual Eb/N0 falls from
   9 to 4 dB come out good with wrong bits, within the channel bound. The worst is frame 27 of
   `fade_slow_90m`, with 65 wrong bits in 8,160 at 5.9 to 4.2 dB. The detector section allows this,
-  because the signal-to-noise test may stay quiet above −3 dB, but the error table of the
-  specification asks for flags below about 5 dB.
+  because the signal-to-noise test must flag only at or below −3 dB and may stay quiet up to 6 dB.
+  Such frames carry the channel's own errors and are left to the decoder.
 - The signal-to-noise test has little margin near 1 dB of residual Eb/N0, where the specification
   allows either outcome: `top-random-16` passed only after its hysteresis was widened to 24. Once set
   near 5 dB the flag clears only at about 4 dB. Clipped bits enter its averages, and a fade already
@@ -191,7 +202,10 @@ Missed targets and checks
   here and 15 of 16 acquisition seeds, but the window broke `detect_carrier_90m` and the on level
   broke `dropout_markers_10m`, whose frozen loop in HOLD must relock on one pass above the on level.
   A rule that sets lock only after a whole window above the on level slowed acquisition and broke
-  the same case. None is in the design.
+  the same case. Holding carrier lock low before PULLIN (IDLE, PRESENCE and ESTIMATE) gave 16 of 16
+  here and 16 of 16 acquisition seeds on the RTL of commit 51fe098, but there `blank_raw_1m` passed
+  a raw beat with a wrong bit and no flag, and `top-random-10` stopped on the Farrow's window
+  assertion (see Data integrity). None of these is in the design.
 - 1 Mbps pull-in: `acq_pullin_1m` reaches TRACK 2.88 ms after the onset against 2.5 ms,
   `loop_residual_1m` gets only 2 of 3 good frames in its run, and `corner_quarter_rate_1m` reaches
   TRACK 3.78 ms after the onset through a reacquisition. The programmed estimate lead never applies
@@ -205,14 +219,20 @@ Missed targets and checks
   because TRACK came later. The delivery pass after the rewind started 0.43 bit off, and timing
   lock fell on the first window after the presence decision point. The replay check of the timing
   section moves such a start half a bit, and the case passes again.
-- `make top-margins`, `make top-jitter` and `make top-ber` were not run on this RTL.
-- Layout (`make pnr`): 17 of the 28 layout units pass (see `syn/README.rst`). `bgm_c0_filter`
-  did not finish in two attempts (best figure: detailed routing unfinished, 2,956 violations at
-  11.6 GB at 40 % utilization) and was not started this round. `bgm_farrow` did not finish in two
-  attempts (best figure: 983 violations 90 % into the first detailed routing pass at 9.5 GB). Four
-  units that this release changes were still in detailed routing and five units were not started when
-  the results were written.
-- `make synth`, `make gate-xreset` and `make gate-top` were not run on this RTL.
+- `make top-acq ACQ_SEEDS=1`, `make top-margins`, `make top-jitter` and `make top-ber` were not run on
+  this RTL. The jitter and BER runs of an earlier RTL are recorded in `doc/verification.rst`.
+- Layout (`make pnr`): 20 of the 31 layout units pass (see `syn/README.rst`). After two attempts
+  each the C0 filter and the Farrow were split into parts, of which `bgm_c0_fold`, `bgm_c0_products`
+  and `bgm_farrow_arm` pass. `bgm_c0_sum` stopped on the hold buffer cap in its first attempt and
+  `bgm_farrow_control` changed after its first start, and both were still running. Best figures of
+  the others: `bgm_est_front` 861 violations 70 % into its first detailed routing pass and
+  `bgm_carrier_loop` 495 violations 50 % into it (first attempts, stopped), `bgm_fft` stopped in
+  detailed routing at 8.5 GB, `bgm_framesync` and `bgm_replay` stopped before routing, and
+  `bgm_decim_hb2`, `bgm_detector`, `bgm_timing_lock` and `bgm_regs` not started this round. The
+  layouts ran at the lowest priority and were stopped to free memory for the sign-off runs.
+- `make gate-top` was not run on this RTL.
+- CI time: `.ci/run` took 57 minutes on 8 shared cores against the half hour aimed at. Its time on an
+  unshared machine with the present 122 tests was not measured.
 
 Failing cases (`dv/known_issues.txt`)
 
