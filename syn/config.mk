@@ -73,7 +73,8 @@ export HOLD_SLACK_MARGIN ?= 20
 # Hold buffer cap for unit ports, see syn/repair.tcl
 export PRE_CTS_TCL = $(BGM_ROOT)/syn/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(BGM_ROOT)/syn/repair.tcl
-# The C0 adder tree is small beside its 22 product inputs and stopped at 60 %.
+# The C0 adder tree is small beside its 22 product inputs and stopped at 60 %. The resizer takes
+# at most 100 %.
 BGM_WIDE_INPUT_UNITS = bgm_c0_sum
-export BGM_MAX_BUFFER_PERCENT ?= $(if $(filter $(BGM_UNIT),$(BGM_WIDE_INPUT_UNITS)),200,60)
+export BGM_MAX_BUFFER_PERCENT ?= $(if $(filter $(BGM_UNIT),$(BGM_WIDE_INPUT_UNITS)),100,60)
 export GDS_ALLOW_EMPTY = fake.*
