@@ -13,7 +13,7 @@ GATE_ASSIGNS  = $(GATE_WORK)/netlist_assigns.v
 GATE_PKGS     = $(filter rtl/%_pkg.sv,$(TOP_SRCS))
 GATE_TB       = $(GATE_WORK)/obj/Vtb_bgm_gate
 GATE_VFLAGS   = --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-                -Werror-MODDUP --x-assign unique --x-initial unique --timescale 1ps/1ps -Irtl \
+                -Werror-MODDUP --x-assign unique --x-initial unique --timescale 1ps/1ps -Irtl -Idv/tb \
                 --output-split-cfuncs 1000
 
 .PHONY: gate-top gate-xreset gate-netlist
@@ -41,7 +41,7 @@ $(GATE_ASSIGNS): $(GATE_NETLIST) dv/gate/cell_assigns.py | gate-netlist
 # the platform's dff.v and dv/gate/bgm_gate_flops.sv instead of the SEQ model file. Small model
 # functions keep the C++ compile at -O1 short, since GCC slows down sharply on the long ones.
 $(GATE_TB): $(GATE_ASSIGNS) dv/gate/tb_bgm_gate.sv dv/gate/bgm_gate_flops.sv \
-            dv/gate/bgm_fakeram_models.sv dv/tb/bgm_tb_if.sv dv/tb/bgm_tb_pkg.sv
+            dv/gate/bgm_fakeram_models.sv $(wildcard dv/tb/*.sv)
 	@mkdir -p $(GATE_WORK)
 	$(VERILATOR) $(GATE_VFLAGS) -MAKEFLAGS "OPT_FAST=-O1" -Mdir $(GATE_WORK)/obj \
 	  --top-module tb_bgm_gate -o Vtb_bgm_gate $(GATE_COMB) $(GATE_CELLS)/dff.v $(GATE_CELLS)/empty.v \
