@@ -18,8 +18,8 @@ module bgm_carrier
     input  logic                 i_freeze,
     input  logic                 i_replay_hold,
     output logic                 o_lock,
-    output logic                 o_err_valid,
-    output logic signed   [15:0] o_err
+    output logic                 o_err_valid,  // top-level probe and unit bench
+    output logic signed   [15:0] o_err         // top-level probe and unit bench
 );
 
   localparam int ERR_W = BB_W + 2;

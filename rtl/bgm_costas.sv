@@ -19,8 +19,8 @@ module bgm_costas
     output logic                    o_err_valid,
     output logic signed [ERR_W-1:0] o_err,
     output bgm_flags_t              o_err_flags,
-    output logic                    o_probe_valid,
-    output logic signed [ BB_W-1:0] o_probe
+    output logic                    o_probe_valid,  // top-level probe only
+    output logic signed [ BB_W-1:0] o_probe         // top-level probe only
 );
 
   localparam int MAG_W = BB_W + 2;

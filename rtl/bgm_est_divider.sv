@@ -9,7 +9,7 @@ module bgm_est_divider #(
     input  logic             i_start,
     input  logic [NUM_W-1:0] i_num,
     input  logic [DEN_W-1:0] i_den,
-    output logic             o_busy,
+    output logic             o_busy,   // assertions only
     output logic             o_done,
     output logic [NUM_W-1:0] o_quot    // floor(num / den), all ones for den = 0
 );

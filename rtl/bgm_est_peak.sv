@@ -19,7 +19,7 @@ module bgm_est_peak
     input logic                      i_eval_half,  // half-bin i_bin - 1/2 may be a candidate
     input logic                      i_accum,      // bin i_bin counts toward the mean
 
-    output logic                      o_idle,
+    output logic                      o_idle,  // assertions only
     output logic                      o_found,
     output bgm_est_cand_t             o_best,
     output logic          [SUM_W-1:0] o_sum

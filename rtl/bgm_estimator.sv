@@ -398,7 +398,7 @@ module bgm_estimator
   logic mean_done;
   logic mean_busy;
   logic frac_busy;
-  logic frac_done;
+  logic frac_done;  // assertions only, mean_done ends the divide
   logic side_zero_r;
 
   always_ff @(posedge i_clk) begin

@@ -23,8 +23,8 @@ module bgm_nco
     output logic          [           31:0] o_freq,
     output logic          [FREQ_FRAC_W-1:0] o_freq_frac,
     output logic          [           31:0] o_ramp,
-    output logic          [    PHASE_W-1:0] o_phase,
-    output logic                            o_phase_valid
+    output logic          [    PHASE_W-1:0] o_phase,       // top-level probe and unit bench
+    output logic                            o_phase_valid  // top-level probe and unit bench
 );
 
   localparam int LAT = 5;  // phase register, two table stages, two derotator stages

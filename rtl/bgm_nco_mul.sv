@@ -10,7 +10,7 @@ module bgm_nco_mul #(
     input  logic                  i_start,
     input  logic signed [A_W-1:0] i_a,
     input  logic        [B_W-1:0] i_b,
-    output logic                  o_busy,
+    output logic                  o_busy,  // assertions only
     output logic                  o_done,
     output logic signed [P_W-1:0] o_product
 );

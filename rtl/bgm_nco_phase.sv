@@ -21,7 +21,7 @@ module bgm_nco_phase
     output logic        [   PHASE_W-1:0] o_phase,       // phase applied to this sample
     output logic signed [FREQ_EXT_W-1:0] o_freq_ext,
     output logic signed [RAMP_EXT_W-1:0] o_ramp_ext,
-    output logic                         o_busy         // a load is being multiplied
+    output logic                         o_busy         // a load is being multiplied, checks only
 );
 
   localparam int RATIO_FRAC = 30;

@@ -10,10 +10,10 @@ module bgm_output_fifo_ram #(
     input  logic [WIDTH-1:0] i_wr_data,
     input  logic             i_rd_ready,  // room for one more read in flight
     output logic             o_wr_take,
-    output logic             o_rd_issue,
+    output logic             o_rd_issue,  // assertions only
     output logic             o_rd_valid,  // read data on o_rd_data this cycle
     output logic [WIDTH-1:0] o_rd_data,
-    output logic [     AW:0] o_count
+    output logic [     AW:0] o_count      // assertions only
 );
 
   // POINTERS

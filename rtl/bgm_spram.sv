@@ -126,7 +126,7 @@ module bgm_spram #(
       assign tile_ce = i_ce && (row == ROW_W'(r));
 
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
-        /* verilator lint_off UNUSEDSIGNAL */
+        /* verilator lint_off UNUSEDSIGNAL */  // a tile uses the low bits of its buses
         logic [MAX_MACRO_W-1:0] tile_wd;
         logic [MAX_MACRO_W-1:0] tile_rd;
         /* verilator lint_on UNUSEDSIGNAL */

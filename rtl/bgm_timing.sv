@@ -24,9 +24,9 @@ module bgm_timing
     input  logic                 i_rate_reset,
     output logic                 o_lock,
     output logic          [31:0] o_rate,
-    output logic                 o_epoch,
-    output logic                 o_probe_strobe,
-    output logic signed   [33:0] o_probe_mu
+    output logic                 o_epoch,         // unit bench only
+    output logic                 o_probe_strobe,  // top-level probe only
+    output logic signed   [33:0] o_probe_mu       // top-level probe only
 );
 
   localparam int GAIN_STAGES = 4;  // paced stages of bgm_timing_loop
