@@ -16,8 +16,7 @@ timing lock detector that came from measurements rather than from a review.
 
 The rows after C7 did not come from a review. They record faults found by top-level runs, random
 draws and measurements, and the changes made for them: Q1 in the detector, L1 and L2 in the timing
-lock detector, FS1 to FS4 in the frame synchronizer, R1 to R3 in the replay ring, and A1 and A2 in
-lock detector, FS1 to FS3 in the frame synchronizer, R1 to R4 in the replay ring, and A1 and A2 in
+lock detector, FS1 to FS4 in the frame synchronizer, R1 to R4 in the replay ring, and A1 and A2 in
 acquisition at 1 Mbps.
 
 .. list-table::

@@ -3,8 +3,16 @@
 import sys
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import gen_sincos_table  # noqa: E402
+
 OUT = Path(sys.argv[1])
 OUT.mkdir(parents=True, exist_ok=True)
+
+# The committed sine table must be the generator's output
+TABLE = Path(__file__).resolve().parents[3] / "rtl" / "bgm_sincos_table.sv"
+if TABLE.read_text() != gen_sincos_table.render():
+    sys.exit(f"{TABLE.name} differs from gen_sincos_table.py output")
 
 LEAD = 50  # samples sent between the loads and the settle pass
 
