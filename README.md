@@ -241,10 +241,24 @@ Failing cases (`dv/known_issues.txt`)
 - `los_level_300us_10m`: frame lock returns 525 µs after a 300 µs loss of signal that outlasts
   `TO_HOLD`, against the bench's bound of 500 µs.
 - `detect_los_1m` and `detect_carrier_1m`: lock loss, HOLD and the first flag meet the timing
-  section's bounds, but flags reach about 290 bits before the loss, while the case expects unflagged
-  beats in the 290 µs before it. At 1 Mbps that window holds only 290 bits. By reading, the flags most
-  likely come from the 256-bit late-flag reach of raw mode (design review FS2), which would put the
-  case's window in conflict with the design. This was not tested.
+  section's bounds, and no wrong beat goes out unflagged. Each case asks for 18 unflagged beats in
+  the 290 µs that end 10 µs before the event. At 1 Mbps that window lies inside the reach of the
+  raw-mode late flags, which the specification sets in bits, and a probe of the flags at the
+  detector and at the output found no flag where the specification forbids one. In
+  `detect_los_1m` the amplitude test judges stream bit 3,484 low, the fifth bit of the loss. The
+  detector's 32-bit delay puts LOWQ on bit 3,452, and raw mode ORs it into every beat whose last bit
+  lies at most 256 bits before that bit. The first flagged beat starts at bit 3,193, 287 bits before
+  the loss, and 1 unflagged beat is left in the window. In `detect_carrier_1m` carrier lock falls
+  100 µs after the step and NOTRACK from the replay starts on bit 3,578, 98 bits after it. The
+  first flagged beat starts at bit 3,321, 159 bits before the step, and 17 unflagged beats are left.
+  The 289 bits of its log count from the bench's bound, 130.5 bits after the step. By the detector
+  and framesync sections a loss can flag raw beats that start up to 300 bits before its first bit.
+  That is 256 bits of late-flag reach (design review FS2), 7 for the rest of the beat, 32 for the
+  detector delay and 5 for the C0 and equalizer spans, through which a bit just before the loss can
+  already be judged low. The window of these cases must therefore end at least 300 bits before the
+  event, which is a bench change. In the beat logs of the same two runs, the 290 µs that end 300 µs
+  before the event hold 36 unflagged beats each, all checked, against the 18 required. No case was
+  run with that window.
 
 Weaknesses found by review, probes and reading
 
