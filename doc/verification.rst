@@ -621,6 +621,10 @@ Test plan
        be sent at or before the first bit of the loss. After a carrier step the phase error passes
        45° 2.5 bits later, so lock loss, HOLD and the send time of the first flagged bit must come
        within 130.5 bits of the step. No wrong beat may go out without a flag before the first flag.
+       A stretch before the event must also hold a minimum of matched unflagged beats. At 1 Mbps the
+       stretch ends 300 bits before the event, because the detector's 32-bit delay, the filter spans
+       and the 256-bit late-flag reach of raw mode let flags start that far back. At 10 and 90 Mbps
+       it ends 10 µs before the event, which is inside that reach and stricter than the design owes.
    * - Blanked input, exact zeros at the converter output
      - ``blank_framed_1m``, ``blank_raw_1m``, ``blank_framed_10m``, ``blank_raw_10m``,
        ``blank_framed_90m``, ``blank_raw_90m``
