@@ -664,6 +664,49 @@ Test plan
      - 30 dB, a +30 dB burst of 20 µs with a 90° phase jump at its end. Frames that span either are
        flagged, ``CNT_OVR_BURST`` reads 1 to 2, good frames are exact, two good frames from 300 µs
        after the burst.
+   * - Dropout at the handover to VERIFY and to TRACK
+     - ``handover_dropout_verify_4m``, ``handover_dropout_track_4m``,
+       ``handover_dropout_verify_29m``, ``handover_dropout_track_29m``,
+       ``handover_dropout_verify_45m``, ``handover_dropout_track_45m``,
+       ``raw_handover_dropout_track_29m``
+     - A 100 µs dropout 10 µs after VERIFY or TRACK is entered, at 4 Mbps (10 dB), 29 Mbps with
+       D = 2 and 45 Mbps with D = 1 (12 dB). Each is placed from the timeline of the same link
+       without it and checked to be seen in its state in the 9 µs before. After VERIFY, TRACK must
+       follow within 700 µs of the end of the dropout, which is ``TO_REACQ`` and ``VERIFY_WINDOW``
+       with room for the polls. After TRACK, TRACK with frame lock must return within 0.5 ms. Frames
+       over the dropout must not be good, three good frames must follow, and every timed state must
+       stay within its bound. At 4 Mbps every frame from the first after the onset must be delivered.
+       At 29 Mbps the ring holds 364 µs, less than a 1,024-point estimate, so the head is lost and
+       reported. The raw case adds the strict raw check and the lock-loss, HOLD and first-flag bounds
+       of the timing section, six windows (53.0 µs) at 29 Mbps, because its dropout reaches the
+       reader while it still drains the replay.
+   * - Events in HOLD at 10 Mbps
+     - ``hold_phase_jump_10m``, ``hold_freq_step_10m``, ``dropout_hold_return_10m``
+     - 12 dB and a 100 µs dropout in TRACK. While the controller is still in HOLD after the signal
+       returns (checked in the 5 µs before), comes a 90° phase jump or a 20 kHz carrier step 5 µs
+       after the return, or a second 100 µs dropout 20 µs after it. Frames over the dropouts and the jump must not be good, TRACK with frame
+       lock must return within 0.5 ms of the end of each dropout, and two good frames must follow.
+   * - Carrier moved during a dropout
+     - ``dropout_freq_return_4m``
+     - The link of ``dropout_4m`` with a 5 kHz carrier step in the middle of its dropout, so the
+       signal returns 0.00125 of the bit rate away from the frequency on which HOLD coasts. Checked
+       as ``dropout_4m``, and TRACK with frame lock must return within 0.5 ms.
+   * - Second dropout after the return
+     - ``dropout_second_10m``, ``dropout_second_90m``
+     - 12 dB, two 100 µs dropouts in TRACK, the second 150 µs after the first ends. Frames over either
+       must not be good, TRACK with frame lock must return within 0.5 ms of the end of each, and good
+       frames must follow.
+   * - Backpressure across a loss of lock
+     - ``backpressure_lock_loss_10m``
+     - 12 dB, ``TREADY`` low for 200 µs from 50 µs before a 100 µs dropout in TRACK, so that HOLD is
+       entered during the stall. No loss or duplicate, no ring overrun, ``CNT_LOCK_LOSS`` 1 to 4 and
+       ``IRQ_STATUS.LOCK_LOSS`` set, TRACK with frame lock within 0.5 ms of the return.
+   * - Rate change committed in HOLD
+     - ``hold_commit_rate_change_4m``
+     - 4 to 2 Mbps committed about 20 µs into HOLD during a dropout. The signal returns at 2 Mbps at the
+       frame boundary that ends the dropout. Relock from the rescaled NCO without an estimate, two good
+       frames at the new rate, ``CNT_EST_FAIL`` zero, ``COMMIT_BUSY`` clear at the end and every timed
+       state within its bound.
    * - Frames passed over in a search
      - every framed case
      - Every missing frame reported by ``SKIP``, ``GAP`` or ``ABORT``, ``CNT_FRAME_SKIP`` at most one
@@ -966,6 +1009,97 @@ To see that the blank checks can fail, ``clean_10m`` and ``detect_los_10m`` were
 of a 50 µs blank in TRACK that the stimulus does not hold, with a loss bound of 100 µs. Both failed
 on the lock loss and HOLD, ``clean_10m`` also on its good frame over the stretch and on
 ``CNT_LOCK_LOSS``, and ``detect_los_10m`` on 64 unflagged beats in the stretch and on the return.
+
+Handover case results
+~~~~~~~~~~~~~~~~~~~~~
+
+The cases of the handover, HOLD, second dropout, backpressure and HOLD commit rows were run two at a
+time on the RTL of commit 72ad37b, with ``STATUS`` polled every microsecond (0.5 µs at 90 Mbps).
+Times are from the poll and from the start of the run. Eleven of the 15 pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Case
+     - Result
+     - Seen
+   * - ``handover_dropout_verify_4m``
+     - pass
+     - VERIFY at 1,474 µs, REACQUIRE 36 µs into the dropout, VERIFY at 1,652 µs and TRACK at
+       1,752 µs. Frames 1, 4 and 5 flagged, every frame from the first after the onset delivered
+   * - ``handover_dropout_track_4m``
+     - pass
+     - TRACK at 1,574 µs, HOLD 50 µs into the dropout, 5 µs of TRACK on the dropout noise at
+       1,663 µs, TRACK again 51 µs after the return. Frames 1 and 5 flagged
+   * - ``handover_dropout_verify_29m``
+     - pass
+     - REACQUIRE 5 µs into the dropout, TRACK at 1,367 µs and frame lock at 1,504 µs.
+       ``CNT_HEAD_LOST`` 1
+   * - ``handover_dropout_track_29m``
+     - pass
+     - TRACK at 1,242 µs, HOLD at 1,364 µs, 112 µs after the dropout starts, TRACK again at 1,457 µs
+       and frame lock at 1,710 µs. Frames 6, 7 and 9 flagged, frame 8 reported by ``ABORT`` on 7
+   * - ``raw_handover_dropout_track_29m``
+     - fail
+     - As ``handover_dropout_track_29m``. A lock reads low 22.3 µs into the dropout, but HOLD comes
+       after 112.0 µs against the 53.0 µs bound. The first flag is within its bound, 5,121 beats
+       placed and none wrong without a flag
+   * - ``handover_dropout_verify_45m``
+     - pass
+     - REACQUIRE 4 µs into the dropout, TRACK at 1,203 µs and frame lock at 1,637 µs
+   * - ``handover_dropout_track_45m``
+     - pass
+     - HOLD 4 µs into the dropout, TRACK 74 µs after the return
+   * - ``hold_phase_jump_10m``
+     - pass
+     - HOLD at 1,713 µs, the jump at 1,805 µs in HOLD, TRACK at 1,827 µs. Frame 7 and one frame
+       without a readable number flagged
+   * - ``hold_freq_step_10m``
+     - fail
+     - After the step, 7 µs of TRACK on a carrier lock at 1,809 µs, HOLD until ``TO_HOLD``, TRACK
+       501 µs after the return and no frame lock before the end of the run. One good frame sent
+       after 2,100 µs, two required
+   * - ``dropout_hold_return_10m``
+     - fail
+     - Carrier lock does not return after the second dropout, REACQUIRE at ``TO_HOLD`` (2,013 µs),
+       TRACK at 2,146 µs and frame lock 715 µs after the signal returns
+   * - ``dropout_freq_return_4m``
+     - fail
+     - No lock in HOLD after the moved carrier returns. REACQUIRE at ``TO_HOLD`` 225 µs and TRACK
+       421 µs after the return, no frame lock by the end of the run, 1,000 µs after it. In a copy
+       run for 3.8 ms frame lock came 1,044 µs after the return
+   * - ``dropout_second_10m``
+     - pass
+     - TRACK 35 µs after the first return and 41 µs after the second. Frames 7 and 9 and one frame
+       without a readable number flagged
+   * - ``dropout_second_90m``
+     - pass
+     - TRACK 5 µs after the first return and 12 µs after the second
+   * - ``backpressure_lock_loss_10m``
+     - pass
+     - HOLD 14 µs into the dropout and the stall, TRACK 101 µs after the return, ``CNT_OVERFLOW`` 0
+   * - ``hold_commit_rate_change_4m``
+     - pass
+     - The commit 19 µs into HOLD, REACQUIRE at 2,011 µs, VERIFY at 2,356 µs, TRACK at 2,456 µs and
+       frame lock at 3,564 µs at the new rate, without an estimate
+
+No case passed a bad or missing frame without a flag. The failures come from three things that the
+earlier cases did not reach:
+
+- HOLD zeroes every loop correction, so a carrier that has moved during a dropout cannot bring lock
+  back in HOLD, and recovery then waits for ``TO_HOLD``, a pass through REACQUIRE and VERIFY, and
+  a fresh frame lock. With ``CHECK_COUNT`` at its reset value of 2 the frame synchronizer needs
+  three markers for that, two to three frames (410 to 614 µs at 10 Mbps, 512 to 768 µs at
+  4 Mbps), so the 0.5 ms recovery target cannot be met on this path.
+- ``TO_HOLD`` counts from the first HOLD entry, and a return that brings back carrier lock but not
+  timing lock does not restart it.
+- A loss that the reader meets while it drains the replay after TRACK is held off until it passes
+  the write index of the VERIFY to TRACK step. The lock-loss bounds of the timing section count from
+  ``i_smp`` and do not name this exception. At D = 2 the hold-off lasted about 120 µs.
+
+The relock check takes any poll in TRACK with frame lock. In ``hold_freq_step_10m`` it passed on
+7 µs of TRACK, in which the flywheel still held frame lock from before the dropout.
 
 Cover points
 ------------
