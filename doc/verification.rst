@@ -707,6 +707,12 @@ Test plan
        frame boundary that ends the dropout. Relock from the rescaled NCO without an estimate, two good
        frames at the new rate, ``CNT_EST_FAIL`` zero, ``COMMIT_BUSY`` clear at the end and every timed
        state within its bound.
+   * - Rate change committed in VERIFY at 29 Mbps
+     - ``commit_verify_rate_change_29m``
+     - 29 to 14.5 Mbps (D = 2 to 4) committed 38 µs into VERIFY, with the new rate 2 µs later. As
+       ``review_commit_verify_4m``: relock from the rescaled NCO without an estimate or a timeout,
+       two good frames at the new rate, ``COMMIT_BUSY`` clear at the end and every timed state within
+       its bound.
    * - Frames passed over in a search
      - every framed case
      - Every missing frame reported by ``SKIP``, ``GAP`` or ``ABORT``, ``CNT_FRAME_SKIP`` at most one
@@ -1013,9 +1019,9 @@ on the lock loss and HOLD, ``clean_10m`` also on its good frame over the stretch
 Handover case results
 ~~~~~~~~~~~~~~~~~~~~~
 
-The cases of the handover, HOLD, second dropout, backpressure and HOLD commit rows were run two at a
-time on the RTL of commit 72ad37b, with ``STATUS`` polled every microsecond (0.5 µs at 90 Mbps).
-Times are from the poll and from the start of the run. Eleven of the 15 pass.
+The cases of the handover, HOLD, second dropout, backpressure and commit rows above were run two at
+a time on the RTL of commit 72ad37b, with ``STATUS`` polled every microsecond (0.5 µs at 90 Mbps).
+Times are from the poll and from the start of the run. Twelve of the 16 pass.
 
 .. list-table::
    :header-rows: 1
@@ -1083,6 +1089,10 @@ Times are from the poll and from the start of the run. Eleven of the 15 pass.
      - pass
      - The commit 19 µs into HOLD, REACQUIRE at 2,011 µs, VERIFY at 2,356 µs, TRACK at 2,456 µs and
        frame lock at 3,564 µs at the new rate, without an estimate
+   * - ``commit_verify_rate_change_29m``
+     - pass
+     - REACQUIRE 11 µs after the commit, VERIFY at 1,226 µs, TRACK at 1,326 µs and frame lock at
+       2,035 µs. Frame 10, the first delivered, carries ``GAP``
 
 No case passed a bad or missing frame without a flag. The failures come from three things that the
 earlier cases did not reach:
