@@ -139,16 +139,30 @@ Each item is a missed target, a weakness found by a test, a probe, a review or b
 yet built. Failing test cases are listed with their reasons in `dv/known_issues.txt`, and the review
 and later cases are in `doc/design_review.rst`. The block is not ready for release: 11 of its 31
 layout units have not passed, lock status on noise misses its target, some sign-off runs were not
-made on this RTL, and a neighbouring RTL showed an unflagged wrong bit whose cause was not found.
+made on this RTL, and a rewind can deliver wrong bits unflagged or wrap the Farrow's restart
+position.
 
 Data integrity
 
-- A lock trajectory that differs only slightly from this RTL's can pass on a wrong bit unflagged.
-  With the carrier lock held low before PULLIN (commit 51fe098, not in the design), `blank_raw_1m`
-  gave one raw beat at stream bit 7,016 with a wrong bit and no flag after its 1 Mbps blank, and
-  `top-random-10` (28.9 Mbps, D = 2) stopped on the assertion `a_mu_window` of the Farrow control.
-  Both pass on this RTL. The cause of either was not found, so the same faults may be reached on this
-  RTL by a link that the suite does not hold.
+- A delivery pass that starts off in timing can pass on wrong bits unflagged. With the carrier lock
+  held low before PULLIN (commit 51fe098, not in the design), the estimate after the long blank of
+  `blank_raw_1m` ran over the blank's end and was restarted with presence high, so the new mark lay
+  in the signal. The settle pass started 0.28 bit off and ended at the half-bit point, and the
+  delivery pass started 0.46 bit off. The replay hold kept both lock levels of the live lock up to
+  the presence decision point, 367 bits into the pass, and nothing judged those bits. The first
+  timing window after the point failed, so NOTRACK began 622 bits into the pass, and the 366 bits
+  before the reach of its late flags went out unflagged. One bit of the beat at stream bit 7,016
+  was wrong. The ring, the hold, the timing unit and the flag reach are the same on this RTL, where
+  `blank_raw_1m` takes a different lock trajectory and passes. The replay check cannot help, because
+  it starts when the hold ends. No case on this RTL shows it yet.
+- The delivery restart of the Farrow control can wrap. Its position, the settle-pass start plus its
+  net correction plus up to three outputs of lead, is held in 34 bits (−8 to +8 input samples). In
+  `top-random-10` on commit 51fe098 (28.9 Mbps, D = 2) it came to 9.49 samples, and in
+  `replay_restart_wrap_22m` on this RTL (22.6 Mbps, ratio 1.99) to 9.81. The position wraps to
+  −6.5 or −6.2, the clamp at −4 leaves mu at −2.5 or −2.2, and `a_mu_window` stops the run. Without
+  assertions the delivery pass would start 16 input samples early, about 0.43 bit off at 28.9 Mbps
+  (by reading). At a Farrow ratio of 2 and a lead of three outputs, a settle-pass start and net
+  correction of 1.5 input samples is enough.
 - After a lost replay head the frames between the mark and the start of delivery are lost, though
   reported. In `acq_verify_fallback_estimate_4m` two VERIFY failures lead to a new estimate and TRACK
   4.25 ms after the onset. Frames 1 to 6 are not delivered, `CNT_HEAD_LOST` counts 1 and frame 7, the
@@ -236,6 +250,7 @@ Missed targets and checks
 
 Failing cases (`dv/known_issues.txt`)
 
+- `replay_restart_wrap_22m`: the wrapped delivery restart of the Farrow control above.
 - `acq_pullin_1m`, `corner_quarter_rate_1m` and `loop_residual_1m`: the 1 Mbps pull-in and the
   frames lost after the onset above.
 - `los_level_300us_10m`: frame lock returns 525 µs after a 300 µs loss of signal that outlasts
