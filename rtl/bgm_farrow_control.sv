@@ -31,12 +31,16 @@ module bgm_farrow_control
   localparam int HIST = 6;  // samples b-2 to b+3 around the base index
   localparam int FILL = 8;  // samples taken after a restart before the first output
   localparam int NEED_W = 5;
+  localparam int RESTART_W = POS_W + 2;  // signed, integer part -32..31
+  localparam int SHIFT_W = RESTART_W - FRAC_W;
+  localparam int SHIFT_MAX = (1 << NEED_W) - 1 - FILL;  // largest delivery restart shift need holds
   localparam int TAP_FRAC_W = 16;
   localparam int NU_SHIFT = NU_W - FRAC_W - 2;  // integrator fraction bits below FRAC_W
   localparam logic signed [POS_W-1:0] ONE = POS_W'(1) <<< FRAC_W;
   localparam logic signed [POS_W-1:0] HALF = POS_W'(1) <<< (FRAC_W - 1);
 
   typedef logic signed [POS_W-1:0] pos_t;
+  typedef logic signed [RESTART_W-1:0] restart_t;
 
   // STATE
   bgm_ring_smp_t hist_r[HIST];
@@ -65,11 +69,13 @@ module bgm_farrow_control
   logic pass1_nxt;
   logic [1:0] bit_phase_start_r;
   logic [1:0] bit_phase_start_nxt;
-  pos_t rate3_r;  // three times the rate, for the delivery restart
+  restart_t rate3_r;  // three times the rate, for the delivery restart
   pos_t rate_start_r;
   pos_t rate_start_nxt;
-  pos_t replay_r;  // settle pass start plus its net correction
-  pos_t replay_nxt;
+  // The settle pass start, its net correction and the lead together can pass 8 samples, so the
+  // restart position is kept two integer bits wider than mu.
+  restart_t replay_r;  // settle pass start plus its net correction
+  restart_t replay_nxt;
 
   // INTAKE
   logic smp1_plain;
@@ -147,25 +153,33 @@ module bgm_farrow_control
   // apart. The delivery pass therefore starts k outputs into the settle pass timing, k being
   // how far the counter has moved on, which puts its strobes on the same instants.
   logic [1:0] lead;
-  pos_t lead_offset;
-  pos_t target;
-  logic signed [4:0] shift_int;
-  logic signed [4:0] shift_clamp;
+  restart_t lead_offset;
+  restart_t target;
+  logic signed [SHIFT_W-1:0] shift_int;
+  logic signed [SHIFT_W-1:0] shift_clamp;
 
   assign lead = bit_phase_r - bit_phase_start_r;
 
   always_comb begin
     unique case (lead)
       2'd0: lead_offset = '0;
-      2'd1: lead_offset = rate_r;
-      2'd2: lead_offset = rate_r <<< 1;
+      2'd1: lead_offset = restart_t'(rate_r);
+      2'd2: lead_offset = restart_t'(rate_r) <<< 1;
       default: lead_offset = rate3_r;
     endcase
   end
 
   assign target = replay_r + lead_offset;
-  assign shift_int = 5'((target + HALF) >>> FRAC_W);
-  assign shift_clamp = (shift_int < -5'sd4) ? -5'sd4 : shift_int;
+  assign shift_int = SHIFT_W'((target + restart_t'(HALF)) >>> FRAC_W);
+
+  always_comb begin
+    shift_clamp = shift_int;
+    if (shift_int < -SHIFT_W'(4)) begin
+      shift_clamp = -SHIFT_W'(4);
+    end else if (shift_int > SHIFT_W'(SHIFT_MAX)) begin
+      shift_clamp = SHIFT_W'(SHIFT_MAX);
+    end
+  end
 
   // TAPS AROUND THE OUTPUT INSTANT
   logic signed [3:0] mu_int;
@@ -250,7 +264,7 @@ module bgm_farrow_control
       epoch_pend_nxt = 1'b0;
       gap_pend_nxt = 1'b0;
       if (pass1_r) begin
-        replay_nxt = replay_r + pos_t'(i_corr_step) + (rate_r - rate_start_r);
+        replay_nxt = replay_r + restart_t'(i_corr_step) + restart_t'(pos_t'(rate_r - rate_start_r));
       end
     end
 
@@ -262,13 +276,13 @@ module bgm_farrow_control
       rewind_pend_nxt = 1'b1;
       if (pass2) begin
         need_nxt = NEED_W'(FILL + int'(shift_clamp)) - NEED_W'(take);
-        mu_nxt = target - (pos_t'(shift_clamp) <<< FRAC_W);
+        mu_nxt = pos_t'(target - (restart_t'(shift_clamp) <<< FRAC_W));
         pass1_nxt = 1'b0;
       end else begin
         need_nxt = NEED_W'(FILL) - NEED_W'(take);
         bit_phase_start_nxt = bit_phase_r;
         rate_start_nxt = rate_r;
-        replay_nxt = mu_r;
+        replay_nxt = restart_t'(mu_r);
         pass1_nxt = 1'b1;
       end
     end
@@ -317,7 +331,7 @@ module bgm_farrow_control
     for (int k = 0; k < HIST; k++) begin
       hist_r[k] <= hist_nxt[k];
     end
-    rate3_r <= rate_nxt + (rate_nxt <<< 1);
+    rate3_r <= restart_t'(rate_nxt) + (restart_t'(rate_nxt) <<< 1);
   end
 
   assign o_rd_take = take;
