@@ -14,6 +14,20 @@ KNOWN       = $(shell grep -v '^\#' dv/known_issues.txt | cut -d' ' -f1)
 VFLAGS = --binary --timing --assert -j 0 -Wall -Wno-fatal \
          --x-assign unique --x-initial unique -Irtl
 
+# Unit benches are compiled at -O1. At the default -Os gcc spends minutes on the long initial blocks
+# of some benches (replay 495 s of CPU at -Os, 162 s at -O1), while the runs are no slower at -O1.
+UNIT_OPT := -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1"
+
+# COMPILER CACHE
+# Every bench compiles the same Verilator runtime, and the mutants of one unit compile mostly the
+# same model, so ccache is used where it is installed. The cache stays in the build folder of the
+# tree that started the run, and the mutant copies inherit it.
+CCACHE := $(shell command -v ccache 2> /dev/null)
+ifneq ($(CCACHE),)
+export OBJCACHE := $(CCACHE)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
+
 .PHONY: all ci lint elab test docs mutants setup clean
 
 all: lint elab test
@@ -83,7 +97,7 @@ elab:
 unit-%:
 	@mkdir -p $(BUILD)/unit/$*
 	@if [ -f dv/unit/$*/gen.py ]; then $(PYTHON) dv/unit/$*/gen.py $(BUILD)/unit/$*; fi
-	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit/$*/obj --top-module tb_$* \
+	$(VERILATOR) $(VFLAGS) $(UNIT_OPT) -Mdir $(BUILD)/unit/$*/obj --top-module tb_$* \
 	  -f dv/unit/$*/files.f -o Vtb_$* > $(BUILD)/unit/$*/build.log 2>&1 || \
 	  (tail -40 $(BUILD)/unit/$*/build.log; exit 1)
 	cd $(BUILD)/unit/$* && ./obj/Vtb_$* +verilator+rand+reset+2 +dir=. > run.log 2>&1; \

@@ -7,7 +7,7 @@
 # top-level case does not, because the test target judges the cases, but its data is still merged.
 COV_DIR     = $(BUILD)/coverage
 COV_MIN    ?= 90
-COV_VFLAGS  = $(VFLAGS) --coverage-line --coverage-user -j 2
+COV_VFLAGS  = $(VFLAGS) $(UNIT_OPT) --coverage-line --coverage-user -j 2
 COV_TB_F    = dv/tb/files.f
 COV_TOP_BIN = $(COV_DIR)/top/obj/Vtb_bgm_top
 COV_MAIN    = dv/coverage/cov_main.cpp
@@ -19,7 +19,7 @@ coverage: export SUITE_COV = 1
 coverage: suite-run
 	@[ "$$(cat $(BUILD)/suite/build 2>/dev/null)" = coverage ] || \
 	  { echo "coverage FAIL: the suite in $(BUILD)/suite did not run on the coverage builds"; exit 1; }
-	@rm -f $(COV_DIR)/runs.txt $(COV_DIR)/merged.dat
+	@rm -f $(COV_DIR)/runs.txt $(COV_DIR)/merged.dat $(COV_DIR)/merged.rc
 	@for t in $(SUITE); do \
 	  case $$t in \
 	    unit-*) data=$(COV_DIR)/unit/$${t#unit-}/coverage.dat ;; \
@@ -32,11 +32,17 @@ coverage: suite-run
 	done > $(COV_DIR)/runs.txt
 	@grep -v '^PASS' $(COV_DIR)/runs.txt || true
 	@echo "per run"
-	@for data in $$(find $(COV_DIR) -name coverage.dat | sort); do \
-	  $(PYTHON) dv/coverage/report.py $$data --exclusions dv/coverage/exclusions.txt \
-	    --label $$(basename $$(dirname $$data)); \
-	done
-	@verilator_coverage --write $(COV_DIR)/merged.dat $$(find $(COV_DIR) -name coverage.dat | sort)
+# The per-run figures are worked out beside the merge, $(JOBS) at a time, and printed in path order.
+	@{ verilator_coverage --write $(COV_DIR)/merged.dat $$(find $(COV_DIR) -name coverage.dat | sort); \
+	   echo $$? > $(COV_DIR)/merged.rc; } & \
+	find $(COV_DIR) -name coverage.dat | xargs -P $(JOBS) -I{} sh -c \
+	  '$(PYTHON) dv/coverage/report.py {} --exclusions dv/coverage/exclusions.txt \
+	     --label $$(basename $$(dirname {})) > $$(dirname {})/run-report.txt'; \
+	status=$$?; \
+	for data in $$(find $(COV_DIR) -name coverage.dat | sort); do \
+	  cat $$(dirname $$data)/run-report.txt; \
+	done; \
+	wait; [ $$status -eq 0 ] && [ "$$(cat $(COV_DIR)/merged.rc)" = 0 ]
 	@verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat > /dev/null
 	@$(PYTHON) dv/coverage/report.py $(COV_DIR)/merged.dat --exclusions dv/coverage/exclusions.txt \
 	  --filelist $(TOP_F) --minimum $(COV_MIN) --unhit dv/coverage/unhit.txt \

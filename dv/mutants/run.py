@@ -89,8 +89,15 @@ def main():
     waivers = waived()
     bad = 0
     killed = 0
+    # The first mutant of each test is started ahead of the rest, so that its build fills the
+    # compiler cache for the later mutants of the same bench. Verdicts are printed in table order.
+    first = {}
+    for row in rows:
+        first.setdefault(row["test"], row["id"])
+    order = sorted(rows, key=lambda r: first[r["test"]] != r["id"])
     with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count() or 2) as pool:
-        for row, verdict in pool.map(run_one, rows):
+        futures = {row["id"]: pool.submit(run_one, row) for row in order}
+        for row, verdict in (futures[r["id"]].result() for r in rows):
             note = ""
             if verdict == "killed":
                 killed += 1
