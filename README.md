@@ -89,13 +89,22 @@ Individual targets: `make lint`, `make elab`, `make test`, `make unit-<name>`, `
 `make gate-top` and `make gate-xreset`. The target runs `make top-acq`, `make top-falselock`,
 `make top-ber`, `make top-jitter`, `make top-recovery`, `make top-margins` and
 `make top-random SEEDS=N` sit outside `make ci`, and `make top-acq ACQ_SEEDS=1` runs a second set of
-acquisition seeds, drawn apart from the reference set. In `make ci` the suite runs once on coverage
-builds, which serve both `make test` and `make coverage`, while the formal proofs run beside it.
+acquisition seeds, drawn apart from the reference set.
+
+`make ci` runs lint, elaboration and the document check first. The suite then runs once on coverage
+builds, which serve both `make test` and `make coverage`, while the formal proofs run beside it at
+normal priority, and the mutants run last. Unit benches are compiled at -O1 and through ccache where
+it is installed, because at -Os the replay bench alone took 495 s of CPU to compile (162 s at -O1).
 `.ci/run` on a clean clone of commit c66cc9c passed in 57 minutes on 8 cores that it shared with
-the sign-off targets, synthesis and layout runs: 52 minutes for the suite of 122 tests with coverage,
-with the formal proofs (9 minutes) beside it, and 4 minutes for the mutants. The CI run of
-commit f0e2923, with 85 tests and on a machine of its own, took 15 minutes. How long the present
-suite takes on an unshared machine was not measured. `make synth` takes the full-size
+the sign-off targets, synthesis and layout runs. The suite of 122 tests with coverage took 52 minutes
+of that, with the formal proofs (9 minutes) beside it, and the mutants took 4 minutes. The CI run of
+commit f0e2923, with 85 tests and on a machine of its own, took 15 minutes. On a shared machine we
+measured the CPU time of single runs on the coverage builds: 579 s for `top-random-1` and 500 s for
+`top-random-10`, the two longest tests, 68 s for `top-clean_4m`, 50 s for `top-noise_2ms`, and 479 s
+for the build of the coverage top bench. How long the present suite takes on an unshared machine was
+not measured.
+
+`make synth` takes the full-size
 design, while `make pnr` lays out every unit of `bgm_top` one by one, or by its sub-units, from the
 same configuration and SDC in `syn/`, because the full design is far past 40,000 cells (see `syn/README.rst`). The bench's constraint solver needs `z3` at run time,
 which `.ci/run` installs with the other tools.
