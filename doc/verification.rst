@@ -629,6 +629,24 @@ Test plan
        and HOLD within the bound wherever the blank outlasts it, every bit from the start of each
        blank until lock returns flagged, ``CNT_LOCK_LOSS`` and ``CNT_TIMEOUT``, locks and frame sync
        back within 0.5 ms of the short blank and within 4 ms (1 Mbps) or 2 ms of the long one
+   * - Single blank in raw mode, 50 µs to 1 ms
+     - ``blank_raw_50us_1m``, ``blank_raw_100us_1m``, ``blank_raw_300us_1m``,
+       ``blank_raw_1000us_1m``, ``blank_raw_50us_4m``, ``blank_raw_100us_4m``,
+       ``blank_raw_300us_4m``, ``blank_raw_1000us_4m``, ``blank_raw_50us_29m``,
+       ``blank_raw_50us_29m_s2``, ``blank_raw_100us_29m``, ``blank_raw_300us_29m``,
+       ``blank_raw_1000us_29m``
+     - 12 dB, one blank in TRACK at 1, 4 and 28.9 Mbps (D = 64, 16 and 2). The blank checks above
+       with the loss-of-signal bound of each rate (1,536, 384 and 53.1 µs), the strict raw check
+       over the whole run and at least 10, 50 or 100 beats matched before the blank. Locks come back
+       within 0.5 ms of a blank that ends before the bound plus ``TO_HOLD``, and otherwise within
+       2 ms (4 ms at 1 Mbps, where the run is 10 ms long). The ``_s2`` case has the link of
+       ``blank_raw_50us_29m`` with a timing offset of 0.27 instead of 0.616.
+   * - Phase jump just after a blank, raw mode
+     - ``blank_raw_jump_1m``, ``blank_raw_jump_4m``, ``blank_raw_jump_29m``,
+       ``blank_raw_jump_29m_s2``
+     - As the single blanks, with a blank shorter than the loss-of-signal bound (300, 100 and
+       50 µs) and a 90° jump about 10 bits after it ends (−90° at 4 Mbps). No wrong beat may go
+       out unflagged.
    * - Loss of signal at a steady input level
      - ``los_level_300us_1m``, ``los_level_1ms_1m``, ``los_level_300us_10m``, ``los_level_1ms_10m``,
        ``los_level_3ms_10m``, ``los_level_300us_90m``, ``los_level_1ms_90m``, ``los_level_3ms_90m``
