@@ -394,8 +394,8 @@ record how each seed fared as the RTL changed. On the RTL of this release every 
        soft reset (seed 9)
      - Pass
 
-Seeds 13 to 16 run only with ``make top-random SEEDS=16``. They were last run before the commit,
-CIC and C0 bench faults above were fixed, so their results below are out of date:
+Seeds 13 to 16 run only with ``make top-random SEEDS=16``. The table below gives their results
+before the commit, CIC and C0 bench faults above were fixed. Their results on this RTL follow it.
 
 .. list-table::
    :header-rows: 1
@@ -423,6 +423,126 @@ When seed 15 was first drawn it wrote a soft reset in TRACK, and the single-cycl
 reset tripped the RTL assertion ``a_err_follows_c0`` in ``bgm_costas``. The assertion expected the
 error of the C0 sample dropped by the clear, and has been corrected. ``make unit-carrier`` now clears
 the carrier unit straight after back-to-back samples.
+
+Seeds from 13 upward
+~~~~~~~~~~~~~~~~~~~~
+
+To look for the two faults of the neighbouring RTL (README, data integrity) on links that the suite
+does not hold, we ran further seeds on the RTL of commit 72ad37b, two at a time beside layout and
+other simulation runs, each on the built bench as ``make top-random-<seed>`` runs it. A seed passes
+when the bench ends with ``TEST PASSED``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Seeds
+     - Passed
+     - Failed
+     - Not run
+   * - 13 to 20
+     - 6 (13 to 18)
+     - 0
+     - 2 (19 and 20, stopped unfinished)
+
+Seeds 13 to 18 drew 1.32 to 65.2 Mbps with D from 1 to 64, two of them in raw mode, with phase
+jumps, fades, dropouts, bursts, long stalls, bench slots and a reconfiguration. Seed 18
+ran at 26.2 Mbps with D = 2 and a 2,048-point estimate. No seed stopped on an assertion, no good
+frame carried more wrong bits than the channel's bound, and no unflagged raw beat carried a wrong bit.
+
+The Farrow window stop of the neighbouring RTL was reached by the directed cases below instead.
+At 28.9 Mbps with D = 2, 12 dB and a 1,024-point estimate, runs stop on the assertion ``a_mu_window`` of the Farrow
+control at clock 468,724 or 468,725, within 32 µs of the first TRACK poll, in framed and raw mode,
+at timing offsets of 0.27 and 0.616 and at carrier phases of 12°, 140° and 217°, before any blank.
+Six of the nine runs with the carrier offset (−70,944 Hz), ramp and onset of seed 10 stopped there,
+and which of them stop changes with the noise seed. The two runs with offsets of 132 and −188 kHz
+passed. Seed 10 itself passes with its 2,048-point estimate, and so did its link with 2,048 points
+at 30 dB and no event, which reached TRACK 0.9 ms later. The cause was not found, and the failing
+cases are listed in ``dv/known_issues.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Case
+     - Result
+     - Seen
+   * - ``blank_raw_50us_1m``
+     - pass
+     - Lock held through the blank. 521 beats, 105 flagged, no wrong beat without a flag
+   * - ``blank_raw_100us_1m``
+     - pass
+     - Lock held through the blank. 527 beats, 207 flagged, none wrong without a flag
+   * - ``blank_raw_300us_1m``
+     - pass
+     - Lock lost 240 µs into the blank and back 16.5 µs after it. 552 beats, 208 flagged, none wrong
+       without a flag
+   * - ``blank_raw_1000us_1m``
+     - not run
+     - Its 10 ms did not fit in the time of this campaign
+   * - ``blank_raw_50us_4m``
+     - pass
+     - Lock lost 48 µs into the blank and back 68 µs after it. 1,156 beats, 205 flagged, none wrong
+       without a flag
+   * - ``blank_raw_100us_4m``
+     - pass
+     - Lock lost after 44 µs, back 2.1 µs after the blank. 1,181 beats, 258 flagged, none wrong without
+       a flag
+   * - ``blank_raw_300us_4m``
+     - pass
+     - Lock lost after 40 µs, back 11 µs after the blank. 1,281 beats, 265 flagged, none wrong without
+       a flag
+   * - ``blank_raw_1000us_4m``
+     - pass
+     - Lock lost after 49 µs, two HOLD timeouts, back 933 µs after the blank. 2,381 beats, 638 flagged,
+       none wrong without a flag
+   * - ``blank_raw_50us_29m``
+     - fail
+     - Stops on ``a_mu_window`` before the blank
+   * - ``blank_raw_50us_29m_s2``
+     - fail
+     - Stops on ``a_mu_window`` before the blank
+   * - ``blank_raw_50us_29m_s3``
+     - fail
+     - Stops on ``a_mu_window`` before the blank
+   * - ``blank_raw_100us_29m``
+     - pass
+     - Lock lost after 10.5 µs, back 62 µs after the blank. 5,729 beats, 625 flagged, none wrong
+       without a flag
+   * - ``blank_raw_300us_29m``
+     - pass
+     - Lock lost after 8.5 µs, back 7.2 µs after the blank. 6,451 beats, 1,434 flagged, none wrong
+       without a flag
+   * - ``blank_raw_1000us_29m``
+     - pass
+     - Lock lost after 7.5 µs, two HOLD timeouts, back 833 µs after the blank. 9,941 beats, 1,214
+       flagged, none wrong without a flag
+   * - ``blank_raw_jump_1m``
+     - fail
+     - Lock lost 191 µs into the blank and back 274 µs after it, 552 beats, 151 flagged, none wrong
+       without a flag. Only 1 beat is matched in its window before the blank, where it asks for 10,
+       because that window ends 10 µs before the blank, inside the reach of the blank's flags
+   * - ``blank_raw_jump_4m``
+     - pass
+     - Lock lost after 41 µs, back 83 µs after the blank. 1,231 beats, 237 flagged, none wrong without
+       a flag
+   * - ``blank_raw_jump_29m``
+     - fail
+     - Stops on ``a_mu_window`` before the blank
+   * - ``blank_raw_jump_29m_s2``
+     - pass
+     - Lock lost after 6.5 µs, back 17.6 µs after the blank. 5,909 beats, 281 flagged, none wrong
+       without a flag
+   * - ``blank_raw_jump_29m_s3``
+     - pass
+     - Lock lost after 7.5 µs, back 17.6 µs after the blank. 5,909 beats, 331 flagged, none wrong
+       without a flag
+   * - ``farrow_window_29m``
+     - fail
+     - Framed, no event. Stops on ``a_mu_window`` at clock 468,725, no frame delivered
+   * - ``farrow_window_29m_s2``
+     - fail
+     - As ``farrow_window_29m`` with a timing offset of 0.27. Stops on ``a_mu_window`` at clock 468,724
 
 In raw mode a beat carries only the flags of its own bits, so a flag that a detector raises late
 (up to ``FLAG_LAG`` bits) cannot reach it. The specification does not say how raw mode reports such
@@ -633,20 +753,25 @@ Test plan
      - ``blank_raw_50us_1m``, ``blank_raw_100us_1m``, ``blank_raw_300us_1m``,
        ``blank_raw_1000us_1m``, ``blank_raw_50us_4m``, ``blank_raw_100us_4m``,
        ``blank_raw_300us_4m``, ``blank_raw_1000us_4m``, ``blank_raw_50us_29m``,
-       ``blank_raw_50us_29m_s2``, ``blank_raw_100us_29m``, ``blank_raw_300us_29m``,
-       ``blank_raw_1000us_29m``
+       ``blank_raw_50us_29m_s2``, ``blank_raw_50us_29m_s3``, ``blank_raw_100us_29m``,
+       ``blank_raw_300us_29m``, ``blank_raw_1000us_29m``
      - 12 dB, one blank in TRACK at 1, 4 and 28.9 Mbps (D = 64, 16 and 2). The blank checks above
        with the loss-of-signal bound of each rate (1,536, 384 and 53.1 µs), the strict raw check
        over the whole run and at least 10, 50 or 100 beats matched before the blank. Locks come back
        within 0.5 ms of a blank that ends before the bound plus ``TO_HOLD``, and otherwise within
-       2 ms (4 ms at 1 Mbps, where the run is 10 ms long). The ``_s2`` case has the link of
-       ``blank_raw_50us_29m`` with a timing offset of 0.27 instead of 0.616.
+       2 ms (4 ms at 1 Mbps, where the run is 10 ms long). The ``_s2`` and ``_s3`` cases have the
+       link of ``blank_raw_50us_29m`` with a timing offset of 0.27 instead of 0.616, and the
+       ``_s3`` cases a carrier phase of 12°.
    * - Phase jump just after a blank, raw mode
      - ``blank_raw_jump_1m``, ``blank_raw_jump_4m``, ``blank_raw_jump_29m``,
-       ``blank_raw_jump_29m_s2``
+       ``blank_raw_jump_29m_s2``, ``blank_raw_jump_29m_s3``
      - As the single blanks, with a blank shorter than the loss-of-signal bound (300, 100 and
-       50 µs) and a 90° jump about 10 bits after it ends (−90° at 4 Mbps). No wrong beat may go
+       50 µs) and a 90° jump 10 to 15 bits after it ends (−90° at 4 Mbps). No wrong beat may go
        out unflagged.
+   * - Acquisition at 28.9 Mbps and D = 2 with a 1,024-point estimate
+     - ``farrow_window_29m``, ``farrow_window_29m_s2``
+     - Framed, 12 dB, the offset, ramp, phase and onset of random seed 10 and no event. TRACK within
+       1.5 ms of the onset, three good frames and no Farrow window assertion.
    * - Loss of signal at a steady input level
      - ``los_level_300us_1m``, ``los_level_1ms_1m``, ``los_level_300us_10m``, ``los_level_1ms_10m``,
        ``los_level_3ms_10m``, ``los_level_300us_90m``, ``los_level_1ms_90m``, ``los_level_3ms_90m``
