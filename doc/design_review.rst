@@ -16,7 +16,7 @@ timing lock detector that came from measurements rather than from a review.
 
 The rows after C7 did not come from a review. They record faults found by top-level runs, random
 draws and measurements, and the changes made for them: Q1 in the detector, L1 and L2 in the timing
-lock detector, FS1 to FS4 in the frame synchronizer, R1 to R4 in the replay ring, and A1 and A2 in
+lock detector, FS1 to FS4 in the frame synchronizer, R1 to R5 in the replay ring, and A1 and A2 in
 acquisition at 1 Mbps.
 
 .. list-table::
@@ -322,6 +322,22 @@ acquisition at 1 Mbps.
      - ``make unit-replay`` (fails on the ring without the extension), ``make unit-acq_ctrl``,
        ``make top-recovery`` (1 Mbps seeds 0 and 15 pass), ``make top-acq`` (14 of 16 as before),
        ``make top-acq_pullin_1m`` (listed as failing)
+   * - R5
+     - The Farrow control held the delivery restart position (settle-pass start, its net
+       correction and up to three outputs of lead) in the width of mu, −8 to +8 input samples. At a
+       ratio near 2 it reached 9.5 to 9.8 samples and wrapped to about −6. The clamp at −4 then left
+       mu below its window, and ``a_mu_window`` stopped ``top-random-10`` on an RTL with carrier lock
+       held low before PULLIN, ``replay_restart_wrap_22m`` (22.6 Mbps) and six 28.9 Mbps cases of the
+       seed-10 link. Without assertions the delivery pass would start 16 input samples early.
+     - high
+     - The restart position, the rate times three and the lead offset are two integer bits wider
+       than mu, and the restart shift is clamped to −4 to +23 samples, the most its sample count
+       holds. Below the old range every result is unchanged. Timing section.
+     - ``make top-replay_restart_wrap_22m``, ``make top-farrow_window_29m`` and ``_s2``,
+       ``make top-blank_raw_50us_29m`` with ``_s2`` and ``_s3``, ``make top-blank_raw_jump_29m``
+       (all failed before), ``make unit-timing``, ``make top-random-10``. ``make top-acq`` and
+       ``make top-falselock`` gave logs, strobe records and output streams identical to those of the
+       RTL before the change on all 32 seeds.
    * - A1
      - The programmed estimate lead never applies. The controller sends ``o_est_start`` in the first
        cycle of ESTIMATE, when ``o_est_collect`` has already fallen, and the estimator clears its fill

@@ -652,9 +652,9 @@ turns into a tone, so the C0 output carries no lines and no arm contrast.
   so it cannot return before the end of the first window that holds signal.
 
 The first flagged bit comes from the detector's ``lowq``. A dropout is judged low quality within
-about 10 bits and the flag reaches 16 bits back, so the flag starts before the first wrong bit. It
-stays while the detector holds its long-term mean, for up to 2^8 bits, and ``notrack`` takes over from
-the lock-loss event. Where carrier lock holds on noise for longer than that, bits between the two can
+about 10 bits and the flag reaches 32 bits back (detector section), so the flag starts before the
+first wrong bit. It stays while the detector holds its long-term mean, for up to 2^8 bits, and
+``notrack`` takes over from the lock-loss event. Where carrier lock holds on noise for longer than that, bits between the two can
 go out with neither flag. The six-window bound does not exclude this. It needs carrier lock held on
 noise for over 256 bits, which the noise readings of the carrier section (−23 to +21 against an off
 level of 16) make rare but possible. On exact zeros the amplitude test keeps firing while the long
@@ -693,6 +693,11 @@ delivery pass from the same mark (first sample with ``flags.rewind``, the sample
 - The integrator is frozen during the settle pass (the carrier's ``flags.settle`` on the C0 samples),
   so the rate is the live-lock rate. Corrections from samples before the settle pass that are still in
   the FIFO are applied and counted.
+
+The start position is kept with two integer bits more than mu (−32 to +31 input samples). The
+settle-pass start, its net correction and three outputs of lead can together pass 8 samples at a
+ratio near 2, and a position held as wide as mu wrapped there (row R5 of the design review). A start
+later than 23 samples, the most that the restart's sample count holds, is clamped there.
 
 The delivery pass can start at most four input samples earlier than the settle pass did, which puts
 its first output on the mark itself. A larger negative net correction is clamped there, and the first
