@@ -457,8 +457,8 @@ at timing offsets of 0.27 and 0.616 and at carrier phases of 12°, 140° and 217
 Six of the nine runs with the carrier offset (−70,944 Hz), ramp and onset of seed 10 stopped there,
 and which of them stop changes with the noise seed. The two runs with offsets of 132 and −188 kHz
 passed. Seed 10 itself passes with its 2,048-point estimate, and so did its link with 2,048 points
-at 30 dB and no event, which reached TRACK 0.9 ms later. The cause was not found, and the failing
-cases are listed in ``dv/known_issues.txt``.
+at 30 dB and no event, which reached TRACK 0.9 ms later. The cause was the wrap of the Farrow's
+delivery restart position (design review R5), which the RTL of this campaign still had.
 
 .. list-table::
    :header-rows: 1
@@ -543,6 +543,10 @@ cases are listed in ``dv/known_issues.txt``.
    * - ``farrow_window_29m_s2``
      - fail
      - As ``farrow_window_29m`` with a timing offset of 0.27. Stops on ``a_mu_window`` at clock 468,724
+
+On the RTL of the README, with row R5, all six cases that stopped on ``a_mu_window`` pass, and so
+does ``blank_raw_jump_1m`` with its stretch moved to end 300 bits before the blank, as in the other
+1 Mbps blank cases.
 
 In raw mode a beat carries only the flags of its own bits, so a flag that a detector raises late
 (up to ``FLAG_LAG`` bits) cannot reach it. The specification does not say how raw mode reports such
@@ -1440,9 +1444,9 @@ them in parallel and judges the logs.
    * - ``make model-yardstick``
      - The float model's BER curves and jitter ratios, into ``build/model/yardstick.json``
 
-``make top-margins`` does not meet its target. It was run on the RTL with the estimate lead fix of
-design review row A1, which was later taken out, and on the RTL before this release, not on this
-RTL. With the fix, 0 of the 16 runs passed. Seven ``loop_late_onset_1m`` seeds delivered the first
+``make top-margins`` does not meet its target. Its run on the RTL of commit c66cc9c is given under
+Runs of this round below. Before that it was run on the RTL with the estimate lead fix of design
+review row A1, which was later taken out, and on the RTL before that release. With the fix, 0 of the 16 runs passed. Seven ``loop_late_onset_1m`` seeds delivered the first
 frame after the onset flagged NOTRACK with correct bits, and three of them (seeds 8,721, 32,478 and
 64,154) also got an invalid first estimate and never reached TRACK. ``corner_quarter_rate_1m``
 failed on every seed, either through a late first TRACK that left the first frame undelivered before
@@ -1630,6 +1634,43 @@ was never read set.
 On the RTL of commit 511b46b, where carrier lock waits four windows after a clear, 14 of 16 seeds
 passed. Seed 3 no longer reads a lock bit. Seeds 10 and 11 still read ``CAR_LOCK`` in ESTIMATE (one
 and three reads), and ``TIM_LOCK`` was never read set.
+
+Runs of this round
+~~~~~~~~~~~~~~~~~~
+
+The RTL of the README differs from that of commit c66cc9c only in row R5 of the design review, the
+wider delivery restart of the Farrow control. ``make top-acq`` and ``make top-falselock`` ran on both
+RTLs, and on all 32 seeds every log line, strobe record and output stream was the same. These targets
+ran only on the RTL of c66cc9c, from a frozen copy, beside layouts and other simulations:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Target
+     - Result on the RTL of commit c66cc9c
+   * - ``make top-recovery``
+     - 64 of 64 (met). Worst returns 78.5, 68.4, 147.9 and 363.8 µs at 1, 4, 10 and 90 Mbps, and every
+       seed was locked when the dropout began.
+   * - ``make top-jitter``
+     - 9 of 9 (met). Ratios of the phase-error variance to the bound: 1.79, 1.54 and 1.59 at 1 Mbps,
+       1.58, 1.53 and 1.47 at 10 Mbps, 1.55, 1.27 and 1.31 at 90 Mbps (5, 7 and 10 dB).
+   * - ``make top-ber``
+     - met. Eb/N0 at BER 1e-3 of 7.45 dB against the model's 7.29 dB at 10 Mbps and 7.41 dB against
+       7.14 dB at 90 Mbps, from 229,824 to 293,760 bits per point, with no flagged frame left out of
+       the count and no good frame over its bound.
+   * - ``make top-margins``
+     - 1 of 16 (not met). Every ``loop_late_onset_1m`` seed delivered frame 1 flagged rather than
+       good, seed 16,640 also had only 2 good frames, and seed 56,235 did not deliver frame 1 at all.
+       Five ``corner_quarter_rate_1m`` seeds reached TRACK at samples 1,881,088 to 2,018,420 against
+       the case's 1,267,200, with frames 1 to 3 or 4 undelivered and reported. Seed 32,078 did not
+       deliver frame 1, seeds 24,159, 32,078 and 39,997 had only 2 good frames, and seed 63,754
+       passed.
+   * - ``make gate-top``
+     - passes on the netlist of ``make synth`` of that RTL. ``clean_90m_short`` entered VERIFY at
+       sample 352,366 and TRACK at 388,506, the samples of the RTL bench on the same case, and
+       delivered 4 good frames with no bit error (32,640 bits). The build took about 70 minutes and
+       the case 26 minutes of CPU on the shared machine.
 
 Float model results
 -------------------

@@ -5,8 +5,9 @@
 FORMAL_SBY      = $(sort $(wildcard formal/*/*.sby))
 FORMAL_DIR      = $(BUILD)/formal
 # The replay induction and the two bounded replay runs take four to five minutes each on an idle
-# machine and twice that under load, so each task gets fifteen minutes.
-FORMAL_TIMEOUT ?= 900
+# machine and twice that under load. Beside the suite on a machine shared with other runs, the
+# controller proof once needed more than fifteen minutes, so each task gets thirty.
+FORMAL_TIMEOUT ?= 1800
 FORMAL_TOOLS    = sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla boolector timeout
 
 .PHONY: formal

@@ -95,14 +95,16 @@ acquisition seeds, drawn apart from the reference set.
 builds, which serve both `make test` and `make coverage`, while the formal proofs run beside it at
 normal priority, and the mutants run last. Unit benches are compiled at -O1 and through ccache where
 it is installed, because at -Os the replay bench alone took 495 s of CPU to compile (162 s at -O1).
-`.ci/run` on a clean clone of commit c66cc9c passed in 57 minutes on 8 cores that it shared with
-the sign-off targets, synthesis and layout runs. The suite of 122 tests with coverage took 52 minutes
-of that, with the formal proofs (9 minutes) beside it, and the mutants took 4 minutes. The CI run of
-commit f0e2923, with 85 tests and on a machine of its own, took 15 minutes. On a shared machine we
+`.ci/run` on a clean clone of commit dcfff86, whose RTL and tests are those of this README, ran on
+8 cores shared with layout and target runs. The suite of 160 tests with coverage took 55 minutes, and
+beside it the unbounded proof of the controller's bounds (`acq_ctrl`) reached the time-out of
+900 s that each proof then had, with too little of a core, so that run failed. The time-out is now
+1,800 s. `make formal` and `make mutants` on the same clone then
+passed, the proofs in 6 minutes (the controller proof in 347 s) and the mutants in 4 minutes. The run after the last landing, with 122 tests, took 45 minutes, and the CI run
+of commit f0e2923, with 85 tests and on a machine of its own, took 15 minutes. On a shared machine we
 measured the CPU time of single runs on the coverage builds: 579 s for `top-random-1` and 500 s for
 `top-random-10`, the two longest tests, 68 s for `top-clean_4m`, 50 s for `top-noise_2ms`, and 479 s
-for the build of the coverage top bench. How long the present suite takes on an unshared machine was
-not measured.
+for the build of the coverage top bench.
 
 `make synth` takes the full-size
 design, while `make pnr` lays out every unit of `bgm_top` one by one, or by its sub-units, from the
@@ -111,28 +113,34 @@ which `.ci/run` installs with the other tools.
 
 ## Measured results
 
-Each figure names the make target that measured it and comes from the RTL of commit c66cc9c. The
-targets, synthesis and gate-level runs ran from a frozen copy of that commit on a machine that also
-ran layouts, CI and other simulations. Layout results name their own copies in `syn/README.rst`.
+Each figure names the make target that measured it and comes from this RTL, except where a row says
+otherwise. This RTL differs from that of commit c66cc9c only in the Farrow control, whose delivery
+restart position is two integer bits wider (design review R5). The targets, synthesis and gate-level
+runs ran from frozen copies on a machine that also ran layouts, CI and other simulations. Layout
+results name their own copies in `syn/README.rst`.
 
 | Measure | Requirement | Result | Target |
 | --- | --- | --- | --- |
-| Acquisition, 4 Mbps, 5 dB, 2,048 points, reference set of 16 seeds | 15 of 16 within 2.5 ms, no bit lost, timing error at the first timing lock within ±0.125 bit (timing section) | 16 of 16 (met). TRACK 2.03 to 2.33 ms after the onset, worst timing error at the first lock 0.104 bit | `make top-acq` |
-| The same on a second set of 16 seeds, drawn apart from the first | as above | not run on this RTL | `make top-acq ACQ_SEEDS=1` |
-| False lock, 2 ms of noise, 16 seeds | no lock | The controller declares no lock on any seed, but `STATUS.CAR_LOCK` reads 1 in ESTIMATE in seeds 10 and 11 (1 and 3 of 612 reads), so 14 of 16 pass (not met) | `make top-falselock` |
-| Lock and frame sync after a 100 µs dropout, 16 seeds per rate | within 0.5 ms, spanning frames flagged | 64 of 64 (met). Worst returns 78.5, 68.4, 147.9 and 363.8 µs at 1, 4, 10 and 90 Mbps, and every seed was locked when the dropout began. The last 46 runs were started by a second runner at higher parallelism with the same command, and the target's judge was run on all 64 | `make top-recovery` |
+| Acquisition, 4 Mbps, 5 dB, 2,048 points, reference set of 16 seeds | 15 of 16 within 2.5 ms, no bit lost, timing error at the first timing lock within ±0.125 bit (timing section) | 16 of 16 (met). TRACK 2.03 to 2.33 ms after the onset, worst timing error at the first lock 0.104 bit. Every log, strobe record and output stream is identical to that of the RTL of c66cc9c | `make top-acq` |
+| The same on a second set of 16 seeds, drawn apart from the first | as above | 14 of 16 (not met). TRACK 1.99 to 2.70 ms after the onset. Seed 4 lost frame 1, reported by SKIP on frame 2, and seed 15 reached TRACK 2.70 ms after the onset with a timing error of 0.131 bit at the first lock | `make top-acq ACQ_SEEDS=1` |
+| False lock, 2 ms of noise, 16 seeds | no lock | The controller declares no lock on any seed, but `STATUS.CAR_LOCK` reads 1 in ESTIMATE in seeds 10 and 11 (1 and 3 of 612 reads), so 14 of 16 pass (not met). Every log is identical to that of the RTL of c66cc9c | `make top-falselock` |
+| Lock and frame sync after a 100 µs dropout, 16 seeds per rate | within 0.5 ms, spanning frames flagged | not run on this RTL | `make top-recovery` |
 | Phase jitter in TRACK, 1, 10 and 90 Mbps at 5, 7 and 10 dB | within a factor of two of the bound | not run on this RTL | `make top-jitter` |
 | BER 10^-3 at 10 and 90 Mbps, 200 kHz and 3 kHz/s, 200,000 bits per point | within 0.5 dB of the float model | not run on this RTL | `make top-ber` |
-| Default test suite | all pass | 116 of 122 pass (17 unit tests, 93 directed and 12 random top-level cases). The 6 failing cases are listed in `dv/known_issues.txt` | `make test` |
+| Two 1 Mbps cases on 8 further seeds each | all 16 pass | not run on this RTL | `make top-margins` |
+| Default test suite | all pass | 152 of 160 pass (17 unit tests, 131 directed and 12 random top-level cases). The 8 failing cases are listed in `dv/known_issues.txt` | `make test` |
 | Hand-written RTL line and branch coverage | 90 % | 98.5 % of lines and 97.3 % of branches, with the three generated constant tables excluded (each with its reason in `dv/coverage/exclusions.txt`). All 32 cover points of the test plan hit | `make coverage` |
-| Formal proofs | all proved | All 9 tasks pass: acq_ctrl bounds proved unbounded (19 assertions), NCO continuity by induction at depth 4, ring order by induction at depth 3 (38 assertions) and bounded at depth 32, ring data bounded at depth 24, epoch carry at 4-bit indices proved unbounded and bounded at depth 24, covers reached | `make formal` |
-| Mutants | 30, at most two waived | 29 killed, 1 waived (M07, equivalent after reset, `dv/mutants/waivers.tsv`). The rows of M18 and M31 were pointed at the lines that the Farrow split moved them to before the run | `make mutants` |
-| Synthesis of the full block | no negative setup slack at WC and BC, about 470,000 cells | 398,453 cells and 34 macros. Worst setup slack +897.1 ps at WC and +1,033.4 ps at BC, no failing endpoint (see `syn/README.rst`) | `make synth` |
+| Formal proofs | all proved | All 9 tasks pass: acq_ctrl bounds proved unbounded (19 assertions), NCO continuity by induction at depth 4, ring order by induction at depth 3 (38 assertions) and bounded at depth 32, ring data bounded at depth 24, epoch carry at 4-bit indices proved unbounded and bounded at depth 24, covers reached. In the CI run beside the suite on the shared machine the acq_ctrl proof timed out, and it passed in 347 s when run again on the same clone (see Running) | `make formal` |
+| Mutants | 30, at most two waived | 29 killed, 1 waived (M07, equivalent after reset, `dv/mutants/waivers.tsv`). The row of M18 was pointed at the line that the wider Farrow restart moved it to before the run | `make mutants` |
+| Synthesis of the full block | no negative setup slack at WC and BC, about 470,000 cells | 399,734 cells and 34 macros. Worst setup slack +872.8 ps at WC and +1,033.4 ps at BC, no failing endpoint (see `syn/README.rst`) | `make synth` |
 | Netlist from X | control outputs known after reset | passes: `o_pready`, `o_pslverr`, `o_tvalid`, `o_tlast` and `o_irq` known at the release of reset and for 64 cycles after it | `make gate-xreset` |
 | Netlist, one top-level case | passes | not run on this RTL | `make gate-top` |
-| Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | 20 of 31 layout units pass (not met). The C0 filter and the Farrow are now laid out by their parts, and `bgm_c0_fold`, `bgm_c0_products` and `bgm_farrow_arm` pass. `bgm_c0_sum` and `bgm_farrow_control` were still running, and nine units were stopped or not started (see `syn/README.rst`) | `make pnr` |
+| Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | 23 of 31 layout units pass (not met). `bgm_c0_sum`, `bgm_decim_hb2` and `bgm_farrow_control`, the last on this RTL, passed this round. Eight units were stopped unfinished (see `syn/README.rst`) | `make pnr` |
 
-`make top-acq ACQ_SEEDS=1`, `make top-jitter`, `make top-ber`, `make top-margins` and `make gate-top` were not run on this RTL, so those rows give no figure.
+`make top-recovery`, `make top-jitter`, `make top-ber`, `make top-margins` and `make gate-top` ran only on
+the RTL of commit c66cc9c, from a frozen copy. Their results are in `doc/verification.rst` (Runs of this
+round) and `syn/README.rst`. On the 48 seeds of `make top-acq`, `make top-acq ACQ_SEEDS=1` and
+`make top-falselock`, which ran on both RTLs, every log was the same.
 
 ## Limits
 
@@ -146,32 +154,26 @@ ran layouts, CI and other simulations. Layout results name their own copies in `
 
 Each item is a missed target, a weakness found by a test, a probe, a review or by reading, or a part not
 yet built. Failing test cases are listed with their reasons in `dv/known_issues.txt`, and the review
-and later cases are in `doc/design_review.rst`. The block is not ready for release: 11 of its 31
-layout units have not passed, lock status on noise misses its target, some sign-off runs were not
-made on this RTL, and a rewind can deliver wrong bits unflagged or wrap the Farrow's restart
-position.
+and later cases are in `doc/design_review.rst`. The block is not ready for release: 8 of its 31
+layout units have not passed, lock status on noise and the second acquisition set miss their
+targets, the CI takes longer than aimed at, some targets ran only on the RTL before the last change,
+and a delivery pass that starts off in timing can pass on wrong bits unflagged.
 
 Data integrity
 
-- A delivery pass that starts off in timing can pass on wrong bits unflagged. With the carrier lock
-  held low before PULLIN (commit 51fe098, not in the design), the estimate after the long blank of
-  `blank_raw_1m` ran over the blank's end and was restarted with presence high, so the new mark lay
-  in the signal. The settle pass started 0.28 bit off and ended at the half-bit point, and the
-  delivery pass started 0.46 bit off. The replay hold kept both lock levels of the live lock up to
-  the presence decision point, 367 bits into the pass, and nothing judged those bits. The first
-  timing window after the point failed, so NOTRACK began 622 bits into the pass, and the 366 bits
-  before the reach of its late flags went out unflagged. One bit of the beat at stream bit 7,016
-  was wrong. The ring, the hold, the timing unit and the flag reach are the same on this RTL, where
-  `blank_raw_1m` takes a different lock trajectory and passes. The replay check cannot help, because
-  it starts when the hold ends. No case on this RTL shows it yet.
-- The delivery restart of the Farrow control can wrap. Its position, the settle-pass start plus its
-  net correction plus up to three outputs of lead, is held in 34 bits (−8 to +8 input samples). In
-  `top-random-10` on commit 51fe098 (28.9 Mbps, D = 2) it came to 9.49 samples, and in
-  `replay_restart_wrap_22m` on this RTL (22.6 Mbps, ratio 1.99) to 9.81. The position wraps to
-  −6.5 or −6.2, the clamp at −4 leaves mu at −2.5 or −2.2, and `a_mu_window` stops the run. Without
-  assertions the delivery pass would start 16 input samples early, about 0.43 bit off at 28.9 Mbps
-  (by reading). At a Farrow ratio of 2 and a lead of three outputs, a settle-pass start and net
-  correction of 1.5 input samples is enough.
+- A delivery pass that starts off in timing can pass on wrong bits unflagged. The replay hold keeps
+  the lock levels of the live lock until the reader passes the presence decision point, and NOTRACK
+  takes those held levels (replay section), so nothing judges the bits that the delivery pass sends
+  before that point. With carrier lock held low before PULLIN (commit 51fe098, not in the design),
+  the estimate after the long blank of `blank_raw_1m` ran over the blank's end and was restarted with
+  presence high. The delivery pass started 0.46 bit off, timing lock fell on the first window after
+  the decision point, and the 366 bits ahead of the reach of the NOTRACK flags went out unflagged.
+  One of them was wrong (stream bit 7,016). On this RTL `blank_raw_1m` with noise seed 842 takes the
+  same path: 124 bits read 0.37 to 0.42 bit off went out unflagged, none of them wrong at 12 dB, so
+  the case passes. No committed case shows a wrong bit on this RTL. The replay check cannot help,
+  because it starts when the hold ends. A fix would end the hold at the decision point and run the
+  settle pass one timing-lock window past it, so that the held levels judge where the delivery pass
+  starts. It is not built.
 - After a lost replay head the frames between the mark and the start of delivery are lost, though
   reported. In `acq_verify_fallback_estimate_4m` two VERIFY failures lead to a new estimate and TRACK
   4.25 ms after the onset. Frames 1 to 6 are not delivered, `CNT_HEAD_LOST` counts 1 and frame 7, the
@@ -227,65 +229,89 @@ Missed targets and checks
   A rule that sets lock only after a whole window above the on level slowed acquisition and broke
   the same case. Holding carrier lock low before PULLIN (IDLE, PRESENCE and ESTIMATE) gave 16 of 16
   here and 16 of 16 acquisition seeds on the RTL of commit 51fe098, but there `blank_raw_1m` passed
-  a raw beat with a wrong bit and no flag, and `top-random-10` stopped on the Farrow's window
-  assertion (see Data integrity). None of these is in the design.
+  a raw beat with a wrong bit and no flag (see Data integrity). None of these is in the design.
+- Acquisition on the second seed set (`make top-acq ACQ_SEEDS=1`): 14 of 16 against 15. Seed 4
+  reached TRACK in time but lost frame 1, reported by SKIP on frame 2, and seed 15 reached TRACK
+  2.70 ms after the onset with a timing error of 0.131 bit at the first lock. The RTL of commit
+  c66cc9c gave the same logs.
 - 1 Mbps pull-in: `acq_pullin_1m` reaches TRACK 2.88 ms after the onset against 2.5 ms,
   `loop_residual_1m` gets only 2 of 3 good frames in its run, and `corner_quarter_rate_1m` reaches
-  TRACK 3.78 ms after the onset through a reacquisition. The programmed estimate lead never applies
-  (design review A1). The staged loop handover adds one 256-bit timing window to PULLIN, which costs
-  256 µs at 1 Mbps. Timing lock is judged only every 256 bits, and carrier lock and arm parity take
-  fixed bit counts, which cost four times as long at 1 Mbps as at 4 Mbps. A confirming window of
-  128 bits on the active-arm detector took 128 µs off PULLIN (`acq_pullin_1m` reached TRACK
-  2.75 ms after the onset), but it moved VERIFY of `acq_verify_fallback_4m` 33 µs earlier, and that
-  case then failed (design review A8). It is not in the design.
-- `clean_1m` failed after the staged handover because frames 1 and 2 came out flagged NOTRACK, not
-  because TRACK came later. The delivery pass after the rewind started 0.43 bit off, and timing
-  lock fell on the first window after the presence decision point. The replay check of the timing
-  section moves such a start half a bit, and the case passes again.
-- `make top-acq ACQ_SEEDS=1`, `make top-margins`, `make top-jitter` and `make top-ber` were not run on
-  this RTL. The jitter and BER runs of an earlier RTL are recorded in `doc/verification.rst`.
-- Layout (`make pnr`): 20 of the 31 layout units pass (see `syn/README.rst`). After two attempts
-  each the C0 filter and the Farrow were split into parts, of which `bgm_c0_fold`, `bgm_c0_products`
-  and `bgm_farrow_arm` pass. `bgm_c0_sum` stopped on the hold buffer cap in its first attempt and
-  `bgm_farrow_control` changed after its first start, and both were still running. Best figures of
-  the others: `bgm_est_front` 861 violations 70 % into its first detailed routing pass and
-  `bgm_carrier_loop` 495 violations 50 % into it (first attempts, stopped), `bgm_fft` stopped in
-  detailed routing at 8.5 GB, `bgm_framesync` and `bgm_replay` stopped before routing, and
-  `bgm_decim_hb2`, `bgm_detector`, `bgm_timing_lock` and `bgm_regs` not started this round. The
-  layouts ran at the lowest priority and were stopped to free memory for the sign-off runs.
-- `make gate-top` was not run on this RTL.
-- CI time: `.ci/run` took 57 minutes on 8 shared cores against the half hour aimed at. Its time on an
-  unshared machine with the present 122 tests was not measured.
+  TRACK 3.78 ms after the onset through a reacquisition. `make top-margins` passes only 1 of its 16 runs on the RTL of commit
+  c66cc9c.
+  The programmed estimate lead never applies (design review A1). The staged loop handover adds one
+  256-bit timing window to PULLIN, which costs 256 µs at 1 Mbps. Timing lock is judged only every
+  256 bits, and carrier lock and arm parity take fixed bit counts, which cost four times as long at
+  1 Mbps as at 4 Mbps. A confirming window of 128 bits on the active-arm detector took 128 µs off
+  PULLIN (`acq_pullin_1m` reached TRACK 2.75 ms after the onset), but it moved VERIFY of
+  `acq_verify_fallback_4m` 33 µs earlier, and that case then failed (design review A8). It is not
+  in the design.
+- Recovery after compound events. HOLD zeroes every loop correction, so a carrier that moved during
+  a dropout cannot relock in HOLD, and the controller waits for `TO_HOLD` and REACQUIRE. With 5 kHz
+  of carrier movement in a 100 µs dropout at 4 Mbps, TRACK came 421 µs and frame lock about 1 ms
+  after the return. After REACQUIRE, frame lock needs three markers at the default `CHECK_COUNT` of 2,
+  which is 410 to 614 µs at 10 Mbps alone, so the 0.5 ms of the recovery target cannot be met on that
+  path. A second dropout 20 µs after the first, while still in HOLD, ends the same way, because
+  `TO_HOLD` counts from the first HOLD entry.
+- Lock loss right after TRACK is entered: a loss is not acted on until the reader passes the write
+  index of the VERIFY to TRACK step (controller section), while the lock-loss bound of the timing
+  section names no such exception. In `raw_handover_dropout_track_29m` HOLD came 112 µs after a
+  dropout that began 10 µs into TRACK, against the six windows (53 µs) of the bound. The bits were
+  flagged.
+- Layout (`make pnr`): 23 of the 31 layout units pass (see `syn/README.rst`). `bgm_c0_sum`,
+  `bgm_decim_hb2` and `bgm_farrow_control` passed this round, the last on this RTL. The other eight
+  were stopped unfinished on a machine shared with the target runs, other simulations and CI, most
+  of them for the second time. Best figures: `bgm_timing_lock` ended its first detailed routing pass
+  with 1,737 violations and `bgm_framesync` with 2,603, `bgm_est_front` reached 861 violations 70 %
+  into its first pass and `bgm_carrier_loop` 495 at 50 % (first attempts), and `bgm_detector`,
+  `bgm_fft`, `bgm_replay` and `bgm_regs` were stopped before detailed routing or at its start.
+- CI time: `.ci/run` takes longer than the half hour aimed at. The run after the last landing took
+  45 minutes with 122 tests, and a schedule of the CPU times measured for single runs puts that suite
+  alone at 38 to 39 minutes on 8 free cores. The suite now holds 160 tests. About 85 % of its CPU
+  goes to the top-level simulations themselves, so compiler options cannot close the gap, and on
+  2 cores the suite would pass CI's limit of 2 hours. Under load the formal time-out of 900 s was
+  too short for the controller proof, which failed the CI run of this README's commit on the shared
+  machine (see Running). It is now 1,800 s, and the CI has not been run again with it.
 
 Failing cases (`dv/known_issues.txt`)
 
-- `replay_restart_wrap_22m`: the wrapped delivery restart of the Farrow control above.
 - `acq_pullin_1m`, `corner_quarter_rate_1m` and `loop_residual_1m`: the 1 Mbps pull-in and the
   frames lost after the onset above.
 - `los_level_300us_10m`: frame lock returns 525 µs after a 300 µs loss of signal that outlasts
   `TO_HOLD`, against the bench's bound of 500 µs.
-- `detect_los_1m` and `detect_carrier_1m`: lock loss, HOLD and the first flag meet the timing
-  section's bounds, and no wrong beat goes out unflagged. Each case asks for 18 unflagged beats in
-  the 290 µs that end 10 µs before the event. At 1 Mbps that window lies inside the reach of the
-  raw-mode late flags, which the specification sets in bits, and a probe of the flags at the
-  detector and at the output found no flag where the specification forbids one. In
-  `detect_los_1m` the amplitude test judges stream bit 3,484 low, the fifth bit of the loss. The
-  detector's 32-bit delay puts LOWQ on bit 3,452, and raw mode ORs it into every beat whose last bit
-  lies at most 256 bits before that bit. The first flagged beat starts at bit 3,193, 287 bits before
-  the loss, and 1 unflagged beat is left in the window. In `detect_carrier_1m` carrier lock falls
-  100 µs after the step and NOTRACK from the replay starts on bit 3,578, 98 bits after it. The
-  first flagged beat starts at bit 3,321, 159 bits before the step, and 17 unflagged beats are left.
-  The 289 bits of its log count from the bench's bound, 130.5 bits after the step. By the detector
-  and framesync sections a loss can flag raw beats that start up to 300 bits before its first bit.
-  That is 256 bits of late-flag reach (design review FS2), 7 for the rest of the beat, 32 for the
-  detector delay and 5 for the C0 and equalizer spans, through which a bit just before the loss can
-  already be judged low. The window of these cases must therefore end at least 300 bits before the
-  event, which is a bench change. In the beat logs of the same two runs, the 290 µs that end 300 µs
-  before the event hold 36 unflagged beats each, all checked, against the 18 required. No case was
-  run with that window.
+- `dropout_freq_return_4m`, `hold_freq_step_10m` and `dropout_hold_return_10m`: the recovery after
+  compound events above. No frame goes out unflagged in any of them.
+- `raw_handover_dropout_track_29m`: the late HOLD right after TRACK is entered, above.
 
 Weaknesses found by review, probes and reading
 
+- A read of every RTL file found these, none of which fails a test or a timing check. They were not
+  changed, because the sign-off runs of this RTL were under way.
+  - Wide adds in series on feedback paths in `bgm_nco_phase` (two 32-bit adds, and a three-input
+    56-bit add), `bgm_farrow_control` (three adds of 34 bits or more chained from the rate integrator),
+    `bgm_ted` and `bgm_costas` (three-input adds). The layouts of `bgm_nco_phase` and
+    `bgm_farrow_control` meet timing with +278.8 ps and +166.1 ps of setup slack at WC.
+  - Control registers without reset that reload every clock, so they are clean only when reset lasts
+    two cycles or more: `window_r` of `bgm_timing_lock`, `skip_limit_r` of `bgm_framesync` and
+    `o_latency` of `bgm_presence`.
+  - No assertion section in `bgm_top`, `bgm_farrow`, `bgm_farrow_arm`, `bgm_c0_arm`,
+    `bgm_c0_products`, `bgm_sincos` and `bgm_derotator`, and several modules drive outputs straight
+    from registers not named `_r`. The types `words_t`, `addrs_t`, `taps_t` and `ripple_t` lack the
+    prefix.
+  - `bgm_mul` keeps its own ripple-carry loop beside `bgm_arith_pkg::ripple_sum`, the C0 fold and sum
+    each wrap that function in the same way, and `bgm_ted` and `bgm_timing_lock` hold the same square
+    function. `bgm_decim_comp` and `bgm_halfband` share a block of 14 lines.
+  - Registers that nothing reads (`mul_r[8]` of `bgm_agc`, `frac_r[5..7]` of `bgm_farrow_interp`,
+    `c2_r[2]` of `bgm_farrow_arm`, `meta2_r.first` of `bgm_fft`), the unused `RING_AW`, and a second
+    subtract in series in the replay mark index. Synthesis removes the dead registers.
+  - `syn/fakeram_stubs.sv` has three lint waivers without a reason.
+- The relock check of the recovery cases accepts one poll in TRACK with frame lock, so
+  `hold_freq_step_10m` would have passed on a TRACK of 7 µs while the flywheel still held frame lock
+  from before the dropout, had it not also counted good frames. In the link of `dropout_4m` without
+  its dropout, good frame 7 has one wrong bit at 10 dB, so that case's exact-bits check holds only
+  because frame 7 is flagged there. A rate change committed in HOLD took 1.57 ms to frame lock, and
+  the specification gives no bound for it.
+- Each new handover case is placed from one noise draw of one seed, so a shift of the acquisition
+  timeline can move its event out of the state it aims at.
 - The settle pass of a mark at the oldest sample gets no replay hold (replay section). The NCO restart
   of the delivery pass leaves out the Farrow's head start of up to three outputs, about 40° at
   150 kHz and 1 Mbps. A fix was built but made the frames after the second lock of
