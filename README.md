@@ -95,16 +95,16 @@ acquisition seeds, drawn apart from the reference set.
 builds, which serve both `make test` and `make coverage`, while the formal proofs run beside it at
 normal priority, and the mutants run last. Unit benches are compiled at -O1 and through ccache where
 it is installed, because at -Os the replay bench alone took 495 s of CPU to compile (162 s at -O1).
-`.ci/run` on a clean clone of commit dcfff86, whose RTL and tests are those of this README, ran on
-8 cores shared with layout and target runs. The suite of 160 tests with coverage took 55 minutes, and
-beside it the unbounded proof of the controller's bounds (`acq_ctrl`) reached the time-out of
-900 s that each proof then had, with too little of a core, so that run failed. The time-out is now
-1,800 s. `make formal` and `make mutants` on the same clone then
-passed, the proofs in 6 minutes (the controller proof in 347 s) and the mutants in 4 minutes. The run after the last landing, with 122 tests, took 45 minutes, and the CI run
-of commit f0e2923, with 85 tests and on a machine of its own, took 15 minutes. On a shared machine we
-measured the CPU time of single runs on the coverage builds: 579 s for `top-random-1` and 500 s for
-`top-random-10`, the two longest tests, 68 s for `top-clean_4m`, 50 s for `top-noise_2ms`, and 479 s
-for the build of the coverage top bench.
+`.ci/run` on a clean clone of commit dcfff86, whose RTL and tests are those of this README, ran on 8
+cores shared with layout and target runs. The suite of 160 tests with coverage took 55 minutes, and
+beside it the unbounded proof of the controller's bounds (`acq_ctrl`) reached the time-out of 900 s
+that each proof then had, with too little of a core, so that run failed. The time-out is now 1,800
+s. `make formal` and `make mutants` on the same clone then passed, the proofs in 6 minutes (the
+controller proof in 347 s) and the mutants in 4 minutes. The run after the last landing, with 122
+tests, took 45 minutes, and the CI run of commit f0e2923, with 85 tests and on a machine of its own,
+took 15 minutes. On a shared machine we measured the CPU time of single runs on the coverage builds:
+579 s for `top-random-1` and 500 s for `top-random-10`, the two longest tests, 68 s for
+`top-clean_4m`, 50 s for `top-noise_2ms`, and 479 s for the build of the coverage top bench.
 
 `make synth` takes the full-size
 design, while `make pnr` lays out every unit of `bgm_top` one by one, or by its sub-units, from the
