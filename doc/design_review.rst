@@ -335,9 +335,9 @@ acquisition at 1 Mbps.
        holds. Below the old range every result is unchanged. Timing section.
      - ``make top-replay_restart_wrap_22m``, ``make top-farrow_window_29m`` and ``_s2``,
        ``make top-blank_raw_50us_29m`` with ``_s2`` and ``_s3``, ``make top-blank_raw_jump_29m``
-       (all failed before), ``make unit-timing``, ``make top-random-10``. ``make top-acq`` and
-       ``make top-falselock`` gave logs, strobe records and output streams identical to those of the
-       RTL before the change on all 32 seeds.
+       (all failed before), ``make unit-timing``, ``make top-random-10``. Every seeded target (145 runs) gave
+       logs identical to those of the RTL before the change, and the 16 seeds of ``make top-acq``
+       also identical strobe records and output streams.
    * - A1
      - The programmed estimate lead never applies. The controller sends ``o_est_start`` in the first
        cycle of ESTIMATE, when ``o_est_collect`` has already fallen, and the estimator clears its fill

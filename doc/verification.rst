@@ -1641,16 +1641,19 @@ Runs of this round
 ~~~~~~~~~~~~~~~~~~
 
 The RTL of the README differs from that of commit c66cc9c only in row R5 of the design review, the
-wider delivery restart of the Farrow control. ``make top-acq`` and ``make top-falselock`` ran on both
-RTLs, and on all 32 seeds every log line, strobe record and output stream was the same. These targets
-ran only on the RTL of c66cc9c, from a frozen copy, beside layouts and other simulations:
+wider delivery restart of the Farrow control. Every seeded target ran on both RTLs from frozen
+copies, beside layouts and other simulations, and on all 145 runs every log line was the same, and so
+were the strobe records and output streams of the 16 reference acquisition seeds, the only ones
+compared.
+``make gate-top`` ran only on the netlist of c66cc9c. The results below therefore hold for both RTLs,
+and ``make top-acq ACQ_SEEDS=1`` is given in the README only.
 
 .. list-table::
    :header-rows: 1
    :widths: 25 75
 
    * - Target
-     - Result on the RTL of commit c66cc9c
+     - Result
    * - ``make top-recovery``
      - 64 of 64 (met). Worst returns 78.5, 68.4, 147.9 and 363.8 µs at 1, 4, 10 and 90 Mbps, and every
        seed was locked when the dropout began.

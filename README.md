@@ -124,10 +124,10 @@ results name their own copies in `syn/README.rst`.
 | Acquisition, 4 Mbps, 5 dB, 2,048 points, reference set of 16 seeds | 15 of 16 within 2.5 ms, no bit lost, timing error at the first timing lock within ±0.125 bit (timing section) | 16 of 16 (met). TRACK 2.03 to 2.33 ms after the onset, worst timing error at the first lock 0.104 bit. Every log, strobe record and output stream is identical to that of the RTL of c66cc9c | `make top-acq` |
 | The same on a second set of 16 seeds, drawn apart from the first | as above | 14 of 16 (not met). TRACK 1.99 to 2.70 ms after the onset. Seed 4 lost frame 1, reported by SKIP on frame 2, and seed 15 reached TRACK 2.70 ms after the onset with a timing error of 0.131 bit at the first lock | `make top-acq ACQ_SEEDS=1` |
 | False lock, 2 ms of noise, 16 seeds | no lock | The controller declares no lock on any seed, but `STATUS.CAR_LOCK` reads 1 in ESTIMATE in seeds 10 and 11 (1 and 3 of 612 reads), so 14 of 16 pass (not met). Every log is identical to that of the RTL of c66cc9c | `make top-falselock` |
-| Lock and frame sync after a 100 µs dropout, 16 seeds per rate | within 0.5 ms, spanning frames flagged | not run on this RTL | `make top-recovery` |
-| Phase jitter in TRACK, 1, 10 and 90 Mbps at 5, 7 and 10 dB | within a factor of two of the bound | not run on this RTL | `make top-jitter` |
-| BER 10^-3 at 10 and 90 Mbps, 200 kHz and 3 kHz/s, 200,000 bits per point | within 0.5 dB of the float model | not run on this RTL | `make top-ber` |
-| Two 1 Mbps cases on 8 further seeds each | all 16 pass | not run on this RTL | `make top-margins` |
+| Lock and frame sync after a 100 µs dropout, 16 seeds per rate | within 0.5 ms, spanning frames flagged | 64 of 64 (met). Worst returns 78.5, 68.4, 147.9 and 363.8 µs at 1, 4, 10 and 90 Mbps, and every seed was locked when the dropout began | `make top-recovery` |
+| Phase jitter in TRACK, 1, 10 and 90 Mbps at 5, 7 and 10 dB | within a factor of two of the bound | 9 of 9 (met). Ratios of the phase-error variance to the bound 1.79, 1.54 and 1.59 at 1 Mbps, 1.58, 1.53 and 1.47 at 10 Mbps, 1.55, 1.27 and 1.31 at 90 Mbps (5, 7 and 10 dB) | `make top-jitter` |
+| BER 10^-3 at 10 and 90 Mbps, 200 kHz and 3 kHz/s, 200,000 bits per point | within 0.5 dB of the float model | met. Eb/N0 at 10^-3 of 7.45 dB against the model's 7.29 dB at 10 Mbps and 7.41 dB against 7.14 dB at 90 Mbps, 229,824 to 293,760 bits per point | `make top-ber` |
+| Two 1 Mbps cases on 8 further seeds each | all 16 pass | 1 of 16 (not met). Every `loop_late_onset_1m` seed delivers frame 1 flagged, and seven `corner_quarter_rate_1m` seeds reach TRACK late, lose frames after the onset (reported by SKIP) or deliver too few good frames (see 1 Mbps pull-in under Known issues) | `make top-margins` |
 | Default test suite | all pass | 152 of 160 pass (17 unit tests, 131 directed and 12 random top-level cases). The 8 failing cases are listed in `dv/known_issues.txt` | `make test` |
 | Hand-written RTL line and branch coverage | 90 % | 98.5 % of lines and 97.3 % of branches, with the three generated constant tables excluded (each with its reason in `dv/coverage/exclusions.txt`). All 32 cover points of the test plan hit | `make coverage` |
 | Formal proofs | all proved | All 9 tasks pass: acq_ctrl bounds proved unbounded (19 assertions), NCO continuity by induction at depth 4, ring order by induction at depth 3 (38 assertions) and bounded at depth 32, ring data bounded at depth 24, epoch carry at 4-bit indices proved unbounded and bounded at depth 24, covers reached. In the CI run beside the suite on the shared machine the acq_ctrl proof timed out, and it passed in 347 s when run again on the same clone (see Running) | `make formal` |
@@ -137,10 +137,10 @@ results name their own copies in `syn/README.rst`.
 | Netlist, one top-level case | passes | not run on this RTL | `make gate-top` |
 | Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | 23 of 31 layout units pass (not met). `bgm_c0_sum`, `bgm_decim_hb2` and `bgm_farrow_control`, the last on this RTL, passed this round. Eight units were stopped unfinished (see `syn/README.rst`) | `make pnr` |
 
-`make top-recovery`, `make top-jitter`, `make top-ber`, `make top-margins` and `make gate-top` ran only on
-the RTL of commit c66cc9c, from a frozen copy. Their results are in `doc/verification.rst` (Runs of this
-round) and `syn/README.rst`. On the 48 seeds of `make top-acq`, `make top-acq ACQ_SEEDS=1` and
-`make top-falselock`, which ran on both RTLs, every log was the same.
+Every seeded target ran on both this RTL and that of commit c66cc9c, and on all 145 runs (16 for
+each acquisition set, 16 on noise, 64 dropouts, 9 jitter points, 8 BER points and 16 margin runs)
+every log line was the same. `make gate-top` ran only on the netlist of c66cc9c, whose case states
+came at the same samples as the RTL's (see `syn/README.rst`).
 
 ## Limits
 
@@ -156,8 +156,8 @@ Each item is a missed target, a weakness found by a test, a probe, a review or b
 yet built. Failing test cases are listed with their reasons in `dv/known_issues.txt`, and the review
 and later cases are in `doc/design_review.rst`. The block is not ready for release: 8 of its 31
 layout units have not passed, lock status on noise and the second acquisition set miss their
-targets, the CI takes longer than aimed at, some targets ran only on the RTL before the last change,
-and a delivery pass that starts off in timing can pass on wrong bits unflagged.
+targets, the CI takes longer than aimed at, the netlist case ran only on the netlist before the last
+change, and a delivery pass that starts off in timing can pass on wrong bits unflagged.
 
 Data integrity
 
@@ -236,9 +236,8 @@ Missed targets and checks
   c66cc9c gave the same logs.
 - 1 Mbps pull-in: `acq_pullin_1m` reaches TRACK 2.88 ms after the onset against 2.5 ms,
   `loop_residual_1m` gets only 2 of 3 good frames in its run, and `corner_quarter_rate_1m` reaches
-  TRACK 3.78 ms after the onset through a reacquisition. `make top-margins` passes only 1 of its 16 runs on the RTL of commit
-  c66cc9c.
-  The programmed estimate lead never applies (design review A1). The staged loop handover adds one
+  TRACK 3.78 ms after the onset through a reacquisition. `make top-margins` passes only 1 of its
+  16 runs. The programmed estimate lead never applies (design review A1). The staged loop handover adds one
   256-bit timing window to PULLIN, which costs 256 µs at 1 Mbps. Timing lock is judged only every
   256 bits, and carrier lock and arm parity take fixed bit counts, which cost four times as long at
   1 Mbps as at 4 Mbps. A confirming window of 128 bits on the active-arm detector took 128 µs off
