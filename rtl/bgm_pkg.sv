@@ -13,7 +13,6 @@ package bgm_pkg;
   localparam int SOFT_W = 4;  // soft decision
   localparam int INDEX_W = 40;  // absolute ring sample index
   localparam int RING_DEPTH = 65536;
-  localparam int RING_AW = 16;
   localparam int LEVEL_W = 17;  // ring fill level, 0 to RING_DEPTH
 
   // LOOP AND TIMING CONSTANTS
@@ -44,6 +43,7 @@ package bgm_pkg;
 
   // SAMPLE AND BIT FLAGS
   typedef struct packed {
+    logic present;  // signal present at this sample, backdated by the presence latency
     logic excursion;  // carrier phase excursion near this bit
     logic parity;  // detector arm parity changed near this bit
     logic lowq;  // detector low quality
