@@ -154,7 +154,7 @@ module bgm_agc
   logic [PIPE-1:0] valid_r;
   logic [PIPE-1:0] last_r;
   logic [4:0] frozen_r;
-  logic [MUL_W-1:0] mul_r[PIPE];
+  logic [MUL_W-1:0] mul_r[PIPE-1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -168,7 +168,7 @@ module bgm_agc
     last_r   <= {last_r[PIPE-2:0], block_last};
     frozen_r <= {frozen_r[3:0], frozen};
     mul_r[0] <= gain_r[GAIN_W-1-:MUL_W];
-    for (int k = 1; k < PIPE; k++) begin
+    for (int k = 1; k < PIPE - 1; k++) begin
       mul_r[k] <= mul_r[k-1];
     end
   end
