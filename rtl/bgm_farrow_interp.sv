@@ -17,11 +17,12 @@ module bgm_farrow_interp
 );
 
   localparam int STAGES = 8;
+  localparam int FRAC_STAGES = 5;  // up to the last Horner step
 
   // VALID AND FLAG PIPE
   logic [STAGES-1:0] valid_r;
   bgm_flags_t flags_r[STAGES];
-  logic [FRAC_W-1:0] frac_r[STAGES];
+  logic [FRAC_W-1:0] frac_r[FRAC_STAGES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -33,10 +34,15 @@ module bgm_farrow_interp
 
   always_ff @(posedge i_clk) begin
     flags_r[0] <= i_flags;
-    frac_r[0]  <= i_frac;
     for (int s = 1; s < STAGES; s++) begin
       flags_r[s] <= flags_r[s-1];
-      frac_r[s]  <= frac_r[s-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    frac_r[0] <= i_frac;
+    for (int s = 1; s < FRAC_STAGES; s++) begin
+      frac_r[s] <= frac_r[s-1];
     end
   end
 
