@@ -28,7 +28,7 @@ module bgm_farrow_arm
   coef_t x2;
   coef_t c0_r [6];
   coef_t c1_r [4];
-  coef_t c2_r [3];
+  coef_t c2_r [2];
   coef_t c3_r;
   acc_t sum2_r, sum1_r;
   logic signed [PROD_W-1:0] prod3, prod2, prod1;
