@@ -23,16 +23,20 @@ module bgm_acq_ctrl
     input  logic               i_est_request,
 
     // LOOPS AND RING
-    input logic               i_car_lock,
-    input logic               i_tim_lock,
-    input logic               i_tim_epoch,
-    input logic               i_rewind_busy,
-    input logic               i_rewind_done,
-    input logic [INDEX_W-1:0] i_rd_index,
-    input logic [INDEX_W-1:0] i_wr_index,
-    input logic [       31:0] i_nco_freq,
-    input logic [       31:0] i_nco_scale,
-    input logic [       31:0] i_rate_ratio,
+    input logic                   i_car_lock,
+    input logic                   i_tim_lock,
+    input logic                   i_present,
+    input logic                   i_tim_epoch,
+    input logic                   i_rewind_busy,
+    input logic                   i_rewind_done,
+    input logic [    INDEX_W-1:0] i_rd_index,
+    input logic [    INDEX_W-1:0] i_wr_index,
+    input logic [           31:0] i_nco_freq,
+    input logic [FREQ_FRAC_W-1:0] i_nco_freq_frac,
+    input logic [           31:0] i_nco_ramp,
+    input logic [           31:0] i_tim_rate,
+    input logic [           31:0] i_nco_scale,
+    input logic [           31:0] i_rate_ratio,
 
     // CONTROL OUTPUTS
     output bgm_state_e         o_state,
@@ -46,12 +50,19 @@ module bgm_acq_ctrl
     output logic               o_gear,
     output logic               o_freeze,
     output logic               o_tim_freeze,
+    output logic               o_lock_en,
     output logic               o_replay_hold,
     output logic               o_nco_est_load,
     output logic               o_nco_rescale,
     output logic               o_nco_ramp_load,
     output logic signed [31:0] o_nco_ramp,
     output logic signed [31:0] o_doppler_rate,
+
+    // HELD STATE
+    output logic                         o_nco_held_load,
+    output logic signed [FREQ_EXT_W-1:0] o_nco_held_freq,
+    output logic                         o_tim_rate_load,
+    output logic        [          31:0] o_tim_rate,
 
     // EVENTS
     output logic o_ev_lock,
@@ -65,10 +76,11 @@ module bgm_acq_ctrl
   localparam int RESCALE_WAIT = 48;  // decision to rescaled reference, NCO rescale takes 44
   localparam int LOAD_WAIT = 15;  // NCO writes an estimate load 15 clocks after the pulse
   localparam logic [1:0] RETRY_MAX = 2'd2;  // estimate restarts in a row while presence holds
+  localparam logic [1:0] RESTART_MAX = 2'd2;  // hold timer restarts per HOLD entry
 
   // MICROSECOND TICK
-  // The tick divider restarts at every state entry, so a timeout of T lands exactly
-  // T * TICK_DIV cycles after entry. TICK_DIV = 0 behaves as 1.
+  // The tick divider restarts at every state entry and at a restart of the hold timer, so a
+  // timeout of T lands exactly T * TICK_DIV cycles after either. TICK_DIV = 0 behaves as 1.
   bgm_state_e              state_r;
   bgm_state_e              state_nxt;
   logic                    state_change;
@@ -78,12 +90,13 @@ module bgm_acq_ctrl
   logic       [  TO_W-1:0] timer_r;
   logic       [  TO_W-1:0] timer_nxt;
   logic                    tick;
+  logic                    hold_restart;
 
   assign state_change = state_nxt != state_r;
   assign tick = ({1'b0, tick_count_r} + 1'b1) >= {1'b0, i_cfg.tick_div[TICK_W-1:0]};
 
   always_comb begin
-    if (state_change) begin
+    if (state_change || hold_restart) begin
       tick_count_nxt = '0;
       timer_nxt      = '0;
     end else begin
@@ -266,6 +279,8 @@ module bgm_acq_ctrl
   logic               mul_valid;
   logic signed [63:0] mul_p;
   logic               mul_check_r;  // the check started the multiply in flight
+  logic signed [31:0] check_ramp;
+  logic               check_ramp_load;
 
   bgm_acq_ctrl_check u_check (
       .i_clk          (i_clk),
@@ -284,8 +299,8 @@ module bgm_acq_ctrl
       .o_false_lock   (false_lock),
       .o_est_word     (est_word),
       .o_doppler_rate (o_doppler_rate),
-      .o_nco_ramp     (o_nco_ramp),
-      .o_nco_ramp_load(o_nco_ramp_load),
+      .o_nco_ramp     (check_ramp),
+      .o_nco_ramp_load(check_ramp_load),
       .o_mul_start    (check_mul_start),
       .o_mul_a        (check_mul_a),
       .o_mul_b        (check_mul_b),
@@ -340,6 +355,8 @@ module bgm_acq_ctrl
   logic rewind_req_nxt;
   logic nco_est_load_nxt;
   logic nco_rescale_nxt;
+  logic hold_rescale_nxt;  // rescale after the held load
+  logic rescale_decision;
   logic ev_lock_nxt;
   logic ev_lock_loss_nxt;
   logic ev_false_lock_nxt;
@@ -355,6 +372,7 @@ module bgm_acq_ctrl
     rewind_req_nxt    = 1'b0;
     nco_est_load_nxt  = 1'b0;
     nco_rescale_nxt   = 1'b0;
+    hold_rescale_nxt  = 1'b0;
     ev_lock_nxt       = 1'b0;
     ev_lock_loss_nxt  = 1'b0;
     ev_false_lock_nxt = 1'b0;
@@ -449,9 +467,9 @@ module bgm_acq_ctrl
 
         ST_HOLD: begin
           if (rate_epoch) begin
-            nco_rescale_nxt = 1'b1;
-            state_nxt       = ST_REACQUIRE;
-          end else if (lock) begin
+            hold_rescale_nxt = 1'b1;
+            state_nxt        = ST_REACQUIRE;
+          end else if (lock && i_present) begin
             state_nxt = ST_TRACK;
           end else if (timeout) begin
             ev_timeout_nxt = 1'b1;
@@ -472,6 +490,59 @@ module bgm_acq_ctrl
 
         default: state_nxt = ST_IDLE;
       endcase
+    end
+  end
+
+  assign rescale_decision = nco_rescale_nxt || hold_rescale_nxt;
+
+  // HOLD TIMER RESTART
+  // A rise of the present flag inside HOLD restarts the timer, at most twice per entry, so
+  // that a second dropout in HOLD gets its own hold time and HOLD still ends within three.
+  logic       present_d_r;
+  logic       present_rise;
+  logic [1:0] restart_left_r;
+  logic [1:0] restart_left_nxt;
+
+  assign present_rise = i_present && !present_d_r;
+  assign hold_restart = state_r == ST_HOLD && !state_change && present_rise && restart_left_r != '0;
+
+  always_comb begin
+    restart_left_nxt = restart_left_r;
+    if (state_nxt != ST_HOLD || state_change) begin
+      restart_left_nxt = RESTART_MAX;
+    end else if (hold_restart) begin
+      restart_left_nxt = restart_left_r - 1'b1;
+    end
+  end
+
+  // HELD STATE
+  // The NCO words and the timing rate are taken at every step from TRACK to HOLD or REACQUIRE.
+  // Every step from HOLD to REACQUIRE loads them back, because loops that ran on a false
+  // presence in HOLD may have moved. After a rate epoch the NCO rescales the held words, so the
+  // rescale follows the load by one cycle. The timing rate is loaded only after a timeout, since
+  // the Farrow has already carried its correction across the epoch.
+  logic                         held_take;
+  logic                         nco_held_load_nxt;
+  logic                         tim_rate_load_nxt;
+  logic signed [FREQ_EXT_W-1:0] held_freq_r;
+  logic        [          31:0] held_ramp_r;
+  logic        [          31:0] held_rate_r;
+  logic        [          31:0] held_word;
+
+  assign held_take         = state_r == ST_TRACK && state_nxt inside {ST_HOLD, ST_REACQUIRE};
+  assign nco_held_load_nxt = state_r == ST_HOLD && state_nxt == ST_REACQUIRE;
+  assign tim_rate_load_nxt = nco_held_load_nxt && !hold_rescale_nxt;
+  assign held_word         = held_freq_r[FREQ_EXT_W-1:FREQ_FRAC_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_freq_r <= '0;
+      held_ramp_r <= '0;
+      held_rate_r <= '0;
+    end else if (held_take) begin
+      held_freq_r <= {i_nco_freq, i_nco_freq_frac};
+      held_ramp_r <= i_nco_ramp;
+      held_rate_r <= i_tim_rate;
     end
   end
 
@@ -514,7 +585,7 @@ module bgm_acq_ctrl
     if (nco_est_load_nxt) begin
       fallback_left_nxt = 2'd1;
     end
-    if (nco_rescale_nxt) begin
+    if (rescale_decision) begin
       fallback_left_nxt = 2'd2;
     end
     if (fallback) begin
@@ -540,7 +611,7 @@ module bgm_acq_ctrl
   logic [31:0] ref_nxt;
 
   assign ref_load    = state_r == ST_ESTIMATE && state_nxt == ST_PULLIN;
-  assign ref_rescale = nco_rescale_nxt;
+  assign ref_rescale = rescale_decision;
 
   // SHARED MULTIPLIER
   // The reference loads come only with a state change or in REACQUIRE, and the check starts only
@@ -557,7 +628,7 @@ module bgm_acq_ctrl
       mul_a = i_est_freq;
       mul_b = i_nco_scale;
     end else if (ref_rescale) begin
-      mul_a = i_nco_freq;
+      mul_a = (state_r == ST_HOLD) ? held_word : i_nco_freq;
       mul_b = i_rate_ratio;
     end else begin
       mul_a = check_mul_a;
@@ -612,7 +683,7 @@ module bgm_acq_ctrl
       ref_use_nxt   = 1'b1;
       ref_ready_nxt = 1'b1;
       ref_wait_nxt  = '0;
-      ref_nxt       = nco_est_load_nxt ? est_word : i_nco_freq;
+      ref_nxt       = nco_est_load_nxt ? est_word : held_word;
     end
 
     if (i_clear || !i_enable) begin
@@ -687,6 +758,19 @@ module bgm_acq_ctrl
   logic ev_timeout_r;
   logic gear_r;
   logic gear_nxt;
+  logic hold_rescale_r;
+  logic nco_held_load_r;
+  logic tim_rate_load_r;
+  logic lock_en_r;
+  logic lock_en_nxt;
+  logic collect_r;
+  logic collect_nxt;
+
+  // LOCK ENABLE AND COLLECTION
+  // Collection runs on through the start pulse that ends PRESENCE, so that the estimator takes
+  // its programmed lead from the values collected before the presence decision.
+  assign lock_en_nxt = !(state_nxt inside {ST_IDLE, ST_PRESENCE, ST_ESTIMATE});
+  assign collect_nxt = state_nxt == ST_PRESENCE || (state_r == ST_PRESENCE && est_start_nxt);
 
   // TRACK GEAR
   // The timing loop takes its track detector as soon as the carrier is locked in PULLIN or
@@ -731,6 +815,13 @@ module bgm_acq_ctrl
       load_wait_r     <= '0;
       epoch_held_r    <= 1'b0;
       gear_r          <= 1'b0;
+      hold_rescale_r  <= 1'b0;
+      nco_held_load_r <= 1'b0;
+      tim_rate_load_r <= 1'b0;
+      lock_en_r       <= 1'b0;
+      collect_r       <= 1'b0;
+      present_d_r     <= 1'b0;
+      restart_left_r  <= RESTART_MAX;
     end else begin
       state_r         <= state_nxt;
       tick_count_r    <= tick_count_nxt;
@@ -742,7 +833,7 @@ module bgm_acq_ctrl
       mark_oldest_r   <= mark_oldest_nxt;
       rewind_req_r    <= rewind_req_nxt;
       nco_est_load_r  <= nco_est_load_nxt;
-      nco_rescale_r   <= nco_rescale_nxt;
+      nco_rescale_r   <= nco_rescale_nxt || (hold_rescale_r && !i_clear && i_enable);
       ev_lock_r       <= ev_lock_nxt;
       ev_lock_loss_r  <= ev_lock_loss_nxt;
       ev_false_lock_r <= ev_false_lock_nxt;
@@ -764,6 +855,13 @@ module bgm_acq_ctrl
       load_wait_r     <= load_wait_nxt;
       epoch_held_r    <= epoch_held_nxt;
       gear_r          <= gear_nxt;
+      hold_rescale_r  <= hold_rescale_nxt;
+      nco_held_load_r <= nco_held_load_nxt;
+      tim_rate_load_r <= tim_rate_load_nxt;
+      lock_en_r       <= lock_en_nxt;
+      collect_r       <= collect_nxt;
+      present_d_r     <= i_present;
+      restart_left_r  <= restart_left_nxt;
     end
   end
 
@@ -781,7 +879,7 @@ module bgm_acq_ctrl
   // request cycle would move the ring's first undelivered sample to the live point, and the rewind
   // would then start there instead of at the mark.
   assign o_state         = state_r;
-  assign o_est_collect   = state_r == ST_PRESENCE;
+  assign o_est_collect   = collect_r;
   assign o_est_start     = est_start_r;
   assign o_mark_set      = mark_set_r;
   assign o_mark_clear    = mark_clear_r;
@@ -793,9 +891,16 @@ module bgm_acq_ctrl
   assign o_gear          = gear_r;
   assign o_freeze        = state_r == ST_HOLD;
   assign o_tim_freeze    = state_r inside {ST_IDLE, ST_PRESENCE, ST_ESTIMATE, ST_HOLD};
+  assign o_lock_en       = lock_en_r;
   assign o_replay_hold   = replay_hold_r;
   assign o_nco_est_load  = nco_est_load_r;
   assign o_nco_rescale   = nco_rescale_r;
+  assign o_nco_ramp_load = check_ramp_load || nco_held_load_r;
+  assign o_nco_ramp      = nco_held_load_r ? signed'(held_ramp_r) : check_ramp;
+  assign o_nco_held_load = nco_held_load_r;
+  assign o_nco_held_freq = held_freq_r;
+  assign o_tim_rate_load = tim_rate_load_r;
+  assign o_tim_rate      = held_rate_r;
   assign o_ev_lock       = ev_lock_r;
   assign o_ev_lock_loss  = ev_lock_loss_r;
   assign o_ev_false_lock = ev_false_lock_r;
@@ -805,9 +910,10 @@ module bgm_acq_ctrl
   // ASSERTIONS
 `ifndef SYNTHESIS
   // Cycles spent in the current state, for the bound checks
-  localparam int STAY_W = TO_W + TICK_W + 1;
+  localparam int STAY_W = TO_W + TICK_W + 2;
   localparam logic [STAY_W-1:0] TIMED_BOUND =
       STAY_W'((2 ** TO_W - 1) * ((TICK_W > 0) ? (2 ** TICK_W - 1) : 1));
+  localparam logic [STAY_W-1:0] HOLD_BOUND = TIMED_BOUND * STAY_W'(3);  // two timer restarts
 
   // At most four timed states pass between entering the PULLIN, VERIFY and REACQUIRE chain and
   // leaving it. A rescale restarts the chain, and since it allows two fallbacks the bound is then
@@ -827,7 +933,7 @@ module bgm_acq_ctrl
 
   assign in_chain = state_r inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE};
   assign stay_chain = in_chain && state_nxt inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE} &&
-      !nco_rescale_nxt;
+      !rescale_decision;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -839,7 +945,7 @@ module bgm_acq_ctrl
     end else begin
       stay_r <= state_change ? '0 : (stay_r == '1) ? stay_r : stay_r + 1'b1;
       if (!stay_chain) begin
-        chain_r <= {nco_rescale_nxt, CHAIN_W'(0)};
+        chain_r <= {rescale_decision, CHAIN_W'(0)};
       end else if (chain_r[CHAIN_W-1:0] != '1) begin
         chain_r[CHAIN_W-1:0] <= chain_r[CHAIN_W-1:0] + 1'b1;
       end
@@ -863,7 +969,17 @@ module bgm_acq_ctrl
   ap_verify_bound :
   assert property (@(posedge i_clk) !i_rst_n || !(state_r == ST_VERIFY && stay_r > TIMED_BOUND));
   ap_hold_bound :
-  assert property (@(posedge i_clk) !i_rst_n || !(state_r == ST_HOLD && stay_r > TIMED_BOUND));
+  assert property (@(posedge i_clk) !i_rst_n || !(state_r == ST_HOLD && stay_r > HOLD_BOUND));
+  ap_hold_restarts :
+  assert property (@(posedge i_clk) !i_rst_n || !(state_r == ST_HOLD && restart_left_r > RESTART_MAX));
+  ap_hold_return :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   !(state_r == ST_HOLD && state_nxt == ST_TRACK && !(lock && i_present)));
+  ap_held_load :
+  assert property (@(posedge i_clk) !i_rst_n || !(o_nco_held_load && state_r != ST_REACQUIRE));
+  ap_lock_en :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (o_lock_en == !(state_r inside {ST_IDLE, ST_PRESENCE, ST_ESTIMATE})));
   ap_reacq_bound :
   assert property (@(posedge i_clk) !i_rst_n || !(state_r == ST_REACQUIRE && stay_r > TIMED_BOUND));
   ap_chain_bound :
@@ -882,11 +998,11 @@ module bgm_acq_ctrl
   assert property (@(posedge i_clk) !i_rst_n || !(o_replay_hold && state_r != ST_TRACK));
   ap_rescale_after_load :
   assert property (@(posedge i_clk) !i_rst_n ||
-                   !(nco_rescale_nxt && (o_nco_est_load || since_load_r < 5'(LOAD_WAIT))));
+                   !(rescale_decision && (o_nco_est_load || since_load_r < 5'(LOAD_WAIT))));
   ap_ramp_in_track :
-  assert property (@(posedge i_clk) !i_rst_n || !(o_nco_ramp_load && state_r != ST_TRACK));
+  assert property (@(posedge i_clk) !i_rst_n || !(check_ramp_load && state_r != ST_TRACK));
   ap_ramp_own_product :
-  assert property (@(posedge i_clk) !i_rst_n || !(o_nco_ramp_load && !mul_check_r));
+  assert property (@(posedge i_clk) !i_rst_n || !(check_ramp_load && !mul_check_r));
   ap_retry_presence :
   assert property (@(posedge i_clk) !i_rst_n || !(retry && (!i_presence || retry_left_r == '0)));
   ap_retry_budget :
@@ -918,6 +1034,14 @@ module bgm_acq_ctrl
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_timeout |-> $past(timeout))
   else $error("timeout event without a timeout");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_nco_held_load |-> o_nco_ramp_load && o_nco_ramp == signed'(held_ramp_r))
+  else $error("held load without the held ramp");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear || !i_enable)
+    hold_rescale_r |-> o_nco_held_load ##1 o_nco_rescale)
+  else $error("no rescale after the held load of a rate epoch");
 
 `endif
 `endif

@@ -150,6 +150,15 @@ module bgm_top
   logic               nco_ramp_load;
   logic signed [31:0] nco_ramp_value;
   logic signed [31:0] doppler_rate;
+  logic               loop_present_r;
+  // The carrier, NCO and timing units do not take these yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               lock_en;
+  logic               nco_held_load;
+  logic signed [FREQ_EXT_W-1:0] nco_held_freq;
+  logic               tim_rate_load;
+  logic [31:0]        tim_held_rate;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic               ev_lock;
   logic               ev_lock_loss;
   logic               ev_false_lock;
@@ -397,6 +406,15 @@ module bgm_top
   // word by the old one.
   assign nco_epoch = far_valid && far_smp.flags.epoch;
 
+  // HOLD acts on presence as the loops see it, because the reader can lag the writer.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loop_present_r <= 1'b0;
+    end else if (far_valid) begin
+      loop_present_r <= far_smp.flags.present;
+    end
+  end
+
   bgm_acq_ctrl u_acq_ctrl (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
@@ -414,12 +432,16 @@ module bgm_top
     .i_est_request   (est_request),
     .i_car_lock      (car_lock),
     .i_tim_lock      (tim_lock),
+    .i_present       (loop_present_r),
     .i_tim_epoch     (nco_epoch),
     .i_rewind_busy   (rewind_busy),
     .i_rewind_done   (rewind_done),
     .i_rd_index      (ring_rd_index),
     .i_wr_index      (ring_wr_index),
     .i_nco_freq      (nco_freq),
+    .i_nco_freq_frac (nco_freq_frac),
+    .i_nco_ramp      (nco_ramp),
+    .i_tim_rate      (tim_rate),
     .i_nco_scale     (rcfg_pend.nco_scale),
     .i_rate_ratio    (rcfg_pend.rate_ratio),
     .o_state         (state),
@@ -433,12 +455,17 @@ module bgm_top
     .o_gear          (gear),
     .o_freeze        (freeze),
     .o_tim_freeze    (tim_freeze),
+    .o_lock_en       (lock_en),
     .o_replay_hold   (replay_hold),
     .o_nco_est_load  (nco_est_load),
     .o_nco_rescale   (nco_rescale),
     .o_nco_ramp_load (nco_ramp_load),
     .o_nco_ramp      (nco_ramp_value),
     .o_doppler_rate  (doppler_rate),
+    .o_nco_held_load (nco_held_load),
+    .o_nco_held_freq (nco_held_freq),
+    .o_tim_rate_load (tim_rate_load),
+    .o_tim_rate      (tim_held_rate),
     .o_ev_lock       (ev_lock),
     .o_ev_lock_loss  (ev_lock_loss),
     .o_ev_false_lock (ev_false_lock),

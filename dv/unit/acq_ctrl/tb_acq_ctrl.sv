@@ -28,12 +28,16 @@ module tb_acq_ctrl;
   logic                      est_request;
   logic                      car_lock;
   logic                      tim_lock;
+  logic                      present;
   logic                      tim_epoch;
   logic                      rewind_busy;
   logic                      rewind_done;
   logic        [INDEX_W-1:0] rd_index;
   logic        [INDEX_W-1:0] wr_index;
   logic        [       31:0] nco_freq;
+  logic        [FREQ_FRAC_W-1:0] nco_freq_frac;
+  logic        [       31:0] nco_ramp_now;
+  logic        [       31:0] tim_rate_now;
   logic        [       31:0] nco_scale;
   logic        [       31:0] rate_ratio;
 
@@ -50,12 +54,17 @@ module tb_acq_ctrl;
   logic                      gear;
   logic                      freeze;
   logic                      tim_freeze;
+  logic                      lock_en;
   logic                      replay_hold;
   logic                      nco_est_load;
   logic                      nco_rescale;
   logic                      nco_ramp_load;
   logic signed [       31:0] nco_ramp;
   logic signed [       31:0] doppler_rate;
+  logic                      nco_held_load;
+  logic signed [FREQ_EXT_W-1:0] nco_held_freq;
+  logic                      tim_rate_load;
+  logic        [       31:0] tim_rate_held;
   logic                      ev_lock;
   logic                      ev_lock_loss;
   logic                      ev_false_lock;
@@ -81,12 +90,16 @@ module tb_acq_ctrl;
       .i_est_request  (est_request),
       .i_car_lock     (car_lock),
       .i_tim_lock     (tim_lock),
+      .i_present      (present),
       .i_tim_epoch    (tim_epoch),
       .i_rewind_busy  (rewind_busy),
       .i_rewind_done  (rewind_done),
       .i_rd_index     (rd_index),
       .i_wr_index     (wr_index),
       .i_nco_freq     (nco_freq),
+      .i_nco_freq_frac(nco_freq_frac),
+      .i_nco_ramp     (nco_ramp_now),
+      .i_tim_rate     (tim_rate_now),
       .i_nco_scale    (nco_scale),
       .i_rate_ratio   (rate_ratio),
       .o_state        (state),
@@ -100,12 +113,17 @@ module tb_acq_ctrl;
       .o_gear         (gear),
       .o_freeze       (freeze),
       .o_tim_freeze   (tim_freeze),
+      .o_lock_en      (lock_en),
       .o_replay_hold  (replay_hold),
       .o_nco_est_load (nco_est_load),
       .o_nco_rescale  (nco_rescale),
       .o_nco_ramp_load(nco_ramp_load),
       .o_nco_ramp     (nco_ramp),
       .o_doppler_rate (doppler_rate),
+      .o_nco_held_load(nco_held_load),
+      .o_nco_held_freq(nco_held_freq),
+      .o_tim_rate_load(tim_rate_load),
+      .o_tim_rate     (tim_rate_held),
       .o_ev_lock      (ev_lock),
       .o_ev_lock_loss (ev_lock_loss),
       .o_ev_false_lock(ev_false_lock),
@@ -129,6 +147,8 @@ module tb_acq_ctrl;
     logic ev_timeout;
     logic est_start;
     logic ramp_load;
+    logic held_load;
+    logic rate_load;
   } pulses_t;
 
   bgm_state_e                m_state;
@@ -175,6 +195,16 @@ module tb_acq_ctrl;
   int                        fallbacks = 0;
   int                        retries = 0;
   logic                      m_gear;  // track gear, registered from the next state
+  logic                      m_lock_en;
+  logic                      m_collect;
+  logic                      m_present_d;
+  int                        m_restart_left;  // hold timer restarts left in this HOLD
+  logic                      m_hold_rescale;  // rescale due one cycle after the held load
+  logic        [FREQ_EXT_W-1:0] m_held_freq;
+  logic        [       31:0] m_held_ramp;
+  logic        [       31:0] m_held_rate;
+  int                        hold_restarts = 0;
+  int                        held_loads = 0;
   int                        early_gears = 0;  // cycles with the track gear in PULLIN or REACQUIRE
 
   function automatic logic signed [31:0] sat(longint value);
@@ -225,6 +255,14 @@ module tb_acq_ctrl;
     m_load_wait    = 0;
     m_epoch_held   = 1'b0;
     m_gear         = 1'b0;
+    m_lock_en      = 1'b0;
+    m_collect      = 1'b0;
+    m_present_d    = 1'b0;
+    m_restart_left = 2;
+    m_hold_rescale = 1'b0;
+    m_held_freq    = '0;
+    m_held_ramp    = '0;
+    m_held_rate    = '0;
   endtask
 
   task automatic m_step();
@@ -254,6 +292,10 @@ module tb_acq_ctrl;
     logic       retry;
     logic       epoch_in;
     logic       epoch_now;
+    logic       hold_epoch;
+    logic       rescale_dec;
+    logic       restart;
+    logic [31:0] held_word;
 
     // compare history runs through reset
     far = $unsigned(m_nco_d3 - m_ref) > m_thresh_prev &&
@@ -279,6 +321,8 @@ module tb_acq_ctrl;
     checked  = !m_ref_use || m_fill == CMP_DEPTH;
 
     p        = '0;
+    hold_epoch = 1'b0;
+    held_word = m_held_freq[FREQ_EXT_W-1:FREQ_FRAC_W];
     fallback = 1'b0;
     retry    = 1'b0;
     next     = m_state;
@@ -383,9 +427,9 @@ module tb_acq_ctrl;
         end
         ST_HOLD: begin
           if (epoch_now) begin
-            p.nco_rescale = 1'b1;
+            hold_epoch = 1'b1;
             next = ST_REACQUIRE;
-          end else if (lock_now) begin
+          end else if (lock_now && present) begin
             next = ST_TRACK;
           end else if (timed_out) begin
             p.ev_timeout = 1'b1;
@@ -406,6 +450,8 @@ module tb_acq_ctrl;
       endcase
     end
     changed = next != m_state;
+    rescale_dec = p.nco_rescale || hold_epoch;
+    restart = m_state == ST_HOLD && !changed && present && !m_present_d && m_restart_left > 0;
 
     // replay hold for the settle pass and until the reader passes the presence decision point
     m_replay_hold = m_state == ST_TRACK && !changed && m_decision_valid && hold_off &&
@@ -430,8 +476,8 @@ module tb_acq_ctrl;
       m_ref_wait  = REF_AT;
       m_ref_use   = 1'b1;
       m_ref_ready = 1'b0;
-    end else if (p.nco_rescale) begin
-      m_ref_next  = rescaled(nco_freq, rate_ratio);
+    end else if (rescale_dec) begin
+      m_ref_next  = rescaled(hold_epoch ? held_word : nco_freq, rate_ratio);
       m_ref_wait  = RESCALE_AT;
       m_ref_use   = 1'b1;
       m_ref_ready = 1'b0;
@@ -439,7 +485,7 @@ module tb_acq_ctrl;
       m_ref_wait  = 0;
       m_ref_use   = 1'b1;
       m_ref_ready = 1'b1;
-      m_ref       = p.nco_est_load ? m_word : nco_freq;
+      m_ref       = p.nco_est_load ? m_word : held_word;
     end
     if (clear || !enable) begin
       m_ref_wait  = 0;
@@ -455,7 +501,7 @@ module tb_acq_ctrl;
       if (p.nco_est_load) m_load_wait = LOAD_AT;
     end
     if (p.nco_est_load) m_fallback_left = 1;
-    if (p.nco_rescale) m_fallback_left = 2;
+    if (rescale_dec) m_fallback_left = 2;
     if (fallback) m_fallback_left--;
     if (!(next inside {ST_PULLIN, ST_VERIFY, ST_REACQUIRE})) m_fallback_left = 0;
     if (fallback) fallbacks++;
@@ -548,7 +594,7 @@ module tb_acq_ctrl;
     // period counter and time base
     if (m_state != ST_TRACK || changed || rerun || skip) m_period_count = 0;
     else if (tick) m_period_count++;
-    if (changed) begin
+    if (changed || restart) begin
       m_tick  = 0;
       m_timer = 0;
     end else begin
@@ -558,6 +604,28 @@ module tb_acq_ctrl;
 
     m_gear   = next inside {ST_VERIFY, ST_TRACK, ST_HOLD} ||
         (next inside {ST_PULLIN, ST_REACQUIRE} && car_lock);
+    // held state, hold timer restarts, lock enable and collection
+    if (restart) hold_restarts++;
+    if (next != ST_HOLD || changed) m_restart_left = 2;
+    else if (restart) m_restart_left--;
+    p.held_load = m_state == ST_HOLD && next == ST_REACQUIRE;
+    p.rate_load = p.held_load && !hold_epoch;
+    if (p.held_load) begin
+      p.ramp_load = 1'b1;
+      m_ramp = m_held_ramp;
+      held_loads++;
+    end
+    if (m_state == ST_TRACK && next inside {ST_HOLD, ST_REACQUIRE}) begin
+      m_held_freq = {nco_freq, nco_freq_frac};
+      m_held_ramp = nco_ramp_now;
+      m_held_rate = tim_rate_now;
+    end
+    p.nco_rescale = p.nco_rescale || (m_hold_rescale && !clear && enable);
+    m_hold_rescale = hold_epoch;
+    m_lock_en = !(next inside {ST_IDLE, ST_PRESENCE, ST_ESTIMATE});
+    m_collect = next == ST_PRESENCE || (m_state == ST_PRESENCE && p.est_start);
+    m_present_d = present;
+
     m_pres_d = presence && m_state != ST_IDLE;
     m_want   = want;
     m_run    = run;
@@ -584,7 +652,16 @@ module tb_acq_ctrl;
     if (cycle > WATCHDOG) $fatal(1, "watchdog");
     if (rst_n) begin
       if (state !== m_state) fail("state");
-      if (est_collect !== (m_state == ST_PRESENCE)) fail("o_est_collect");
+      if (est_collect !== m_collect) fail("o_est_collect");
+      if (est_collect && !(m_state == ST_PRESENCE || (m_state == ST_ESTIMATE && est_start)))
+        fail("o_est_collect outside PRESENCE and its start pulse");
+      if (lock_en !== m_lock_en) fail("o_lock_en");
+      if (lock_en !== !(state inside {ST_IDLE, ST_PRESENCE, ST_ESTIMATE}))
+        fail("o_lock_en against the state");
+      if (nco_held_load !== m_pulse.held_load) fail("o_nco_held_load");
+      if (tim_rate_load !== m_pulse.rate_load) fail("o_tim_rate_load");
+      if (nco_held_freq !== m_held_freq) fail("o_nco_held_freq");
+      if (tim_rate_held !== m_held_rate) fail("o_tim_rate");
       if (deliver !== ((m_state == ST_TRACK && !m_pulse.rewind_req) || m_state == ST_HOLD))
         fail("o_deliver");
       if (track !== (m_state == ST_TRACK)) fail("o_track");
@@ -679,12 +756,16 @@ module tb_acq_ctrl;
     est_request = 1'b0;
     car_lock    = 1'b0;
     tim_lock    = 1'b0;
+    present     = 1'b1;
     tim_epoch   = 1'b0;
     rewind_busy = 1'b0;
     rewind_done = 1'b0;
     rd_index    = '0;
     wr_index    = '0;
     nco_freq    = '0;
+    nco_freq_frac = '0;
+    nco_ramp_now = '0;
+    tim_rate_now = 32'h4800_0000;
     nco_scale   = 32'd251658;
     rate_ratio  = 32'h4000_0000;
   endtask
@@ -736,7 +817,7 @@ module tb_acq_ctrl;
 
   always @(posedge clk) begin
     if (rst_n && ev_false_lock) false_locks++;
-    if (rst_n && nco_ramp_load) begin
+    if (rst_n && nco_ramp_load && !nco_held_load) begin
       ramp_loads++;
       last_ramp = longint'(nco_ramp);
     end
@@ -755,6 +836,7 @@ module tb_acq_ctrl;
     wait_state(ST_ESTIMATE, 3);
     expect_pulse("mark_set", mark_set);
     expect_pulse("est_start", est_start);
+    expect_pulse("est_collect", est_collect);
     run_estimate(1'b1, 32'sd715_827_883);
     wait_state(ST_PULLIN, 3);
     expect_pulse("nco_est_load", nco_est_load);
@@ -1507,12 +1589,193 @@ module tb_acq_ctrl;
     rate_ratio = 32'h4000_0000;
   endtask
 
+  // HELD STATE AND HOLD
+  // The NCO and timing inputs stand for loops that keep running in HOLD. The held words must stay
+  // those of the HOLD entry, come back at REACQUIRE entry, and be the verify reference there.
+  task automatic hold_walk();
+    logic [31:0] word;
+    logic [31:0] thresh = cfg.false_lock_thresh;
+    logic [FREQ_FRAC_W-1:0] frac = 24'h5A_5A5A;
+    logic [31:0] ramp = 32'hFFFF_F123;
+    logic [31:0] rate = 32'h4812_3456;
+    int r2;
+
+    // return to TRACK needs both locks and the present flag
+    acquire(32'sd400_000_000);
+    word = nco_freq;
+    nco_freq_frac = frac;
+    nco_ramp_now = ramp;
+    tim_rate_now = rate;
+    step(2);
+    present = 1'b0;
+    set_lock(1'b0);
+    wait_state(ST_HOLD, 2);
+    if (nco_held_freq !== {word, frac} || tim_rate_held !== rate)
+      $fatal(1, "held state not taken at HOLD entry");
+    nco_freq = word + 32'd50_000_000;
+    nco_freq_frac = '0;
+    nco_ramp_now = 32'd777;
+    tim_rate_now = 32'h4000_0000;
+    set_lock(1'b1);
+    step(5);
+    if (state != ST_HOLD) $fatal(1, "TRACK from HOLD without the present flag");
+    tim_lock = 1'b0;
+    present = 1'b1;
+    step(5);
+    if (state != ST_HOLD) $fatal(1, "TRACK from HOLD on carrier lock alone");
+    if (nco_held_freq !== {word, frac} || tim_rate_held !== rate)
+      $fatal(1, "held state moved in HOLD");
+    tim_lock = 1'b1;
+    wait_state(ST_TRACK, 2);
+
+    // hold timeout: the held words come back, and VERIFY judges the NCO against the held word
+    nco_freq = word;
+    nco_freq_frac = frac;
+    nco_ramp_now = ramp;
+    tim_rate_now = rate;
+    step(2);
+    set_lock(1'b0);
+    wait_state(ST_HOLD, 2);
+    nco_freq = word + 32'd50_000_000;
+    nco_ramp_now = 32'd777;
+    tim_rate_now = 32'h4000_0000;
+    wait_state(ST_REACQUIRE, 40);
+    if (!nco_held_load || nco_held_freq !== {word, frac} || !nco_ramp_load || nco_ramp !== ramp ||
+        !tim_rate_load || tim_rate_held !== rate || nco_rescale)
+      $fatal(1, "held load at REACQUIRE entry after a hold timeout");
+    step();
+    if (nco_held_load || tim_rate_load || nco_ramp_load) $fatal(1, "held load longer than a cycle");
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    wait_state(ST_ESTIMATE, 40);
+    expect_pulse("ev_false_lock", ev_false_lock);
+    enable = 1'b0;
+    step(2);
+    acquire(32'sd400_000_000);
+    nco_freq_frac = frac;
+    step(2);
+    set_lock(1'b0);
+    wait_state(ST_HOLD, 2);
+    nco_freq = word + 32'd50_000_000;
+    wait_state(ST_REACQUIRE, 40);
+    nco_freq = word + thresh;
+    step(2);
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    wait_state(ST_TRACK, 40);
+
+    // a present rise restarts the hold timer twice, and the third rise is ignored
+    step(2);
+    present = 1'b0;
+    set_lock(1'b0);
+    wait_state(ST_HOLD, 2);
+    step(20);
+    present = 1'b1;
+    step();
+    present = 1'b0;
+    step(20);
+    r2 = cycle;
+    present = 1'b1;
+    step();
+    present = 1'b0;
+    step(20);
+    present = 1'b1;
+    step();
+    present = 1'b0;
+    wait_state(ST_REACQUIRE, 40);
+    if (cycle - r2 != 10 * 3 + 2)
+      $fatal(1, "hold ended %0d cycles after the second restart, expected %0d", cycle - r2,
+             10 * 3 + 2);
+    present = 1'b1;
+    enable = 1'b0;
+    step(2);
+
+    // rate epoch in HOLD: the held words are loaded, then rescaled, and VERIFY judges the
+    // rescaled held word
+    acquire(32'sd400_000_000);
+    nco_freq_frac = frac;
+    nco_ramp_now = ramp;
+    tim_rate_now = rate;
+    step(2);
+    set_lock(1'b0);
+    wait_state(ST_HOLD, 2);
+    nco_freq = word + 32'd50_000_000;
+    rate_ratio  = 32'h8000_0000;
+    step(2);
+    rate_change = 1'b1;
+    tim_epoch   = 1'b1;
+    step();
+    tim_epoch   = 1'b0;
+    rate_change = 1'b0;
+    if (state != ST_REACQUIRE || !nco_held_load || nco_rescale || tim_rate_load || !mark_clear ||
+        nco_ramp !== ramp)
+      $fatal(1, "held load on a rate epoch in HOLD");
+    step();
+    expect_pulse("nco_rescale", nco_rescale);
+    nco_freq = rescaled(word, rate_ratio) + thresh;
+    step(30);  // VERIFY then waits for the rescaled reference
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    wait_state(ST_TRACK, 40);
+
+    // rate epoch in TRACK: the held state is taken there, and nothing is loaded
+    nco_freq = word - 32'd1234;
+    tim_rate_now = 32'h3000_0001;
+    step(2);
+    rate_change = 1'b1;
+    tim_epoch   = 1'b1;
+    step();
+    tim_epoch   = 1'b0;
+    rate_change = 1'b0;
+    if (state != ST_REACQUIRE || !nco_rescale || nco_held_load || tim_rate_load ||
+        nco_held_freq !== {word - 32'd1234, frac} || tim_rate_held !== 32'h3000_0001)
+      $fatal(1, "held state on a rate epoch in TRACK");
+    enable = 1'b0;
+    step(2);
+    rate_ratio = 32'h4000_0000;
+
+    // the estimate takes its lead only when its start ends PRESENCE
+    presence = 1'b0;
+    enable = 1'b1;
+    wait_state(ST_PRESENCE, 5);
+    step(3);
+    if (!est_collect) $fatal(1, "no collection in PRESENCE");
+    presence = 1'b1;
+    wait_state(ST_ESTIMATE, 3);
+    if (!est_start || !est_collect) $fatal(1, "estimate start without the collection");
+    step();
+    if (est_collect) $fatal(1, "collection after the start");
+    enable = 1'b0;
+    step(2);
+    presence = 1'b0;
+    enable = 1'b1;
+    wait_state(ST_PRESENCE, 5);
+    step(3);
+    est_busy = 1'b1;
+    presence = 1'b1;
+    wait_state(ST_ESTIMATE, 3);
+    step(3);
+    est_busy = 1'b0;
+    step();
+    if (!est_start || est_collect) $fatal(1, "late estimate start with the collection");
+    enable = 1'b0;
+    step(2);
+    presence = 1'b0;
+    nco_freq = '0;
+    nco_freq_frac = '0;
+    nco_ramp_now = '0;
+  endtask
+
   // RANDOM INPUTS
   // A steady run keeps lock for long stretches so that periodic estimates chain up.
   task automatic random_inputs(input int cycles, input logic steady);
     int flip = steady ? 3000 : 30;
     for (int n = 0; n < cycles; n++) begin
       if (($urandom % 40) == 0) presence = !presence;
+      if (($urandom % 40) == 0) present = !present;
+      nco_freq_frac = FREQ_FRAC_W'($urandom);
+      if (($urandom % 50) == 0) nco_ramp_now = $urandom;
+      if (($urandom % 50) == 0) tim_rate_now = $urandom;
       if (($urandom % flip) == 0) car_lock = !car_lock;
       if (($urandom % flip) == 0) tim_lock = !tim_lock;
       if (steady && !(car_lock && tim_lock) && ($urandom % 100) == 0) set_lock(1'b1);
@@ -1568,6 +1831,7 @@ module tb_acq_ctrl;
     epoch_after_load();
     epoch_during_check();
     stale_lock_after_epoch();
+    hold_walk();
 
     rst_n = 1'b0;
     step(2);
@@ -1596,11 +1860,12 @@ module tb_acq_ctrl;
         transitions[ST_HOLD][ST_TRACK] == 0 || transitions[ST_HOLD][ST_REACQUIRE] == 0 ||
         transitions[ST_REACQUIRE][ST_VERIFY] == 0 || transitions[ST_REACQUIRE][ST_ESTIMATE] == 0)
       $fatal(1, "a transition of the state table was never taken");
-    if (false_locks == 0 || ramp_loads < 10 || fallbacks < 10 || early_gears == 0 || retries < 10)
-      $fatal(1, "false locks %0d, ramp loads %0d, verify fallbacks %0d, early track gear %0d, estimate restarts %0d",
-             false_locks, ramp_loads, fallbacks, early_gears, retries);
-    $display("false locks %0d, ramp preloads %0d, verify fallbacks %0d, %0d cycles of track gear in PULLIN or REACQUIRE, %0d estimate restarts",
-             false_locks, ramp_loads, fallbacks, early_gears, retries);
+    if (false_locks == 0 || ramp_loads < 10 || fallbacks < 10 || early_gears == 0 || retries < 10 ||
+        hold_restarts < 10 || held_loads < 10)
+      $fatal(1, "false locks %0d, ramp loads %0d, verify fallbacks %0d, early track gear %0d, estimate restarts %0d, hold timer restarts %0d, held loads %0d",
+             false_locks, ramp_loads, fallbacks, early_gears, retries, hold_restarts, held_loads);
+    $display("false locks %0d, ramp preloads %0d, verify fallbacks %0d, %0d cycles of track gear in PULLIN or REACQUIRE, %0d estimate restarts, %0d hold timer restarts, %0d held loads",
+             false_locks, ramp_loads, fallbacks, early_gears, retries, hold_restarts, held_loads);
     $display("transitions seen:");
     for (int a = 0; a < 8; a++) begin
       for (int b = 0; b < 8; b++) begin
