@@ -21,6 +21,7 @@ module bgm_farrow
     output logic                 o_valid,
     output bgm_bb_smp_t          o_smp,
     output logic          [31:0] o_rate,
+    output logic          [ 1:0] o_lead,          // head start of the delivery pass in outputs
     output logic                 o_probe_strobe,  // strobe instant issued, mu in o_probe_mu
     output logic signed   [33:0] o_probe_mu
 );
@@ -55,6 +56,7 @@ module bgm_farrow
       .o_tap_frac    (tap_frac),
       .o_tap_flags   (tap_flags),
       .o_rate        (o_rate),
+      .o_lead        (o_lead),
       .o_probe_strobe(o_probe_strobe),
       .o_probe_mu    (o_probe_mu)
   );

@@ -23,6 +23,7 @@ module bgm_farrow_control
     output logic [15:0] o_tap_frac,
     output bgm_flags_t o_tap_flags,
     output logic [31:0] o_rate,
+    output logic [1:0] o_lead,  // outputs the delivery pass starts into the settle pass
     output logic o_probe_strobe,  // strobe instant issued, mu in o_probe_mu
     output logic signed [33:0] o_probe_mu
 );
@@ -76,6 +77,8 @@ module bgm_farrow_control
   // restart position is kept two integer bits wider than mu.
   restart_t replay_r;  // settle pass start plus its net correction
   restart_t replay_nxt;
+  logic [1:0] lead_r;
+  logic [1:0] lead_nxt;
 
   // INTAKE
   logic smp1_plain;
@@ -249,6 +252,7 @@ module bgm_farrow_control
     bit_phase_start_nxt = bit_phase_start_r;
     rate_start_nxt = rate_start_r;
     replay_nxt = replay_r;
+    lead_nxt = lead_r;
 
     if (issue) begin
       need_nxt = advance;
@@ -278,6 +282,7 @@ module bgm_farrow_control
         need_nxt = NEED_W'(FILL + int'(shift_clamp)) - NEED_W'(take);
         mu_nxt = pos_t'(target - (restart_t'(shift_clamp) <<< FRAC_W));
         pass1_nxt = 1'b0;
+        lead_nxt = lead;
       end else begin
         need_nxt = NEED_W'(FILL) - NEED_W'(take);
         bit_phase_start_nxt = bit_phase_r;
@@ -309,6 +314,7 @@ module bgm_farrow_control
       bit_phase_start_r <= '0;
       rate_start_r      <= '0;
       replay_r          <= '0;
+      lead_r            <= '0;
     end else begin
       need_r            <= need_nxt;
       mu_r              <= mu_nxt;
@@ -324,6 +330,7 @@ module bgm_farrow_control
       bit_phase_start_r <= bit_phase_start_nxt;
       rate_start_r      <= rate_start_nxt;
       replay_r          <= replay_nxt;
+      lead_r            <= lead_nxt;
     end
   end
 
@@ -337,6 +344,7 @@ module bgm_farrow_control
   assign o_rd_take = take;
   assign o_issue = issue;
   assign o_rate = rate_r[POS_W-1] ? '0 : rate_r[31:0];
+  assign o_lead = lead_r;
   assign o_probe_strobe = issue && (bit_phase_r == 2'd0);
   assign o_probe_mu = 34'(mu_r);
 

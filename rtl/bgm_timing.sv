@@ -24,6 +24,7 @@ module bgm_timing
     input  logic                 i_rate_reset,
     output logic                 o_lock,
     output logic          [31:0] o_rate,
+    output logic          [ 1:0] o_lead,          // head start of the delivery pass in outputs
     output logic                 o_epoch,         // unit bench only
     output logic                 o_probe_strobe,  // top-level probe only
     output logic signed   [33:0] o_probe_mu       // top-level probe only
@@ -152,6 +153,7 @@ module bgm_timing
       .o_valid       (o_valid),
       .o_smp         (o_smp),
       .o_rate        (o_rate),
+      .o_lead        (o_lead),
       .o_probe_strobe(o_probe_strobe),
       .o_probe_mu    (o_probe_mu)
   );
