@@ -15,6 +15,7 @@ module bgm_nco
     output logic                            o_valid,
     output bgm_bb_smp_t                     o_smp,
     input  bgm_car_corr_t                   i_corr,
+    input  logic          [            1:0] i_lead,        // Farrow head start of the delivery pass
     input  logic                            i_est_load,
     input  logic signed   [           31:0] i_est_freq,
     input  logic                            i_rescale,
@@ -56,6 +57,7 @@ module bgm_nco
       .i_valid     (i_valid),
       .i_rewind    (i_smp.flags.rewind),
       .i_settle    (i_smp.flags.settle),
+      .i_lead      (i_lead),
       .i_corr_phase(i_corr.phase),
       .i_corr_dfreq(i_corr.dfreq),
       .i_corr_dramp(i_corr.dramp),

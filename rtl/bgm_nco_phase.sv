@@ -8,6 +8,7 @@ module bgm_nco_phase
     input  logic                         i_valid,
     input  logic                         i_rewind,
     input  logic                         i_settle,
+    input  logic        [           1:0] i_lead,        // Farrow head start of the delivery pass
     input  logic signed [   PHASE_W-1:0] i_corr_phase,
     input  logic signed [          47:0] i_corr_dfreq,
     input  logic signed [          39:0] i_corr_dramp,
@@ -36,6 +37,10 @@ module bgm_nco_phase
   logic [PHASE_W-1:0] replay_nxt;
   logic prev_settle_r;
   logic prev_settle_nxt;
+  logic [2:0][PHASE_W-1:0] head_r;  // increments of settle samples 1 to 3, summed
+  logic [2:0][PHASE_W-1:0] head_nxt;
+  logic [1:0] head_count_r;  // settle samples after the first, up to 3
+  logic [1:0] head_count_nxt;
   freq_t freq_r;
   freq_t freq_nxt;
   ramp_t ramp_r;
@@ -43,14 +48,21 @@ module bgm_nco_phase
 
   // PHASE OF THIS SAMPLE
   // At the first sample of the delivery pass the phase restarts from the settle pass start
-  // plus the loop corrections made during that pass, which removes exactly the frequency
-  // and ramp increments applied over the settle pass.
+  // plus the loop corrections made during that pass. The Farrow starts that pass i_lead
+  // outputs into the settle pass timing, so the increments of the first i_lead settle
+  // samples after the start are added back.
+  logic [PHASE_W-1:0] freq_word;
+  logic [PHASE_W-1:0] head;
+  logic [PHASE_W-1:0] head_prev;
   logic pass2;
   logic [PHASE_W-1:0] phase_base;
   logic [PHASE_W-1:0] phase_now;
 
+  assign freq_word = PHASE_W'(freq_r >>> FREQ_FRAC_W);
   assign pass2 = i_rewind && prev_settle_r;
-  assign phase_base = pass2 ? replay_r : phase_r + PHASE_W'(freq_r >>> FREQ_FRAC_W);
+  assign head = (i_lead == 2'd0) ? '0 : head_r[i_lead-2'd1];
+  assign head_prev = (head_count_r == 2'd0) ? '0 : head_r[head_count_r-2'd1];
+  assign phase_base = pass2 ? replay_r + head : phase_r + freq_word;
   assign phase_now = phase_base + i_corr_phase;
 
   // WORD LOADS
@@ -193,6 +205,8 @@ module bgm_nco_phase
     phase_nxt = phase_r;
     replay_nxt = replay_r;
     prev_settle_nxt = prev_settle_r;
+    head_nxt = head_r;
+    head_count_nxt = head_count_r;
     freq_nxt = freq_r;
     ramp_nxt = ramp_r;
 
@@ -203,8 +217,13 @@ module bgm_nco_phase
       ramp_nxt = ramp_r + ramp_t'(i_corr_dramp);
       if (i_rewind && !pass2) begin
         replay_nxt = phase_now;
+        head_count_nxt = '0;
       end else if (i_settle) begin
         replay_nxt = replay_r + i_corr_phase;
+        if (head_count_r != 2'd3) begin
+          head_nxt[head_count_r] = freq_word + head_prev;
+          head_count_nxt = head_count_r + 2'd1;
+        end
       end
     end
 
@@ -226,12 +245,16 @@ module bgm_nco_phase
       phase_r       <= '0;
       replay_r      <= '0;
       prev_settle_r <= 1'b0;
+      head_r        <= '0;
+      head_count_r  <= '0;
       freq_r        <= '0;
       ramp_r        <= '0;
     end else begin
       phase_r       <= phase_nxt;
       replay_r      <= replay_nxt;
       prev_settle_r <= prev_settle_nxt;
+      head_r        <= head_nxt;
+      head_count_r  <= head_count_nxt;
       freq_r        <= freq_nxt;
       ramp_r        <= ramp_nxt;
     end
@@ -263,6 +286,9 @@ module bgm_nco_phase
   a_phase_continuous :
   assert property (@(posedge i_clk) !i_rst_n || !chk_armed_r || chk_rewind_r
     || phase_r == chk_expect_r);
+
+  a_head_recorded :
+  assert property (@(posedge i_clk) !i_rst_n || !(i_valid && pass2) || i_lead <= head_count_r);
 
   a_load_when_idle :
   assert property (@(posedge i_clk) !i_rst_n || !(i_est_load || i_rescale) || !busy);

@@ -105,6 +105,7 @@ module bgm_top
   logic [31:0]            nco_ramp;
   logic [PHASE_W-1:0]     nco_phase;
   logic                   nco_phase_valid;
+  logic [1:0]             tim_lead;
   logic [15:0]            ebn0;
 
   // FRAME AND OUTPUT STATUS
@@ -279,6 +280,7 @@ module bgm_top
     .i_rate_reset(nco_est_load),
     .o_lock      (tim_lock),
     .o_rate      (tim_rate),
+    .o_lead      (tim_lead),
     .o_epoch     (tim_epoch),
     .o_probe_strobe(tim_probe_strobe),
     .o_probe_mu  (tim_probe_mu)
@@ -296,6 +298,7 @@ module bgm_top
     .o_valid       (der_valid),
     .o_smp         (der_smp),
     .i_corr        (corr),
+    .i_lead        (tim_lead),
     .i_est_load    (nco_est_load),
     .i_est_freq    (est_freq),
     .i_rescale     (nco_rescale),

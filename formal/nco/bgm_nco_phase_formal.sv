@@ -8,6 +8,7 @@ module bgm_nco_phase_formal
     input logic                      i_valid,
     input logic                      i_rewind,
     input logic                      i_settle,
+    input logic        [        1:0] i_lead,
     input logic signed [PHASE_W-1:0] i_corr_phase,
     input logic signed [       39:0] i_corr_dfreq,
     input logic signed [       31:0] i_corr_dramp,
@@ -32,6 +33,7 @@ module bgm_nco_phase_formal
       .i_valid     (i_valid),
       .i_rewind    (i_rewind),
       .i_settle    (i_settle),
+      .i_lead      (i_lead),
       .i_corr_phase(i_corr_phase),
       .i_corr_dfreq(i_corr_dfreq),
       .i_corr_dramp(i_corr_dramp),
@@ -50,11 +52,25 @@ module bgm_nco_phase_formal
 
   // ENVIRONMENT
   // The harness starts in reset and issues a word load only when the previous one is done,
-  // as the controller does.
+  // as the controller does. The Farrow head start never exceeds the settle samples after the
+  // first, which the harness counts as the unit does.
   logic started_r = 1'b0;
+  logic prev_settle_r;
+  logic [1:0] settled_r;
 
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      prev_settle_r <= 1'b0;
+      settled_r <= '0;
+    end else if (i_valid) begin
+      prev_settle_r <= i_settle;
+      if (i_rewind && !prev_settle_r) settled_r <= '0;
+      else if (i_settle && settled_r != 2'd3) settled_r <= settled_r + 2'd1;
+    end
   end
 
   always_comb begin
@@ -63,6 +79,16 @@ module bgm_nco_phase_formal
     end
     if (busy) begin
       assume (!i_est_load && !i_rescale);
+    end
+    if (i_valid && i_rewind && prev_settle_r) begin
+      assume (i_lead <= settled_r);
+    end
+  end
+
+  // The counts agree, which the induction needs as a step.
+  always_comb begin
+    if (i_rst_n && started_r) begin
+      assert (settled_r == u_phase.head_count_r && prev_settle_r == u_phase.prev_settle_r);
     end
   end
 

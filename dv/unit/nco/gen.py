@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
-"""Expected rewind step-back for tb_nco from an integer model of the frequency and ramp words."""
+"""Expected rewind step-back and delivery restart phases for tb_nco from integer models."""
 import sys
 from pathlib import Path
+
+import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import gen_sincos_table  # noqa: E402
@@ -44,3 +46,68 @@ with open(OUT / "nco_rewind.txt", "w") as fh:
             exact += f >> 24
         closed = (n * freq + n * (n + 1) // 2 * (ramp_ext >> 8)) >> 24
         fh.write(f"{est} {scale} {ramp} {n} {exact % 2**32} {closed % 2**32}\n")
+
+# DELIVERY RESTART AT THE LINK EXTREMES
+# A settle pass of about 0.1 ms and a delivery pass at 200 kHz and 3 kHz/s, for every Farrow
+# head start k. The restart phase is the settle start phase, plus every phase correction of the
+# settle pass, plus the words that settle samples 1 to k received.
+SETTLE_SECONDS = 1e-4
+OFFSET_HZ = 200e3
+RAMP_HZ_S = 3e3
+PLAIN = 60
+AFTER = 40
+
+
+def restart_cases():
+    rng = np.random.default_rng(7)
+    links = [(1e6, OFFSET_HZ, RAMP_HZ_S), (4e6, -OFFSET_HZ, -RAMP_HZ_S), (10e6, OFFSET_HZ, -RAMP_HZ_S)]
+    for rate, offset, ramp_hz in links:
+        scale = round(2**24 * 150e3 / rate)
+        est = round(offset * 2**32 / 600e3)
+        ramp = round(ramp_hz / (4 * rate) ** 2 * 2**56)
+        for lead in range(4):
+            settle = 4 * round(SETTLE_SECONDS * 4 * rate / 4) + lead
+            yield rate, offset, est, scale, ramp, lead, settle, rng
+
+
+def corrections(rng, count, integrate):
+    phase = rng.integers(-(2**20), 2**20, count)
+    dfreq = rng.integers(-(2**16), 2**16, count) if integrate else np.zeros(count, dtype=np.int64)
+    dramp = rng.integers(-(2**6), 2**6, count) if integrate else np.zeros(count, dtype=np.int64)
+    return phase, dfreq, dramp
+
+
+with open(OUT / "nco_restart.txt", "w") as fh:
+    for rate, offset, est, scale, ramp, lead, settle, rng in restart_cases():
+        fh.write(f"C {est} {scale} {ramp} {lead} {settle}\n")
+        freq = wrap(est * scale, 56)
+        ramp_ext = wrap(ramp << 8, 40)
+        phase = 0
+        start = 0
+        settle_sum = 0
+        words = []
+        stream = [(0, 0, corrections(rng, PLAIN, True))]
+        stream.append((1, 1, corrections(rng, settle, False)))
+        stream.append((0, 1, corrections(rng, AFTER, True)))
+        for settle_flag, rewind_flag, (cp, cf, cr) in stream:
+            for m in range(len(cp)):
+                rewind = rewind_flag and m == 0
+                word = (freq >> 24) % 2**32
+                if rewind and not settle_flag:
+                    head = sum(words[:lead])
+                    now = (start + settle_sum + head + int(cp[m])) % 2**32
+                    angle = 360 * wrap(head, 32) / 2**32
+                    print(f"{rate / 1e6:4.0f} Mbps, {offset / 1e3:+.0f} kHz, settle {settle}, "
+                          f"head start {lead}: {angle:+6.1f} deg")
+                else:
+                    now = (phase + word + int(cp[m])) % 2**32
+                if settle_flag and rewind:
+                    start = now
+                elif settle_flag:
+                    settle_sum += int(cp[m])
+                    words.append(word)
+                fh.write(f"S {settle_flag} {int(rewind)} {int(cp[m])} {int(cf[m])} {int(cr[m])} {now}\n")
+                phase = now
+                freq = wrap(freq + (ramp_ext >> 8) + int(cf[m]), 56)
+                ramp_ext = wrap(ramp_ext + int(cr[m]), 40)
+        fh.write("E\n")

@@ -1,4 +1,4 @@
-// Unit bench for bgm_nco: phase model, loads, rewind step-back, derotation and SFDR.
+// Unit bench for bgm_nco: phase model, loads, rewind step-back and restart, derotation and SFDR.
 module tb_nco;
   import bgm_pkg::*;
 
@@ -16,6 +16,7 @@ module tb_nco;
   logic out_valid;
   bgm_bb_smp_t out_smp;
   bgm_car_corr_t corr;
+  logic [1:0] lead = '0;
   logic est_load = 1'b0;
   logic signed [31:0] est_freq = '0;
   logic rescale = 1'b0;
@@ -40,6 +41,7 @@ module tb_nco;
       .o_valid      (out_valid),
       .o_smp        (out_smp),
       .i_corr       (corr),
+      .i_lead       (lead),
       .i_est_load   (est_load),
       .i_est_freq   (est_freq),
       .i_rescale    (rescale),
@@ -58,6 +60,8 @@ module tb_nco;
   int unsigned m_phase;
   int unsigned m_replay;
   bit m_prev_settle;
+  int unsigned m_head[4];
+  int m_settled;
   int unsigned exp_phase_q[$];
   bgm_bb_smp_t exp_in_q[$];
   longint m_scale;
@@ -77,6 +81,8 @@ module tb_nco;
     m_phase = 0;
     m_replay = 0;
     m_prev_settle = 1'b0;
+    m_head = '{default: 0};
+    m_settled = 0;
     exp_phase_q.delete();
     exp_in_q.delete();
   endtask
@@ -87,10 +93,18 @@ module tb_nco;
     bit pass2;
     c = corr;
     pass2 = s.flags.rewind && m_prev_settle;
-    if (pass2) now = m_replay + c.phase;
+    if (pass2) now = m_replay + m_head[lead] + c.phase;
     else now = m_phase + 32'(m_freq >>> 24) + c.phase;
-    if (s.flags.rewind && !pass2) m_replay = now;
-    else if (s.flags.settle) m_replay = m_replay + c.phase;
+    if (s.flags.rewind && !pass2) begin
+      m_replay  = now;
+      m_settled = 0;
+    end else if (s.flags.settle) begin
+      m_replay = m_replay + c.phase;
+      if (m_settled < 3) begin
+        m_settled++;
+        m_head[m_settled] = m_head[m_settled-1] + 32'(m_freq >>> 24);
+      end
+    end
     m_phase = now;
     m_prev_settle = s.flags.settle;
     m_freq = wrap(m_freq + (m_ramp >>> 8) + longint'(c.dfreq), 56);
@@ -116,6 +130,7 @@ module tb_nco;
 
   // OUTPUT CHECKER
   int checked = 0;
+  int unsigned file_phase_q[$];  // expected phases from gen.py, checked when present
   int worst_iq = 0;
   logic capture = 1'b0;
   int cap_i[$];
@@ -134,6 +149,12 @@ module tb_nco;
       want = exp_phase_q.pop_front();
       src  = exp_in_q.pop_front();
       if (phase != want) $fatal(1, "sample %0d: phase %0d expected %0d", checked, phase, want);
+      if (file_phase_q.size() != 0) begin
+        int unsigned from_file;
+        from_file = file_phase_q.pop_front();
+        if (phase != from_file)
+          $fatal(1, "sample %0d: phase %0d, NumPy model %0d", checked, phase, from_file);
+      end
       if (out_smp.flags != src.flags) $fatal(1, "sample %0d: flags changed", checked);
       step = int'((longint'(want) + 64'd524288) >>> 20) & 4095;
       angle = 2.0 * PI * real'(step) / 4096.0;
@@ -165,10 +186,12 @@ module tb_nco;
 
   // CARRIER LOOP STAND-IN
   // A new correction on every clock, random or zero. Each input sample takes the one present.
+  // While the corrections come from a file, the driver below leaves them alone.
   logic random_corr = 1'b0;
+  logic file_corr = 1'b0;
 
   always @(negedge clk) begin
-    corr = '0;
+    if (!file_corr) corr = '0;
     if (random_corr) begin
       corr.phase = 32'($signed($urandom_range(0, 2 ** 25)) - 2 ** 24);
       corr.dfreq = 48'($signed($urandom_range(0, 2 ** 21)) - 2 ** 20);
@@ -392,6 +415,65 @@ module tb_nco;
         $fatal(1, "step-back too far from the closed form");
     end
     $fclose(fd);
+
+    // Delivery restart against the NumPy model, 200 kHz and 3 kHz/s at 1, 4 and 10 Mbps
+    fd = $fopen("nco_restart.txt", "r");
+    if (fd == 0) $fatal(1, "cannot open nco_restart.txt");
+    file_corr = 1'b1;
+    begin
+      string kind;
+      int ramp_value, lead_value, settle_count, restarts, checked_before;
+      restarts = 0;
+      checked_before = checked;
+      while ($fscanf(fd, "%s", kind) == 1) begin
+        if (kind == "C") begin
+          if ($fscanf(fd, "%d %d %d %d %d", est, scale, ramp_value, lead_value, settle_count) != 5)
+            $fatal(1, "bad case line in nco_restart.txt");
+          reset_mid_traffic(1'b1);
+          rcfg.nco_scale = 32'(scale);
+          load_cfg();
+          load_est(est);
+          load_ramp(ramp_value);
+          lead = 2'(lead_value);
+        end else if (kind == "S") begin
+          int settle_flag, rewind_flag, corr_phase, corr_dfreq, corr_dramp;
+          longint unsigned expected;
+          bgm_bb_smp_t s;
+          if ($fscanf(
+                  fd, "%d %d %d %d %d %d", settle_flag, rewind_flag, corr_phase, corr_dfreq,
+                  corr_dramp, expected
+              ) != 6)
+            $fatal(1, "bad sample line in nco_restart.txt");
+          s = '0;
+          s.i = 16'sd12000;
+          s.q = -16'sd7000;
+          s.flags.settle = settle_flag[0];
+          s.flags.rewind = rewind_flag[0];
+          s.flags.dlv = !settle_flag[0];
+          if (rewind_flag[0] && !settle_flag[0]) restarts++;
+          @(negedge clk);
+          corr.phase = 32'(corr_phase);
+          corr.dfreq = 48'(corr_dfreq);
+          corr.dramp = 40'(corr_dramp);
+          in_valid = 1'b1;
+          in_smp = s;
+          file_phase_q.push_back(32'(expected));
+          @(posedge clk);
+          model_sample(s);
+          @(negedge clk);
+          in_valid = 1'b0;
+        end else begin
+          drain();
+          if (file_phase_q.size() != 0) $fatal(1, "restart phases left unchecked");
+        end
+      end
+      if (restarts != 12) $fatal(1, "%0d delivery restarts in nco_restart.txt, expected 12", restarts);
+      $display("delivery restart: %0d restarts, %0d phases equal to the NumPy model", restarts,
+               checked - checked_before);
+    end
+    $fclose(fd);
+    file_corr = 1'b0;
+    lead = '0;
 
     // Spectral purity
     reset_mid_traffic(1'b0);
