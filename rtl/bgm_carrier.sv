@@ -17,6 +17,7 @@ module bgm_carrier
     input  logic                 i_gear,
     input  logic                 i_freeze,
     input  logic                 i_replay_hold,
+    input  logic                 i_lock_en,
     output logic                 o_lock,
     output logic                 o_err_valid,  // top-level probe and unit bench
     output logic signed   [15:0] o_err         // top-level probe and unit bench
@@ -59,6 +60,10 @@ module bgm_carrier
   logic err_valid;
   logic signed [ERR_W-1:0] err;
   bgm_flags_t err_flags;
+  logic quiet;
+  logic parity_freeze;
+
+  assign parity_freeze = i_freeze && (!filt_smp.flags.present || quiet);
 
   bgm_costas #(
       .ERR_W(ERR_W)
@@ -69,6 +74,7 @@ module bgm_carrier
       .i_valid      (filt_valid),
       .i_smp        (filt_smp),
       .i_mode       (i_mode),
+      .i_freeze     (parity_freeze),
       .i_excursion  (excursion),
       .o_c0_valid   (o_c0_valid),
       .o_c0         (o_c0),
@@ -94,6 +100,7 @@ module bgm_carrier
       .i_mode     (i_mode),
       .i_gear     (i_gear),
       .i_freeze   (i_freeze),
+      .i_quiet    (quiet),
       .i_hold     (i_replay_hold),
       .i_nco_valid(i_nco_valid),
       .o_corr     (o_corr),
@@ -111,6 +118,12 @@ module bgm_carrier
     lock_smp.flags.strobe = o_c0.flags.strobe && !i_replay_hold;
   end
 
+  logic judged;
+  logic verdict_valid;
+  logic verdict_quiet;
+
+  assign judged = o_c0_valid && lock_smp.flags.strobe;
+
   bgm_phase_lock u_lock (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
@@ -119,8 +132,62 @@ module bgm_carrier
       .i_cfg     (cfg_r.car_lock),
       .i_valid   (o_c0_valid),
       .i_smp     (lock_smp),
-      .o_lock    (o_lock)
+      .i_enable  (i_lock_en),
+      .o_lock    (o_lock),
+      .o_quiet   (verdict_quiet),
+      .o_judged  (verdict_valid)
   );
+
+  // LEVEL FLOOR FOR HOLD
+  // The floor verdict reaches the loop through a FIFO primed with two verdicts, popped by each
+  // judged strobe as its error enters the loop. The loop then sees the verdict of the strobe two
+  // judged strobes back at any spacing of the samples, which the lock pipeline always delivers.
+  localparam int VERDICT_DEPTH = 4;
+  localparam int VERDICT_PRIME = 2;
+  localparam int VERDICT_CW = $clog2(VERDICT_DEPTH + 1);
+  localparam int VERDICT_AW = $clog2(VERDICT_DEPTH);
+
+  logic [VERDICT_DEPTH-1:0] verdict_r;  // head in bit 0
+  logic [VERDICT_DEPTH-1:0] verdict_nxt;
+  logic [VERDICT_CW-1:0] verdict_count_r;
+  logic [VERDICT_CW-1:0] verdict_count_nxt;
+  logic judged_err_r;
+  logic verdict_pop;
+  logic quiet_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) judged_err_r <= 1'b0;
+    else judged_err_r <= judged && !i_clear;
+  end
+
+  assign verdict_pop = judged_err_r && err_valid;
+
+  always_comb begin
+    verdict_nxt = verdict_r;
+    verdict_count_nxt = verdict_count_r;
+    if (verdict_pop) begin
+      verdict_nxt = verdict_nxt >> 1;
+      verdict_count_nxt = verdict_count_nxt - 1'b1;
+    end
+    if (verdict_valid) begin
+      verdict_nxt[verdict_count_nxt[VERDICT_AW-1:0]] = verdict_quiet;
+      verdict_count_nxt = verdict_count_nxt + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      verdict_r <= '1;
+      verdict_count_r <= VERDICT_CW'(VERDICT_PRIME);
+      quiet_r <= 1'b1;
+    end else begin
+      verdict_r <= verdict_nxt;
+      verdict_count_r <= verdict_count_nxt;
+      if (verdict_pop) quiet_r <= verdict_r[0];
+    end
+  end
+
+  assign quiet = quiet_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -131,6 +198,15 @@ module bgm_carrier
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {o_lock, o_c0_valid, o_err_valid}
   ));
+  a_verdict_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      verdict_pop |-> verdict_count_r != '0);
+  a_verdict_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      verdict_valid |-> verdict_count_r != VERDICT_CW'(VERDICT_DEPTH) || verdict_pop);
+  a_verdict_paired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      judged_err_r |-> err_valid && err_flags.strobe);
 `endif
 
 endmodule

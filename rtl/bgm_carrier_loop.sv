@@ -15,12 +15,13 @@ module bgm_carrier_loop
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                      i_valid,
     input  logic signed   [ERR_W-1:0] i_err,
-    /* verilator lint_off UNUSEDSIGNAL */  // only epoch and settle are used
+    /* verilator lint_off UNUSEDSIGNAL */  // only epoch, settle and present are used
     input  bgm_flags_t                i_flags,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                      i_mode,
     input  logic                      i_gear,
-    input  logic                      i_freeze,
+    input  logic                      i_freeze,     // HOLD, frozen where the signal is absent
+    input  logic                      i_quiet,      // lock detector level below its floor
     input  logic                      i_hold,       // integrators only
     input  logic                      i_nco_valid,  // a sample enters the NCO and takes o_corr
     output bgm_car_corr_t             o_corr,
@@ -123,14 +124,19 @@ module bgm_carrier_loop
   line_t line_head;
   logic  line_empty;
   logic  reload_pending_r;  // i_cfg_load seen, the next entry carries the reload
+  logic  absent;
+
+  // In HOLD the loop runs on every sample that carries signal and coasts on the others. The
+  // level floor covers a signal that the presence flag still shows after it has gone.
+  assign absent = i_freeze && (!i_flags.present || i_quiet);
 
   always_comb begin
     line_in.err = LINE_ERR_W'(i_err);
     line_in.gear = i_gear;
     line_in.reload = epoch || reload_pending_r;
-    line_in.hold_phase = i_freeze;
-    line_in.hold_integ = i_freeze || i_hold || i_flags.settle;
-    line_in.hold_ramp = i_freeze || i_hold || i_flags.settle || !ramp_en;
+    line_in.hold_phase = absent;
+    line_in.hold_integ = absent || i_hold || i_flags.settle;
+    line_in.hold_ramp = absent || i_hold || i_flags.settle || !ramp_en;
   end
 
   always_ff @(posedge i_clk) begin
@@ -268,6 +274,7 @@ module bgm_carrier_loop
   logic exc_hold_phase_r;
   logic exc_hold_integ_r;
   logic watch_r;  // excursion references run
+  logic absent_r;  // excursion references frozen
 
   always_comb begin
     valid_nxt = {valid_r[5:0], i_valid};
@@ -288,15 +295,16 @@ module bgm_carrier_loop
     exc_prod_i_r <= gain_product(i_err, ki.mant);
     exc_shift_p_r <= kp.shift;
     exc_shift_i_r <= ki.shift;
-    exc_hold_phase_r <= i_freeze;
-    exc_hold_integ_r <= i_freeze || i_hold || i_flags.settle;
+    exc_hold_phase_r <= absent;
+    exc_hold_integ_r <= absent || i_hold || i_flags.settle;
+    absent_r <= absent;
     // The settle pass re-acquires phase on purpose after a reader jump, so it restarts the
     // excursion references as mode 0 does.
     watch_r <= i_mode && !i_flags.settle;
   end
 
   scaled_t exc_scaled_p_r, exc_scaled_i_r;
-  logic exc_zero_phase_r, exc_zero_integ_r, track_r;
+  logic exc_zero_phase_r, exc_zero_integ_r, track_r, scaled_absent_r;
 
   always_ff @(posedge i_clk) begin
     exc_scaled_p_r <= apply_shift(exc_prod_p_r, exc_shift_p_r);
@@ -304,16 +312,19 @@ module bgm_carrier_loop
     exc_zero_phase_r <= exc_hold_phase_r;
     exc_zero_integ_r <= exc_hold_integ_r;
     track_r <= watch_r;
+    scaled_absent_r <= absent_r;
   end
 
   logic signed [PHASE_W-1:0] exc_phase_r;
   logic signed [FREQ_W-1:0] exc_freq_r;
   logic corr_track_r;
+  logic corr_absent_r;
 
   always_ff @(posedge i_clk) begin
-    exc_phase_r  <= exc_zero_phase_r ? '0 : sat_word(exc_scaled_p_r);
-    exc_freq_r   <= exc_zero_integ_r ? '0 : sat_freq(exc_scaled_i_r);
-    corr_track_r <= track_r;
+    exc_phase_r   <= exc_zero_phase_r ? '0 : sat_word(exc_scaled_p_r);
+    exc_freq_r    <= exc_zero_integ_r ? '0 : sat_freq(exc_scaled_i_r);
+    corr_track_r  <= track_r;
+    corr_absent_r <= scaled_absent_r;
   end
 
   // PHASE EXCURSION
@@ -389,6 +400,7 @@ module bgm_carrier_loop
   logic [RESTART_LAG-1:0] young_hist_r;  // newest in bit 0
   logic [2:0] in_flight;
   logic restart;
+  logic resume_r;  // the last correction was made where the signal was absent
   logic track_eff;
 
   if (RESTART_LAG < 5) begin : g_restart_check
@@ -397,11 +409,18 @@ module bgm_carrier_loop
 
   assign in_flight = 3'(valid_r[3]) + 3'(valid_r[4]) + 3'(valid_r[5]) + 3'(valid_r[6]);
   assign restart   = young_hist_r[3'(RESTART_LAG-1)-in_flight];
-  assign track_eff = corr_track_r && !restart;
+  assign track_eff = corr_track_r && !restart && !resume_r;
+
+  // The loop relocks from wherever the carrier went while the signal was absent, so the
+  // references restart with the first correction made on signal again.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) resume_r <= 1'b0;
+    else if (valid_r[2]) resume_r <= corr_absent_r;
+  end
 
   always_comb begin
     age_nxt = age_r;
-    if (valid_r[2]) begin
+    if (valid_r[2] && !corr_absent_r) begin
       if (!track_eff) age_nxt = '0;
       else if (age_r != '1) age_nxt = age_r + 1'b1;
     end
@@ -418,16 +437,20 @@ module bgm_carrier_loop
   end
 
   // Frequency residual against its slow average
+  // A correction made where the signal is absent in HOLD leaves every reference and the age as
+  // they are, so noise in a dropout raises no excursion. Its verdict still compares the held
+  // deviation.
   resid_t resid_r;
   resid_t resid_inc_r;
   loop_phase_t resid_phase_r;
   logic resid_track_r;
+  logic resid_absent_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       resid_r <= '0;
       resid_inc_r <= '0;
-    end else if (valid_r[2]) begin
+    end else if (valid_r[2] && !corr_absent_r) begin
       if (track_eff) begin
         resid_r <= resid_r + resid_inc_r;
         resid_inc_r <= resid_t'(exc_freq_r >>> RESID_DROP) - (resid_r >>> min_shift(
@@ -441,19 +464,22 @@ module bgm_carrier_loop
   end
 
   always_ff @(posedge i_clk) begin
-    resid_phase_r <= exc_phase_r;
-    resid_track_r <= track_eff;
-    resid_warm_r  <= warm_r;
+    resid_phase_r  <= exc_phase_r;
+    resid_track_r  <= track_eff;
+    resid_warm_r   <= warm_r;
+    resid_absent_r <= corr_absent_r;
   end
 
   // Phase step of the sample
   loop_phase_t loop_step_r;
   logic loop_track_r;
+  logic loop_absent_r;
 
   always_ff @(posedge i_clk) begin
-    loop_step_r  <= resid_phase_r + loop_phase_t'(resid_r >>> (FREQ_FRAC_W - RESID_DROP));
-    loop_track_r <= resid_track_r;
-    loop_warm_r  <= resid_warm_r;
+    loop_step_r   <= resid_phase_r + loop_phase_t'(resid_r >>> (FREQ_FRAC_W - RESID_DROP));
+    loop_track_r  <= resid_track_r;
+    loop_warm_r   <= resid_warm_r;
+    loop_absent_r <= resid_absent_r;
   end
 
   // Phase deviation against its slow reference
@@ -464,7 +490,7 @@ module bgm_carrier_loop
     if (!i_rst_n || i_clear) begin
       dev_r <= '0;
       dev_inc_r <= '0;
-    end else if (valid_r[4]) begin
+    end else if (valid_r[4] && !loop_absent_r) begin
       if (loop_track_r) begin
         dev_r <= dev_r + dev_inc_r;
         dev_inc_r <= loop_step_r - (dev_r >>> min_shift(dev_shift, loop_warm_r));
@@ -484,7 +510,7 @@ module bgm_carrier_loop
   assign limit = cmp_t'({1'b0, thresh, 16'h0});
 
   always_ff @(posedge i_clk) begin
-    dev_young_r <= loop_track_r && loop_warm_r < dev_shift;
+    dev_young_r <= loop_track_r && !loop_absent_r && loop_warm_r < dev_shift;
     young_r <= dev_young_r;
     exceed_r <= cmp_t'(dev_r) > limit || cmp_t'(dev_r) < -limit;
   end
@@ -558,7 +584,25 @@ module bgm_carrier_loop
       valid_r[6] |-> lag_fill < (LAG_AW + 1)'(EXC_LAG));
   a_restart_clears_age :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      valid_r[2] && restart |=> age_r == '0);
+      valid_r[2] && restart && !corr_absent_r |=> age_r == '0);
+  a_absent_only_in_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) absent |-> i_freeze);
+  a_residual_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      valid_r[2] && corr_absent_r |=> $stable(
+      resid_r
+  ) && $stable(
+      resid_inc_r
+  ) && $stable(
+      age_r
+  ));
+  a_deviation_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      valid_r[4] && loop_absent_r |=> $stable(
+      dev_r
+  ) && $stable(
+      dev_inc_r
+  ));
   a_warm_follows_age :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) warm_r == age_shift(age_r));
   // Reload entries in the delay line. The active gains must not change while one is waiting.

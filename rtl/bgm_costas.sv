@@ -13,6 +13,7 @@ module bgm_costas
     input  logic                    i_valid,
     input  bgm_bb_smp_t             i_smp,
     input  logic                    i_mode,
+    input  logic                    i_freeze,       // parity statistic frozen at this sample
     input  logic                    i_excursion,
     output logic                    o_c0_valid,
     output bgm_bb_smp_t             o_c0,
@@ -69,6 +70,8 @@ module bgm_costas
   // PARITY STATISTIC
   logic stat_valid_r;
   logic stat_phase_r;
+  logic stat_freeze_r;
+  logic diff_freeze_r;
   mag_t abs_i_r;
   mag_t abs_q_r;
   logic diff_valid_r;
@@ -84,7 +87,7 @@ module bgm_costas
     mag_acc_nxt = mag_acc_r;
     parity_nxt = parity_r;
     parity_change = 1'b0;
-    if (diff_valid_r) begin
+    if (diff_valid_r && !diff_freeze_r) begin
       stat_acc_nxt = stat_acc_r + acc_t'(diff_r) - (stat_acc_r >>> PAR_SHIFT);
       mag_acc_nxt  = mag_acc_r + acc_t'(sum_r) - (mag_acc_r >>> PAR_SHIFT);
       if (warm && !parity_r && stat_acc_r < -(mag_acc_r >>> PAR_THRESH)) parity_nxt = 1'b1;
@@ -120,7 +123,7 @@ module bgm_costas
       mag_acc_r <= '0;
       warm_r <= '0;
     end else begin
-      if (diff_valid_r && !warm) warm_r <= warm_r + 1'b1;
+      if (diff_valid_r && !diff_freeze_r && !warm) warm_r <= warm_r + 1'b1;
       bit_phase_r <= bit_phase_nxt;
       parity_r <= parity_nxt;
       flag_count_r <= flag_count_nxt;
@@ -139,10 +142,12 @@ module bgm_costas
       abs_i_r <= magnitude(i_smp.i);
       abs_q_r <= magnitude(i_smp.q);
       stat_phase_r <= bit_phase_r;
+      stat_freeze_r <= i_freeze;
     end
     if (stat_valid_r) begin
       diff_r <= stat_phase_r ? abs_q_r - abs_i_r : abs_i_r - abs_q_r;
-      sum_r  <= abs_i_r + abs_q_r;
+      sum_r <= abs_i_r + abs_q_r;
+      diff_freeze_r <= stat_freeze_r;
     end
   end
 
@@ -211,6 +216,15 @@ module bgm_costas
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_probe_valid |-> o_err_valid);
   a_strobe_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) strobe_in |=> !strobe_in ##1 !strobe_in);
+  a_parity_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      diff_valid_r && diff_freeze_r |=> $stable(
+      stat_acc_r
+  ) && $stable(
+      mag_acc_r
+  ) && $stable(
+      parity_r
+  ));
 `endif
 
 endmodule

@@ -11,7 +11,10 @@ module bgm_phase_lock
     input  bgm_lock_cfg_t i_cfg,
     input  logic          i_valid,
     input  bgm_bb_smp_t   i_smp,
-    output logic          o_lock
+    input  logic          i_enable,    // lock held at 0 while low
+    output logic          o_lock,
+    output logic          o_quiet,     // level below the floor
+    output logic          o_judged     // o_quiet holds the verdict of one more strobe
 );
 
   localparam int MAG_W = BB_W + 2;
@@ -64,6 +67,8 @@ module bgm_phase_lock
   // wider on noise than settled ones, and one window was not enough to keep noise out.
   // Both averages decay at the same rate when the input stops, so their ratio keeps its locked
   // value on exact zeros until the leak rounds to zero. The level floor drops lock there instead.
+  // While disabled the averages run on and lock is cleared, so a lock set on noise before
+  // pull-in is never carried into it.
   always_comb begin
     step_nxt = {step_r[3:0], strobe};
     if (i_clear) step_nxt = '0;
@@ -72,6 +77,7 @@ module bgm_phase_lock
       if (!lock_r && full_r && !quiet_r && contrast_scaled_r > on_level_r) lock_nxt = 1'b1;
       if (lock_r && (quiet_r || contrast_scaled_r < off_level_r)) lock_nxt = 1'b0;
     end
+    if (!i_enable) lock_nxt = 1'b0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -119,7 +125,9 @@ module bgm_phase_lock
     end
   end
 
-  assign o_lock = lock_r;
+  assign o_lock   = lock_r && i_enable;
+  assign o_quiet  = quiet_r;
+  assign o_judged = step_r[4];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -128,19 +136,21 @@ module bgm_phase_lock
   // A clear drops lock in the cycle after it, where the disable no longer holds.
   a_lock_changes_after_compare :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
-      o_lock
+      lock_r
   ) |-> $past(
-      step_r[4] || i_clear
+      step_r[4] || i_clear || !i_enable
   ));
+  a_lock_enabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> !o_lock);
   a_clear_drops_lock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> !o_lock);
   a_strobe_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) strobe |=> !strobe ##1 !strobe);
   a_set_needs_full_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
-      o_lock
+      lock_r
   ) |-> $past(
-      full_r && !quiet_r
+      full_r && !quiet_r && i_enable
   ));
   a_quiet_drops_lock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) step_r[4] && quiet_r |=> !o_lock);

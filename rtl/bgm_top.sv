@@ -144,6 +144,7 @@ module bgm_top
   logic               car_mode;
   logic               gear;
   logic               freeze;
+  logic               lock_en;
   logic               tim_freeze;
   logic               replay_hold;
   logic               nco_est_load;
@@ -328,6 +329,7 @@ module bgm_top
     .i_gear        (gear),
     .i_freeze      (freeze),
     .i_replay_hold (replay_hold),
+    .i_lock_en     (lock_en),
     .o_lock        (car_lock),
     .o_err_valid   (car_phase_err_valid),
     .o_err         (car_phase_err)

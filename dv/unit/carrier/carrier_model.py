@@ -13,12 +13,14 @@ EXC_LAG = 16
 EXC_AGE_MAX = (1 << 15) - 1  # samples since a restart, saturating
 EXC_MIN_SHIFT = 2
 EXC_RESTART_LAG = 5  # corrections from an excessive verdict in warm-up to the restart it causes
+QUIET_PRIME = 2  # level floor verdicts the loop lags the lock detector by, in strobes
 FREQ_FRAC_W = 24
 RESID_DROP = 16  # F_ext fraction bits the excursion residual leaves out
 RESID_W = 56 - RESID_DROP
 
 # bgm_flags_t bit positions
-F_OVR, F_GAP, F_EPOCH, F_DLV, F_NOTRACK, F_SETTLE, F_REWIND, F_STROBE, F_ARM, F_LOWQ, F_PARITY, F_EXC = range(12)
+(F_OVR, F_GAP, F_EPOCH, F_DLV, F_NOTRACK, F_SETTLE, F_REWIND, F_STROBE, F_ARM, F_LOWQ, F_PARITY, F_EXC,
+ F_PRESENT) = range(13)
 STICKY = (1 << F_OVR) | (1 << F_GAP) | (1 << F_LOWQ) | (1 << F_PARITY) | (1 << F_EXC)
 
 
@@ -52,6 +54,7 @@ class Excursion:
         self.age = 0  # track-mode samples since the last restart
         self.lag = [False] * EXC_LAG
         self.young = [False] * EXC_RESTART_LAG  # excessive verdicts in warm-up, oldest first
+        self.resume = False  # the last correction was made on an absent signal
         self.hold = 0
         self.devs = []  # deviation after every sample, for the generator's own checks
 
@@ -65,14 +68,20 @@ class Excursion:
             self.hold -= 1
         return out
 
-    def update(self, corr, track, shift, thresh):
+    def update(self, corr, track, shift, thresh, absent=False):
         phase, dfreq, _ = corr
         # An excessive verdict while the time constant still grows restarts the references
-        # EXC_RESTART_LAG corrections later.
+        # EXC_RESTART_LAG corrections later. A correction on an absent signal in HOLD leaves the
+        # references alone, and the first one on signal again restarts them.
         if self.restart and self.young[0]:
             track = False
+        if self.resume:
+            track = False
+        self.resume = absent
         young = False
-        if not track:
+        if absent:
+            pass
+        elif not track:
             self.resid = self.resid_inc = self.dev = self.dev_inc = 0
             self.age = 0
         else:
@@ -130,6 +139,8 @@ class Carrier:
         self.lock_l = 0
         self.lock_judged = 0
         self.lock = 0
+        self.quiet_fifo = [1] * QUIET_PRIME
+        self.quiet = 1
         self.exc = Excursion()
 
     def load(self, cfg):
@@ -142,8 +153,9 @@ class Carrier:
         self.reset(cfg)
         self.loop_cfg, self.lock_cfg = loop_cfg, lock_cfg
 
-    def step(self, xi, xq, flags, mode, gear, freeze, new_cfg=None):
-        """One input sample. Returns (c0, err_probe or None, corr, lock or None)."""
+    def step(self, xi, xq, flags, mode, gear, freeze, new_cfg=None, lock_en=1):
+        """One input sample. Returns (c0, err_probe or None, corr, lock or None). freeze is the
+        HOLD level, which stops the loop only where the signal is absent."""
         if bit(flags, F_EPOCH) and new_cfg is not None:
             self.cfg = new_cfg
         self.hist_i = [xi] + self.hist_i[:-1]
@@ -174,7 +186,8 @@ class Carrier:
             out_f |= 1 << F_PARITY
         if self.exc.flag():
             out_f |= 1 << F_EXC
-        if strobe:
+        absent = freeze and (not bit(fl, F_PRESENT) or self.quiet)
+        if strobe and not absent:
             ai, aq = abs(ci), abs(cq)
             diff = (aq - ai) if self.bit_phase else (ai - aq)
             warm = self.warm >= 1 << PAR_SHIFT
@@ -188,6 +201,7 @@ class Carrier:
                 self.warm += 1
             self.stat_acc += diff - (self.stat_acc >> PAR_SHIFT)
             self.mag_acc += ai + aq - (self.mag_acc >> PAR_SHIFT)
+        if strobe:
             self.bit_phase ^= 1
 
         # lock detector on the output sample
@@ -208,7 +222,10 @@ class Carrier:
                 self.lock = 1
             elif self.lock and (quiet or (self.lock_c << 8) < self.lock_l * self.lock_cfg.lock_off):
                 self.lock = 0
+            if not lock_en:
+                self.lock = 0
             lock = self.lock
+            self.quiet_fifo.append(int(quiet))
 
         # detector
         q_term = -cq if ci < 0 else cq
@@ -228,10 +245,14 @@ class Carrier:
         lc = self.loop_cfg
         kp = lc.kp_track if gear else lc.kp_pull
         ki = lc.ki_track if gear else lc.ki_pull
-        phase = 0 if freeze else scale(err, kp, 32)
-        hold = freeze or bit(out_f, F_SETTLE)
+        absent = freeze and (not bit(out_f, F_PRESENT) or self.quiet)
+        phase = 0 if absent else scale(err, kp, 32)
+        hold = absent or bit(out_f, F_SETTLE)
         dfreq = 0 if hold else scale(err, ki, 48)
         dramp = 0 if (hold or not lc.ramp_en) else scale(err, lc.k3, 40)
         self.exc.update((phase, dfreq, dramp), mode and not bit(out_f, F_SETTLE), lc.exc_shift,
-                        lc.exc_thresh)
+                        lc.exc_thresh, absent)
+        # the level floor verdict of the strobe two strobes back applies from the next sample
+        if strobe:
+            self.quiet = self.quiet_fifo.pop(0)
         return (ci, cq, out_f), probe, (phase, dfreq, dramp), lock

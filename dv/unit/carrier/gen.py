@@ -13,7 +13,10 @@ SEED = 7
 AMP = 3053  # constant envelope for an RMS of 4096 at 7 dB
 EV_NONE, EV_RESET, EV_CLEAR, EV_LOAD, EV_NEXT_CFG, EV_LOAD_FIRST = range(6)
 LOCK_SEED = 17
+PRESENT_SEED = 19
 LOCK_PART_BITS = 600  # each part of the lock stretch
+LOCK_OFF_BITS = 400  # carrier lock disabled over the start of the signal part
+WEAK_SCALE = 0.01  # signal below the level floor of the lock detector
 
 
 def lock_levels(taps):
@@ -91,6 +94,13 @@ def main():
     flags |= (rng.random(n) < 0.05) << cm.F_ARM  # must be replaced
     flags[5000:5400] |= 1 << cm.F_SETTLE
     flags[6001] |= 1 << cm.F_EPOCH
+    # signal present except for a dropout inside the HOLD stretch and a few random stretches
+    present = np.ones(n, int)
+    present[6900:7050] = 0
+    present_rng = np.random.default_rng(PRESENT_SEED)
+    for start in present_rng.integers(0, n - 100, 6):
+        present[start:start + present_rng.integers(10, 100)] = 0
+    flags |= present << cm.F_PRESENT
 
     # controller levels per segment, changed only behind an idle gap
     mode = np.zeros(n, int)
@@ -113,6 +123,8 @@ def main():
     xi, xq, flags, mode, gear, freeze, gaps, parts = lock_stretch(xi, xq, flags, mode, gear, freeze, gaps,
                                                                  events)
     n = xi.size
+    lock_en = np.ones(n, int)
+    lock_en[parts["signal"]:parts["enable"]] = 0
 
     model = cm.Carrier(cfgs[0])
     rcfg = cfgs[0]
@@ -120,6 +132,7 @@ def main():
     clear_locked = 0
     c0_exp, probe_exp, corr_exp, lock_exp = [], [], [], []
     lock_trace = []
+    corr_all, probe_all = [], []
     with open(os.path.join(out, "stim.txt"), "w") as f:
         for k in range(n):
             ev = events.get(k, EV_NONE)
@@ -139,10 +152,12 @@ def main():
                 rcfg = cfgs[0]
                 model.load(rcfg)
             f.write(f"{gaps[k]} {ev} {xi[k] & 0xFFFF} {xq[k] & 0xFFFF} {flags[k]} "
-                    f"{mode[k]} {gear[k]} {freeze[k]}\n")
+                    f"{mode[k]} {gear[k]} {freeze[k]} {lock_en[k]}\n")
             (ci, cq, fl), probe, corr, lock = model.step(
                 int(xi[k]), int(xq[k]), int(flags[k]), mode[k], gear[k], freeze[k],
-                rcfg if flags[k] >> cm.F_EPOCH & 1 else None)
+                rcfg if flags[k] >> cm.F_EPOCH & 1 else None, lock_en[k])
+            corr_all.append(corr)
+            probe_all.append(probe)
             c0_exp.append(f"{seg} {ci & 0xFFFF} {cq & 0xFFFF} {fl}")
             corr_exp.append(f"{seg} {corr[0] & 0xFFFFFFFF:x} {corr[1] & (2**48 - 1):x} "
                             f"{corr[2] & (2**40 - 1):x}")
@@ -167,6 +182,7 @@ def main():
     assert clear_locked, "no clear while locked"
     assert 500 < exc_own.sum() < n - 4000, "stimulus does not exercise the excursion flag both ways"
     check_lock_stretch(lock_trace, parts)
+    check_hold_open_loop(corr_all, probe_all, freeze, flags, parts)
     closed_loop(out, rng)
 
 
@@ -182,21 +198,30 @@ def lock_stretch(xi, xq, flags, mode, gear, freeze, gaps, events):
     noise = 0.8 * (rng.standard_normal(part + 4) + 1j * rng.standard_normal(part + 4))
     _, sig1 = gm.gmsk(LOCK_PART_BITS, rng, 20.0, phase=0.3)
     _, sig2 = gm.gmsk(LOCK_PART_BITS, rng, 20.0, phase=0.3)
+    _, weak = gm.gmsk(LOCK_PART_BITS, rng, 20.0, phase=0.3)
     x = np.concatenate([noise, sig1, np.zeros(part), sig2]) * AMP
     ext_i = np.clip(np.round(x.real), -32768, 32767).astype(int)
     ext_q = np.clip(np.round(x.imag), -32768, 32767).astype(int)
-    ext_i = np.concatenate([ext_i, np.full(part, 5000)])
-    ext_q = np.concatenate([ext_q, np.full(part, -3000)])
+    weak = weak * AMP * WEAK_SCALE
+    ext_i = np.concatenate([ext_i, np.full(part, 5000), np.round(weak.real).astype(int)])
+    ext_q = np.concatenate([ext_q, np.full(part, -3000), np.round(weak.imag).astype(int)])
     count = ext_i.size
     idx = np.arange(start, start + count)
-    ext_flags = ((idx % 4) == 2).astype(int) << cm.F_STROBE
+    ext_flags = (((idx % 4) == 2).astype(int) << cm.F_STROBE) | (1 << cm.F_PRESENT)
     ext_gaps = np.where(rng.random(count) < 0.5, 0, rng.integers(1, 4, count))
     ext_gaps[0] = ext_gaps[4] = 40
     parts = {"noise": start + 4, "signal": start + 4 + part, "zeros": start + 4 + 2 * part,
-             "return": start + 4 + 3 * part, "constant": start + 4 + 4 * part, "end": start + count}
+             "return": start + 4 + 3 * part, "constant": start + 4 + 4 * part,
+             "weak": start + 4 + 5 * part, "end": start + count}
+    parts["enable"] = parts["signal"] + LOCK_OFF_BITS * gm.SPS
+    # carrier lock is disabled and enabled, and HOLD entered, behind idle gaps
+    for k in ("signal", "enable", "weak"):
+        events[parts[k]] = EV_NONE
+    ext_freeze = np.zeros(count, int)
+    ext_freeze[parts["weak"] - start:] = 1
     return (np.concatenate([xi, ext_i]), np.concatenate([xq, ext_q]), np.concatenate([flags, ext_flags]),
             np.concatenate([mode, np.ones(count, int)]), np.concatenate([gear, np.ones(count, int)]),
-            np.concatenate([freeze, np.zeros(count, int)]), np.concatenate([gaps, ext_gaps]), parts)
+            np.concatenate([freeze, ext_freeze]), np.concatenate([gaps, ext_gaps]), parts)
 
 
 def check_lock_stretch(trace, parts):
@@ -221,6 +246,13 @@ def check_lock_stretch(trace, parts):
     assert any(earlier_rule(noise)), "noise after the clear does not test the full-window rule"
     signal = span(parts["signal"], parts["zeros"])
     assert signal[-1][1], "no carrier lock on the signal"
+    disabled = span(parts["signal"], parts["enable"])
+    enabled = span(parts["enable"], parts["zeros"])
+    assert not any(t[1] for t in disabled), "carrier lock set while disabled"
+    above = np.mean([(c << 8) > l * cfg.lock_on for _, _, c, l, cfg in disabled[-100:]])
+    assert above > 0.5, "the signal does not pass the on level before lock is enabled"
+    set_at = next(k for k, t in enumerate(enabled) if t[1])
+    assert set_at < 4, "carrier lock not set at once when enabled"
     zeros = span(parts["zeros"], parts["return"])
     falls = [k for k, t in enumerate(zeros) if not t[1]]
     assert falls, "carrier lock held on exact zeros"
@@ -234,8 +266,29 @@ def check_lock_stretch(trace, parts):
     assert back[-1][1], "no carrier lock after the zeros"
     constant = span(parts["constant"], parts["end"])
     assert not constant[-1][1], "carrier lock held on a constant input"
-    print(f"lock stretch: no lock on noise after the clear, lock fell {falls[0]} bits into the zeros "
-          f"(bound {bound}), relocked after them, fell on a constant input")
+    print(f"lock stretch: no lock on noise after the clear, none in {len(disabled)} bits of signal "
+          f"while disabled (over the on level on {100 * above:.0f} % of its last 100) and set "
+          f"{set_at + 1} bits after the enable, lock fell {falls[0]} bits into "
+          f"the zeros (bound {bound}), relocked after them, fell on a constant input")
+
+
+def check_hold_open_loop(corrs, probes, freeze, flags, parts):
+    """In HOLD the loop must stop where the signal is absent and run where it is present, and
+    the level floor must stop it on a present signal too weak to judge."""
+    nonzero = np.array([c != (0, 0, 0) for c in corrs])
+    present = (flags >> cm.F_PRESENT & 1).astype(bool)
+    hold = freeze.astype(bool)
+    # the C0 output of sample n is centred on input n - 10
+    centre = np.roll(present, cm.CENTRE)
+    running = nonzero[6800 + 20:7200] & hold[6800 + 20:7200]
+    assert running[centre[6800 + 20:7200]].any(), "loop frozen on a present signal in HOLD"
+    assert not running[~centre[6800 + 20:7200]].any(), "loop runs on an absent signal in HOLD"
+    weak = slice(parts["weak"] + 300 * gm.SPS, parts["end"])
+    errors = sum(1 for p in probes[weak] if p)
+    assert errors > 0 and not nonzero[weak].any(), "loop runs below the level floor in HOLD"
+    print(f"HOLD, open loop: corrections on {int(running[centre[6820:7200]].sum())} present samples, "
+          f"none on {int((~centre[6820:7200]).sum())} absent ones; none over the last 300 bits of a "
+          f"weak signal below the level floor, with {errors} non-zero detector outputs there")
 
 
 STEP_BITS = (600, 1400, 2800)  # +30, +60 and +90 degree channel phase steps
@@ -253,14 +306,15 @@ def strobes(n):
     return (((idx % 4) == 2) << cm.F_STROBE).astype(int)
 
 
-def write_loop(path, xi, xq, flags, phases, out_flags, mode=None, gear=None):
+def write_loop(path, xi, xq, flags, phases, out_flags, mode=None, gear=None, freeze=None):
     n = len(xi)
     mode = np.ones(n, int) if mode is None else mode
     gear = np.ones(n, int) if gear is None else gear
+    freeze = np.zeros(n, int) if freeze is None else freeze
     with open(path, "w") as f:
         for k in range(n):
             f.write(f"{xi[k] & 0xFFFF} {xq[k] & 0xFFFF} {flags[k]} {phases[k]:x} {mode[k]} {gear[k]} "
-                    f"{out_flags[k]}\n")
+                    f"{freeze[k]} {out_flags[k]}\n")
 
 
 def flagged_bits(out_flags, first_bit, last_bit):
@@ -343,6 +397,7 @@ def closed_loop(out, rng):
     restart_loop(out, np.random.default_rng(SEED + 6), cfg)
     parity_loop(out, np.random.default_rng(SEED + 4), cfg)
     pull_loops(out, np.random.default_rng(SEED + 5), cfg)
+    hold_loops(out, np.random.default_rng(SEED + 7), cfg)
 
 
 RAMP_START = 500  # bits
@@ -603,6 +658,95 @@ def pull_loops(out, rng, cfg_loop):
               f"over the last {PULL_CHECK_BITS} bits")
         assert abs(freq_err) < PULL_FREQ_TOL and span < PULL_SPAN_TOL, \
             f"every-sample pull-in does not settle on {offset} Hz at 1 Mbit/s"
+
+
+
+HOLD_LOCKED_BITS = 1200  # track before the dropout
+HOLD_RUNS = (("loop_hold_clean", 10e6, 0.0), ("loop_hold_move", 4e6, 5e3))  # rate, carrier move
+HOLD_DROP_SECONDS = 100e-6
+HOLD_AFTER_BITS = 2000
+HOLD_SETTLE_BITS = 800  # relocked from here on
+HOLD_FREQ_TOL = 200  # Hz
+
+
+def hold_run(rng, cfg, rate, move, hold_all=False, run_in_dropout=False):
+    """Track, then HOLD over a 100 us dropout of noise alone, in which the carrier moves by move
+    Hz, and HOLD on after it. Returns the run and its stimulus."""
+    drop_bits = int(HOLD_DROP_SECONDS * rate)
+    _, x = gm.gmsk(HOLD_LOCKED_BITS + drop_bits + HOLD_AFTER_BITS, rng, 20.0)
+    n = x.size
+    drop = slice(HOLD_LOCKED_BITS * gm.SPS, (HOLD_LOCKED_BITS + drop_bits) * gm.SPS)
+    offset = np.zeros(n)
+    offset[drop] = move * np.arange(drop.stop - drop.start) / (drop.stop - drop.start)
+    offset[drop.stop:] = move
+    channel = 0.3 + 2 * np.pi * np.cumsum(offset) / (gm.SPS * rate)
+    x = x * np.exp(1j * channel) * AMP_CLEAN
+    x[drop] = AMP_CLEAN * (rng.standard_normal(drop.stop - drop.start) +
+                           1j * rng.standard_normal(drop.stop - drop.start)) / np.sqrt(2)
+    xi = np.round(x.real).astype(int)
+    xq = np.round(x.imag).astype(int)
+    present = np.ones(n, int)
+    present[drop] = 0
+    if hold_all:
+        present[drop.start:] = 0
+    flags = strobes(n) | (present << cm.F_PRESENT)
+    freeze = np.zeros(n, int)
+    if not run_in_dropout:
+        freeze[drop.start:] = 1
+    corrs, locks = [], []
+    phases, out_flags, nco, devs = lm.run_closed(cfg, xi, xq, flags, locks=locks, freeze=freeze,
+                                                 corrs=corrs)
+    err = np.angle(np.exp(1j * (channel - 2 * np.pi * phases / 2 ** 32)))
+    err = np.angle(np.exp(4j * err)) / 4
+    return dict(xi=xi, xq=xq, flags=flags, freeze=freeze, phases=phases, out_flags=out_flags,
+                nco=nco, devs=devs, err=err, drop=drop, locks=np.array(locks), corrs=corrs,
+                settled=drop.stop // gm.SPS + HOLD_SETTLE_BITS, bits=n // gm.SPS)
+
+
+def hold_loops(out, rng, cfg_loop):
+    """HOLD over a 100 us dropout with the default track loop: the loop must coast where the
+    signal is absent, relock in HOLD with the track gains on a carrier that moved by 5 kHz at
+    4 Mbit/s, and raise no excursion or parity change on a clean dropout at 10 Mbit/s."""
+    kp, ki = lg.design(0.005, KD_CLEAN)
+    on, off = lock_levels(cfg_loop.taps)
+    cfg = cm.Config(cfg_loop.taps, (0, 0), (0, 0), lg.to_gain(kp), lg.to_gain(ki), (0, 0), 0, 6, on,
+                    off, EXC_THRESH, EXC_SHIFT)
+    write_cfg(os.path.join(out, "cfg_hold.txt"), cfg)
+    for name, rate, move in HOLD_RUNS:
+        state = rng.bit_generator.state
+        run = hold_run(rng, cfg, rate, move)
+        write_loop(os.path.join(out, f"{name}.txt"), run["xi"], run["xq"], run["flags"], run["phases"],
+                   run["out_flags"], freeze=run["freeze"])
+        drop = run["drop"]
+
+        # the NCO coasts on the words held at the start of the dropout
+        delay = lm.LOOP_DELAY + lm.GROUP_DELAY
+        coast = [run["corrs"][k] for k in range(drop.start, drop.stop)]
+        assert all(c == (0, 0, 0) for c in coast[delay:]), "loop runs on an absent signal"
+
+        # relock and frequency after the dropout
+        tail = run["err"][run["settled"] * gm.SPS:]
+        span = np.degrees(np.ptp(tail))
+        freq = run["nco"].freq / 2 ** 56 * gm.SPS * rate
+        strobe_flags = run["out_flags"][run["out_flags"] >> cm.F_STROBE & 1 == 1]
+        exc = int(np.sum(strobe_flags >> cm.F_EXC & 1))
+        par = int(np.sum(strobe_flags >> cm.F_PARITY & 1))
+        late = flagged_bits(run["out_flags"], run["settled"], run["bits"])
+        print(f"{name}: {rate / 1e6:.0f} Mbit/s, {move:.0f} Hz over the dropout, loop frequency "
+              f"{freq:.0f} Hz at the end, phase error span {span:.1f} deg over the last "
+              f"{run['bits'] - run['settled']} bits, lock {run['locks'][-1]}, {exc} excursion and "
+              f"{par} parity-flagged bits")
+        assert abs(freq - move) < HOLD_FREQ_TOL and span < 30 and run["locks"][-1], \
+            "loop does not relock in HOLD"
+        assert late == 0, "excursion flagged after the relock has settled"
+        if move == 0:
+            assert exc == 0 and par == 0, "clean dropout raises an excursion or a parity change"
+        else:
+            # HOLD that stops the loop throughout cannot follow the moved carrier.
+            rng.bit_generator.state = state
+            held = hold_run(rng, cfg, rate, move, hold_all=True)
+            print(f"{name}: with the loop stopped for all of HOLD, lock {held['locks'][-1]} at the end")
+            assert not held["locks"][-1], "the moved carrier does not test the relock"
 
 
 if __name__ == "__main__":

@@ -37,14 +37,17 @@ def derotate(xi, xq, phase):
     return int(math.floor(xi * c + xq * s + 0.5)), int(math.floor(-xi * s + xq * c + 0.5))
 
 
-def run_closed(cfg, xi, xq, flags, mode=None, gear=None, locks=None, restart=True):
+def run_closed(cfg, xi, xq, flags, mode=None, gear=None, locks=None, restart=True, freeze=None,
+               corrs=None):
     """Returns the NCO phase used for each sample, the model's C0 flags, the NCO and the
-    excursion deviation after each sample. mode and gear default to track. A list passed as
-    locks collects the lock level after every strobe. restart=False leaves out the excursion
-    detector's warm-up restart."""
+    excursion deviation after each sample. mode and gear default to track and freeze to 0. A
+    list passed as locks collects the lock level after every strobe, and one passed as corrs
+    the correction of every sample. restart=False leaves out the excursion detector's warm-up
+    restart."""
     n_smp = len(xi)
     mode = np.ones(n_smp, int) if mode is None else mode
     gear = np.ones(n_smp, int) if gear is None else gear
+    freeze = np.zeros(n_smp, int) if freeze is None else freeze
     car = cm.Carrier(cfg)
     car.exc = cm.Excursion(restart)
     nco = Nco()
@@ -54,9 +57,12 @@ def run_closed(cfg, xi, xq, flags, mode=None, gear=None, locks=None, restart=Tru
         ph = nco.advance()
         phases[n] = ph
         di, dq = derotate(int(xi[n]), int(xq[n]), ph)
-        (_, _, fl), _, corr, lock = car.step(di, dq, int(flags[n]), int(mode[n]), int(gear[n]), 0)
+        (_, _, fl), _, corr, lock = car.step(di, dq, int(flags[n]), int(mode[n]), int(gear[n]),
+                                             int(freeze[n]))
         if locks is not None and lock is not None:
             locks.append(lock)
+        if corrs is not None:
+            corrs.append(corr)
         nco.push(corr)
         out_flags[n] = fl
     return phases, out_flags, nco, np.array(car.exc.devs)

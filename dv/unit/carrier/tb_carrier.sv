@@ -23,6 +23,7 @@ module tb_carrier;
   logic mode = 1'b0;
   logic gear = 1'b0;
   logic freeze = 1'b0;
+  logic lock_en = 1'b1;
   logic c0_valid;
   bgm_bb_smp_t c0;
   logic tail_pop = 1'b0;
@@ -55,6 +56,7 @@ module tb_carrier;
       .i_gear      (gear),
       .i_freeze    (freeze),
       .i_replay_hold(1'b0),
+      .i_lock_en   (lock_en),
       .o_lock      (lock),
       .o_err_valid (err_valid),
       .o_err       (err)
@@ -67,6 +69,7 @@ module tb_carrier;
   logic loop_valid = 1'b0;
   logic loop_mode = 1'b1;
   logic loop_gear = 1'b1;
+  logic loop_freeze = 1'b0;
   bgm_bb_smp_t loop_smp;
   logic loop_c0_valid;
   bgm_bb_smp_t loop_c0;
@@ -89,8 +92,9 @@ module tb_carrier;
       .o_corr      (loop_corr),
       .i_mode      (loop_mode),
       .i_gear      (loop_gear),
-      .i_freeze    (1'b0),
+      .i_freeze    (loop_freeze),
       .i_replay_hold(1'b0),
+      .i_lock_en   (1'b1),
       .o_lock      (loop_lock),
       .o_err_valid (loop_err_valid),
       .o_err       (loop_err)
@@ -222,10 +226,10 @@ module tb_carrier;
 
     if (c0_valid && armed) begin
       if (c0_seg.size() == 0) $fatal(1, "unexpected C0 sample");
-      if (c0.i != 16'(c0_i[0]) || c0.q != 16'(c0_q[0]) || c0.flags != 12'(c0_flags[0]))
+      if (c0.i != 16'(c0_i[0]) || c0.q != 16'(c0_q[0]) || c0.flags != FLAGS_W'(c0_flags[0]))
         $fatal(
             1,
-            "C0 sample %0d: got %0d %0d %03h, expected %0d %0d %03h",
+            "C0 sample %0d: got %0d %0d %04h, expected %0d %0d %04h",
             c0_count,
             c0.i,
             c0.q,
@@ -302,7 +306,7 @@ module tb_carrier;
   // DRIVER
   initial begin
     int fd;
-    int gap, event_code, si, sq, sf, sm, sg, sz;
+    int gap, event_code, si, sq, sf, sm, sg, sz, sl;
     int rows;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
     for (int k = 0; k < 3; k++) read_cfg(k, $sformatf("cfg%0d.txt", k));
@@ -318,8 +322,8 @@ module tb_carrier;
     if (fd == 0) $fatal(1, "no stimulus");
     rows = 0;
     while ($fscanf(
-        fd, "%d %d %d %d %d %d %d %d", gap, event_code, si, sq, sf, sm, sg, sz
-    ) == 8) begin
+        fd, "%d %d %d %d %d %d %d %d %d", gap, event_code, si, sq, sf, sm, sg, sz, sl
+    ) == 9) begin
       in_valid <= 1'b0;
       if (event_code == EV_RESET) begin
         rst_n <= 1'b0;
@@ -345,10 +349,11 @@ module tb_carrier;
       in_valid <= 1'b1;
       in_smp.i <= 16'(si);
       in_smp.q <= 16'(sq);
-      in_smp.flags <= 12'(sf);
+      in_smp.flags <= FLAGS_W'(sf);
       mode <= sm[0];
       gear <= sg[0];
       freeze <= sz[0];
+      lock_en <= sl[0];
       @(posedge clk);
       rows++;
     end
@@ -400,13 +405,13 @@ module tb_carrier;
     if (loop_valid && loop_rst_n) applied.push_back(loop_corr);
     if (loop_c0_valid && loop_rst_n) begin
       if (loop_flags_exp.size() == 0) $fatal(1, "unexpected closed-loop C0 sample");
-      if (loop_c0.flags != 12'(loop_flags_exp[0]))
+      if (loop_c0.flags != FLAGS_W'(loop_flags_exp[0]))
         $fatal(
             1,
-            "closed-loop C0 flags at sample %0d: got %03h, expected %03h",
+            "closed-loop C0 flags at sample %0d: got %04h, expected %04h",
             loop_out,
             loop_c0.flags,
-            12'(loop_flags_exp[0])
+            FLAGS_W'(loop_flags_exp[0])
         );
       void'(loop_flags_exp.pop_front());
       if (loop_c0.flags.excursion && loop_out >= exc_from) exc_samples++;
@@ -423,10 +428,17 @@ module tb_carrier;
   end
 
   // Runs one closed-loop stimulus file from reset and checks the NCO phase and the C0 flags of
-  // every sample.
+  // every sample. In HOLD the correction taken with sample m must be zero when its error came
+  // from a sample without signal (m - K at the loop, centred on m - K - 10 in the filter).
+  int coasted = 0;
+  bit absent_hist[$];
+  bit freeze_hist[$];
+
   task automatic run_loop(input string file);
     int fd;
-    int xi, xq, fl, sm, sg, ef;
+    int xi, xq, fl, sm, sg, sz, ef;
+    int source;
+    int row;
     longint expected;
     logic [31:0] phase;
     logic signed [63:0] freq;
@@ -446,6 +458,10 @@ module tb_carrier;
     exc_samples = 0;
     parity_bits = 0;
     loop_out = 0;
+    coasted = 0;
+    row = 0;
+    absent_hist.delete();
+    freeze_hist.delete();
     phase = '0;
     freq = '0;
     ramp = '0;
@@ -454,13 +470,14 @@ module tb_carrier;
     fd = $fopen({dir, "/", file}, "r");
     if (fd == 0) $fatal(1, "no loop stimulus %s", file);
     while ($fscanf(
-        fd, "%d %d %d %h %d %d %d", xi, xq, fl, expected, sm, sg, ef
-    ) == 7) begin
+        fd, "%d %d %d %h %d %d %d %d", xi, xq, fl, expected, sm, sg, sz, ef
+    ) == 8) begin
       loop_valid <= 1'b0;
-      if (sm[0] != loop_mode || sg[0] != loop_gear) begin
+      if (sm[0] != loop_mode || sg[0] != loop_gear || sz[0] != loop_freeze) begin
         repeat (MODE_GAP) @(posedge clk);
         loop_mode <= sm[0];
         loop_gear <= sg[0];
+        loop_freeze <= sz[0];
       end else if ($urandom_range(3) == 0) begin
         repeat ($urandom_range(3)) @(posedge clk);
       end
@@ -471,8 +488,14 @@ module tb_carrier;
         first = 1'b0;
       end else begin
         if (applied.size() == 0) $fatal(1, "no correction captured at sample %0d", loop_rows);
-        corr  = applied.pop_front();
-        ramp  = ramp + 64'(corr.dramp);
+        corr   = applied.pop_front();
+        source = row - 1 - LOOP_DELAY;
+        if (source >= 10 && freeze_hist[source] && absent_hist[source-10]) begin
+          if (corr != '0) $fatal(1, "%s: correction at sample %0d from an absent signal", file,
+                                 row - 1);
+          coasted++;
+        end
+        ramp = ramp + 64'(corr.dramp);
         freq  = freq + 64'(corr.dfreq) + (ramp >>> 8);
         phase = phase + 32'(freq >>> 24) + corr.phase;
       end
@@ -490,12 +513,15 @@ module tb_carrier;
       ri = $itor($signed(xi[15:0])) * $cos(angle) + $itor($signed(xq[15:0])) * $sin(angle);
       rq = -$itor($signed(xi[15:0])) * $sin(angle) + $itor($signed(xq[15:0])) * $cos(angle);
       loop_flags_exp.push_back(ef);
+      absent_hist.push_back(!fl[FLAGS_W-1]);
+      freeze_hist.push_back(sz[0]);
       loop_valid <= 1'b1;
       loop_smp.i <= 16'($rtoi($floor(ri + 0.5)));
       loop_smp.q <= 16'($rtoi($floor(rq + 0.5)));
       loop_smp.flags <= fl[FLAGS_W-1:0];
       @(posedge clk);
       loop_rows++;
+      row++;
     end
     $fclose(fd);
     loop_valid <= 1'b0;
@@ -573,6 +599,21 @@ module tb_carrier;
     // Every-sample pull-in on 500 Hz and 1 kHz residuals at 1 Mbit/s
     read_cfg(3, "cfg_pull.txt");
     for (int k = 0; k < 3; k++) run_loop($sformatf("loop_pull%0d.txt", k));
+
+    // HOLD over a clean 100 us dropout at 10 Mbit/s, then over one in which the carrier moves by
+    // 5 kHz at 4 Mbit/s. The loop coasts without signal and relocks on it in HOLD.
+    read_cfg(3, "cfg_hold.txt");
+    run_loop("loop_hold_clean.txt");
+    if (coasted < 3000 || !loop_lock || exc_samples != 0 || parity_bits != 0)
+      $fatal(1, "clean dropout: %0d coasting samples, lock %0d, %0d excursion samples, %0d parity bits",
+             coasted, loop_lock, exc_samples, parity_bits);
+    $display("HOLD, clean dropout: %0d samples coasted, no excursion or parity flag, lock %0d",
+             coasted, loop_lock);
+    run_loop("loop_hold_move.txt");
+    if (coasted < 1200 || !loop_lock)
+      $fatal(1, "moved carrier: %0d coasting samples, lock %0d", coasted, loop_lock);
+    $display("HOLD, carrier moved by 5 kHz: %0d samples coasted, relocked with lock %0d", coasted,
+             loop_lock);
     loop_done = 1'b1;
   end
 
