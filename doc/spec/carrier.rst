@@ -48,11 +48,15 @@ Ports
        carrier lock holds, with the every-sample detector.
    * - ``i_freeze``
      - in
-     - all corrections are zero (HOLD)
+     - HOLD. The loop, the arm parity and the excursion references stop on samples without signal
+       and run on the others (see Hold).
    * - ``i_replay_hold``
      - in
      - frequency and ramp corrections are zero and the lock detector ignores strobes, so it keeps its
        level (a replay before the presence decision point)
+   * - ``i_lock_en``
+     - in
+     - carrier lock enable. ``o_lock`` is 0 while it is low (IDLE, PRESENCE and ESTIMATE).
    * - ``o_lock``
      - out
      - phase lock level
@@ -60,9 +64,9 @@ Ports
      - out
      - per-bit detector output in track mode, a probe for phase jitter
 
-``i_mode``, ``i_gear``, ``i_freeze`` and ``i_replay_hold`` are levels sampled as each sample passes
-the stage that uses them, so a change applies from a sample boundary that depends on traffic. The
-controller changes the first three only at state changes, where one or two samples either way do not
+``i_mode``, ``i_gear``, ``i_freeze``, ``i_replay_hold`` and ``i_lock_en`` are levels sampled as each
+sample passes the stage that uses them, so a change applies from a sample boundary that depends on traffic. The
+controller changes ``i_mode``, ``i_gear``, ``i_freeze`` and ``i_lock_en`` only at state changes, where one or two samples either way do not
 matter. ``i_replay_hold`` follows the ring read index a few clocks ahead of the samples it applies to.
 
 ``i_clear`` empties every pipeline, zeroes the filter delay line and the detector averages, primes
@@ -288,10 +292,45 @@ Each gain is K = mant·2^(24 − shift). For every input sample the unit emits
      - R_ext LSB (2^-64 turn per sample per sample), added to R_ext
 
 Kp and Ki are the pull-in or track pair chosen by ``i_gear``. ``dramp`` is zero unless ``car_ramp_en``
-is set. On a sample with ``flags.settle`` ``dfreq`` and ``dramp`` are zero and ``phase`` is kept. While
-``i_freeze`` is high all three are zero. While ``i_replay_hold`` is high ``dfreq`` and ``dramp`` are
+is set. On a sample with ``flags.settle`` ``dfreq`` and ``dramp`` are zero and ``phase`` is kept. On an
+absent sample in HOLD all three are zero. While ``i_replay_hold`` is high ``dfreq`` and ``dramp`` are
 zero, as on a settle sample. The NCO holds the integrators F_ext and R_ext, so freezing the
 corrections freezes the loop.
+
+Hold
+^^^^
+
+In HOLD the loop keeps running wherever the signal is there, so that a carrier that moved or stepped
+during a dropout relocks in HOLD with the track detector and the track gains that the controller
+selects there. A sample is absent when
+
+   absent = ``i_freeze`` and (not ``flags.present`` or Q)
+
+where ``flags.present`` is the flag of the C0 output sample (its centre tap) and Q is the level-floor
+verdict of the lock detector (L/2^window < 256, see Lock detector). On an absent sample:
+
+- the correction is zero, so the NCO coasts on F_ext and R_ext,
+- the arm parity statistic S, M and the warm-up count are left as they are and the parity does not
+  change,
+- the excursion references (E, D, a, b and n) are left as they are. The verdict compares the held D
+  as usual.
+
+The first correction on a present sample after an absent one restarts the excursion references, as
+mode 0 does. The loop then relocks from wherever the carrier went, and the warm-up rules of Phase
+excursion handle its transient. A reference that had run on through the relock would keep the
+frequency change in its slope for several τ. In the 4 Mbit/s run of the unit test (5 kHz of carrier
+movement in a 100 µs dropout) the relock is flagged over 130 bits and nothing after.
+
+``flags.present`` travels with the samples, so the rule acts on the presence of the sample the loop
+works on, however far the reader lags the writer. Q covers a signal that is gone while the flag is
+still high. Noise in a dropout then moves no loop state and raises no excursion or parity flag.
+
+Q reaches the loop at a fixed lag in strobes. Each lock update pushes its verdict into a four-entry
+FIFO that reset and ``i_clear`` prime with two verdicts of 1. Each strobe that the lock detector judged
+pops one verdict as its error enters the loop, and the popped value is Q from the next sample on. The
+samples after strobe s up to and including strobe s + 1 therefore use the verdict of strobe s − 2 at
+any spacing of the samples. The lock pipeline takes at most 5 clocks, and strobes are at least three
+samples apart, so the verdict is always there when it is popped, which assertions check.
 
 Loop delay
 ^^^^^^^^^^
@@ -316,13 +355,13 @@ detector output pushes one 22-bit entry:
      - set on the epoch sample and on the first entry after ``i_cfg_load``
    * - ``hold_phase``
      - 1
-     - ``i_freeze``
+     - absent (see Hold)
    * - ``hold_integ``
      - 1
-     - ``i_freeze``, ``i_replay_hold`` or ``flags.settle``
+     - absent, ``i_replay_hold`` or ``flags.settle``
    * - ``hold_ramp``
      - 1
-     - ``i_freeze``, ``i_replay_hold``, ``flags.settle`` or ``car_ramp_en`` clear
+     - absent, ``i_replay_hold``, ``flags.settle`` or ``car_ramp_en`` clear
 
 Every ``i_nco_valid`` pops one entry into three gain stages (product, shift, saturation) that advance
 only with ``i_nco_valid``. The line is primed with K − 3 = 29 zero entries and the three stages start
@@ -468,6 +507,8 @@ each update:
 - Unlocked, lock is set when at least 4·2^window strobes have been averaged since the clear,
   L/2^window ≥ 256 and 256·C > on·L.
 - Locked, lock is cleared when 256·C < off·L or L/2^window < 256.
+- While ``i_lock_en`` is low, lock is cleared on every clock and ``o_lock`` is 0 in the same clock.
+  The averages and the strobe count run on, so lock can be set at the first strobe after the enable.
 
 A clean locked signal gives C/L = 0.28 (71/256) and noise alone gives 0. Defaults are window 6, on 32
 and off 16. ``o_lock`` changes six clocks after the strobe sample leaves ``o_c0``, and drops in the
@@ -502,7 +543,9 @@ about 70 bits after the reset. The wait is therefore four windows. The clear is 
 enable, a soft reset and a disable, so the wait does not delay an acquisition.
 
 On settled noise the ratio still passes the on level in short excursions. In the same 16 runs two
-set lock in ESTIMATE, for 15 and 56 bits, and ``STATUS.CAR_LOCK`` read 1 there. A model of the
+set lock in ESTIMATE, for 15 and 56 bits, and ``STATUS.CAR_LOCK`` read 1 there. The controller now
+holds ``i_lock_en`` low in IDLE, PRESENCE and ESTIMATE, so the lock bit reads 0 in every state before
+PULLIN, and a lock set on noise there is not carried into PULLIN. A model of the
 averages on independent Gaussian arm samples at the strobes, whose ratio spreads wider (standard
 deviation 12 against about 8 at the top level), gave 8.2e-4 excursions above 32 per strobe, of
 which 1.5e-5 lasted 32 strobes and 1.1e-6 lasted 64. We built a rule that sets lock only after the

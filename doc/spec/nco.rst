@@ -33,6 +33,10 @@ Ports
    * - ``i_corr``
      - in
      - the ``bgm_car_corr_t`` for the sample on ``i_valid``, from the carrier unit
+   * - ``i_lead``
+     - in
+     - the Farrow's head start k of the delivery pass (0 to 3 outputs), from the timing unit. It
+       must hold its value from the Farrow's delivery restart to the delivery-pass rewind sample.
    * - ``i_est_load``, ``i_est_freq``
      - in
      - load F_ext from the estimator result, R_ext = 0
@@ -114,15 +118,30 @@ Rewind
 
 The settle pass starts at a sample with ``flags.rewind`` whose predecessor had no ``flags.settle``. The
 unit records that sample's phase and adds to it the phase step of every correction popped during the
-settle pass. At the delivery-pass rewind sample (``flags.rewind`` after a ``flags.settle`` sample) the
-phase is that record plus the sample's own correction, instead of the previous phase plus F_ext[55:24].
+settle pass. It also keeps H1, H2 and H3, the sums of the increments F_ext[55:24] that settle samples
+1, 1 to 2 and 1 to 3 received (sample 0 being the rewind sample). At the delivery-pass rewind sample
+(``flags.rewind`` after a ``flags.settle`` sample) the phase is
 
-This steps the phase back by exactly the sum of the increments F_ext[55:24] applied over the N settle
-samples. With the frequency word held, as the carrier unit does during settle, that sum is
-N·F + N(N−1)/2·R, with F the word after the first settle sample and R = R_ext >>> 8. The hardware adds
-the truncated words, so it needs no multiplier and differs from the closed form by less than N LSB of
-phase (2^-32 turn each). The delivery pass thus starts with the carrier phase reached at the end of the
-settle pass, minus nothing that the loop did not correct.
+   phase = record + H_k + c.phase   (H_0 = 0, k = ``i_lead``)
+
+instead of the previous phase plus F_ext[55:24].
+
+The Farrow does not start the delivery pass at the settle-pass start. Its bit counter runs on across
+both passes, so it starts k outputs into the settle-pass timing, where k is the number of settle
+outputs modulo 4, and the delivery strobes fall on the settle strobe instants (timing section,
+Rewind). Delivery sample j is therefore read at the instant of settle sample j + k, and its phase
+must be the phase of that settle sample with the loop's settle corrections added. Without H_k the
+delivery pass started k·F behind, which is 54° at 1 Mbps and 200 kHz with k = 3.
+
+Against the phase that the delivery rewind sample would have had without the restart, the phase
+steps back by the increments F_ext[55:24] of settle samples k + 1 to N − 1 and of the rewind sample
+itself, N − k increments in all. With the frequency word held, as the carrier unit does during
+settle, n increments sum to n·F + n(n−1)/2·R, with F the first of them and R = R_ext >>> 8. The
+hardware adds the truncated words, so it needs no multiplier and differs from the closed form by
+less than n LSB of phase (2^-32 turn each). The delivery pass thus starts with the carrier phase
+reached at the end of the settle pass, minus nothing that the loop did not correct.
+
+``i_lead`` is at most the number of settle samples after the first, which an assertion checks.
 
 Sine, cosine and derotation
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -159,8 +178,10 @@ Verification
 ``make unit-nco`` runs ``dv/unit/nco``. The bench holds its own model of the phase, F_ext and R_ext,
 written from this section, drives a new random correction on every clock and checks the phase of every
 sample exactly and every derotated value against floating point. ``gen.py`` computes the expected rewind step-back with an
-integer model of F_ext and R_ext. The proof runs with
-``sby -f -d build/formal_nco formal/nco/nco.sby`` from the repository root.
+integer model of F_ext and R_ext, and the phase of every sample around twelve delivery restarts with a
+NumPy model of the restart rule above. The proof runs with
+``sby -f -d build/formal_nco formal/nco/nco.sby`` from the repository root. Its harness counts the
+settle samples itself and keeps ``i_lead`` within them.
 
 .. list-table:: Results of the last run
    :header-rows: 1
@@ -187,6 +208,11 @@ integer model of F_ext and R_ext. The proof runs with
    * - step-back against N·F + N(N−1)/2·R
      - N LSB
      - within N
+   * - phase of every sample around a delivery restart, 1, 4 and 10 Mbps at 200 kHz and 3 kHz/s
+       (signs mixed), head starts 0 to 3 (54° at most), settle passes of about 0.1 ms, random
+       corrections
+     - NumPy model
+     - equal on 25,386 samples
    * - SFDR, 4,096-point Blackman-Harris DFT of a full-scale tone
      - 70 dBc
      - 72.2 dBc
