@@ -105,6 +105,7 @@ module bgm_top
   logic [31:0]            nco_ramp;
   logic [PHASE_W-1:0]     nco_phase;
   logic                   nco_phase_valid;
+  logic [1:0]             tim_lead;
   logic [15:0]            ebn0;
 
   // FRAME AND OUTPUT STATUS
@@ -143,6 +144,7 @@ module bgm_top
   logic               car_mode;
   logic               gear;
   logic               freeze;
+  logic               lock_en;
   logic               tim_freeze;
   logic               replay_hold;
   logic               nco_est_load;
@@ -288,6 +290,7 @@ module bgm_top
     .i_rate_reset(nco_est_load),
     .o_lock      (tim_lock),
     .o_rate      (tim_rate),
+    .o_lead      (tim_lead),
     .o_epoch     (tim_epoch),
     .o_probe_strobe(tim_probe_strobe),
     .o_probe_mu  (tim_probe_mu)
@@ -305,6 +308,7 @@ module bgm_top
     .o_valid       (der_valid),
     .o_smp         (der_smp),
     .i_corr        (corr),
+    .i_lead        (tim_lead),
     .i_est_load    (nco_est_load),
     .i_est_freq    (est_freq),
     .i_rescale     (nco_rescale),
@@ -334,6 +338,7 @@ module bgm_top
     .i_gear        (gear),
     .i_freeze      (freeze),
     .i_replay_hold (replay_hold),
+    .i_lock_en     (lock_en),
     .o_lock        (car_lock),
     .o_err_valid   (car_phase_err_valid),
     .o_err         (car_phase_err)
