@@ -1,6 +1,7 @@
 // Timing lock detector on the half-bit-rate line of the squared C0 output, with hysteresis.
 module bgm_timing_lock
   import bgm_pkg::*;
+  import bgm_timing_pkg::*;
 #(
     // Line power against the energy of r that sets lock, in units of its mean on noise (about 1.55)
     parameter int STRENGTH_ON   = 6,
@@ -172,8 +173,14 @@ module bgm_timing_lock
   logic [3:0] window_r;
   logic restart;
 
+  // Reset to a constant, so the first clock after a reset of any length may restart a window
+  // that is empty then anyway.
   always_ff @(posedge i_clk) begin
-    window_r <= i_cfg.window;
+    if (!i_rst_n) begin
+      window_r <= '0;
+    end else begin
+      window_r <= i_cfg.window;
+    end
   end
 
   assign restart = rot_hold_r || (window_r != i_cfg.window);
@@ -239,21 +246,6 @@ module bgm_timing_lock
   typedef logic signed [RED_W-1:0] red_t;
   typedef logic signed [SQ_W-1:0] line_t;
 
-  function automatic logic [POW_W-1:0] square(input line_t value);
-    logic negative;
-    logic [SQ_W-2:0] size;
-    logic [POW_W-1:0] sum;
-    // A negative value is squared as its complement c = -value - 1, so (c + 1)^2 = c^2 + 2c + 1
-    // and no carry chain is needed before the partial products.
-    negative = value[SQ_W-1];
-    size = negative ? ~value[SQ_W-2:0] : value[SQ_W-2:0];
-    sum = negative ? POW_W'({size, 1'b1}) : '0;
-    for (int k = 0; k < SQ_W - 1; k++) begin
-      sum = sum + ((POW_W'({size >> (k + 1), 2'b01}) & {POW_W{size[k]}}) << (2 * k));
-    end
-    return sum;
-  endfunction
-
   logic [PIPE-1:0] pipe_r;
   logic [4:0] reduce;
   red_t up_re_red;
@@ -298,11 +290,11 @@ module bgm_timing_lock
   logic [POW_W-1:0] mag_sq_r;
 
   always_ff @(posedge i_clk) begin
-    sum_re_sq_r <= square(sum_re_r);
-    sum_im_sq_r <= square(sum_im_r);
-    dif_re_sq_r <= square(dif_re_r);
-    dif_im_sq_r <= square(dif_im_r);
-    mag_sq_r    <= square(mag_red_r);
+    sum_re_sq_r <= POW_W'(square(sum_re_r));
+    sum_im_sq_r <= POW_W'(square(sum_im_r));
+    dif_re_sq_r <= POW_W'(square(dif_re_r));
+    dif_im_sq_r <= POW_W'(square(dif_im_r));
+    mag_sq_r    <= POW_W'(square(mag_red_r));
   end
 
   // SUMS

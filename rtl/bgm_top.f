@@ -3,6 +3,7 @@ rtl/bgm_arith_pkg.sv
 rtl/bgm_est_pkg.sv
 rtl/bgm_regs_pkg.sv
 rtl/bgm_replay_pkg.sv
+rtl/bgm_timing_pkg.sv
 rtl/bgm_acq_ctrl.sv
 rtl/bgm_acq_ctrl_check.sv
 rtl/bgm_acq_ctrl_mul.sv

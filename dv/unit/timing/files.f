@@ -1,4 +1,5 @@
 rtl/bgm_pkg.sv
+rtl/bgm_timing_pkg.sv
 rtl/bgm_timing_fifo.sv
 rtl/bgm_farrow_arm.sv
 rtl/bgm_farrow_control.sv
