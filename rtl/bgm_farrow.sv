@@ -5,24 +5,26 @@ module bgm_farrow
     parameter int FRAC_W = 30,  // fraction bits of positions and rates
     parameter int NU_W   = 40   // rate integrator, FRAC_W + 8 fraction bits
 ) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  logic                 i_clear,
-    input  logic          [31:0] i_ratio,         // active FARROW_RATIO, UQ2.30
-    input  logic                 i_rate_reset,    // integrator back to zero
-    input  logic          [ 1:0] i_rd_count,
-    input  bgm_ring_smp_t        i_rd_smp0,
-    input  bgm_ring_smp_t        i_rd_smp1,
-    output logic          [ 1:0] o_rd_take,
-    output logic                 o_epoch_take,
-    output logic                 o_issue,         // one output instant, pops one correction
-    input  logic signed   [31:0] i_corr_step,     // position step, 2^-30 input samples
-    input  logic signed   [31:0] i_corr_rate,     // rate step, 2^-38 input samples per output
-    output logic                 o_valid,
-    output bgm_bb_smp_t          o_smp,
-    output logic          [31:0] o_rate,
-    output logic                 o_probe_strobe,  // strobe instant issued, mu in o_probe_mu
-    output logic signed   [33:0] o_probe_mu
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_clear,
+    input  logic          [    31:0] i_ratio,         // active FARROW_RATIO, UQ2.30
+    input  logic                     i_rate_reset,    // integrator back to zero
+    input  logic                     i_nu_load,       // integrator set to i_nu
+    input  logic signed   [NU_W-1:0] i_nu,
+    input  logic          [     1:0] i_rd_count,
+    input  bgm_ring_smp_t            i_rd_smp0,
+    input  bgm_ring_smp_t            i_rd_smp1,
+    output logic          [     1:0] o_rd_take,
+    output logic                     o_epoch_take,
+    output logic                     o_issue,         // one output instant, pops one correction
+    input  logic signed   [    31:0] i_corr_step,     // position step, 2^-30 input samples
+    input  logic signed   [    31:0] i_corr_rate,     // rate step, 2^-38 input samples per output
+    output logic                     o_valid,
+    output bgm_bb_smp_t              o_smp,
+    output logic          [    31:0] o_rate,
+    output logic                     o_probe_strobe,  // strobe instant issued, mu in o_probe_mu
+    output logic signed   [    33:0] o_probe_mu
 );
 
   localparam int TAP_FRAC_W = 16;
@@ -42,6 +44,8 @@ module bgm_farrow
       .i_clear       (i_clear),
       .i_ratio       (i_ratio),
       .i_rate_reset  (i_rate_reset),
+      .i_nu_load     (i_nu_load),
+      .i_nu          (i_nu),
       .i_rd_count    (i_rd_count),
       .i_rd_smp0     (i_rd_smp0),
       .i_rd_smp1     (i_rd_smp1),

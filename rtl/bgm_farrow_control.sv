@@ -10,6 +10,8 @@ module bgm_farrow_control
     input logic i_clear,
     input logic [31:0] i_ratio,  // active FARROW_RATIO, UQ2.30
     input logic i_rate_reset,  // integrator back to zero
+    input logic i_nu_load,  // integrator set to i_nu
+    input logic signed [NU_W-1:0] i_nu,
     input logic [1:0] i_rd_count,
     input bgm_ring_smp_t i_rd_smp0,
     input bgm_ring_smp_t i_rd_smp1,
@@ -234,13 +236,17 @@ module bgm_farrow_control
   end
 
   // STATE UPDATE
+  logic signed [NU_W-1:0] nu_base;
+
+  assign nu_base = i_nu_load ? i_nu : nu_r;
+
   always_comb begin
     for (int k = 0; k < HIST; k++) begin
       hist_nxt[k] = win[k];
     end
     need_nxt = need_r - NEED_W'(take);
     mu_nxt = mu_r;
-    nu_nxt = nu_r;
+    nu_nxt = nu_base;
     bit_phase_nxt = bit_phase_r;
     rewind_pend_nxt = rewind_pend_r;
     epoch_pend_nxt = epoch_pend_r || o_epoch_take;
@@ -258,7 +264,7 @@ module bgm_farrow_control
       end else if (down) begin
         mu_nxt = moved + ONE;
       end
-      nu_nxt = nu_r + NU_W'(i_corr_rate);
+      nu_nxt = nu_base + NU_W'(i_corr_rate);
       bit_phase_nxt = bit_phase_r + 2'd1;
       rewind_pend_nxt = 1'b0;
       epoch_pend_nxt = 1'b0;

@@ -1,23 +1,26 @@
 // Timing error detectors on the C0 output: square-law Gardner and active-arm Gardner.
 module bgm_ted
   import bgm_pkg::*;
+  import bgm_timing_pkg::*;
 (
     input  logic               i_clk,
     input  logic               i_rst_n,
     input  logic               i_clear,
     input  logic               i_valid,
     input  bgm_bb_smp_t        i_smp,
-    input  logic               i_track,      // active-arm detector for this sample
-    output logic               o_valid,      // one per input sample, fixed latency
-    output logic               o_strobe,     // o_err holds a bit's error
+    input  logic               i_track,       // active-arm detector for this sample
+    output logic               o_valid,       // one per input sample, fixed latency
+    output logic               o_strobe,      // o_err holds a bit's error
     output logic               o_settle,
-    output logic               o_track,      // o_err comes from the active-arm detector
+    output logic               o_present,
+    output logic               o_track,       // o_err comes from the active-arm detector
     output logic signed [15:0] o_err,
-    output logic               o_sq_valid,   // squared sample r[n] for the lock detector
+    output logic               o_sq_valid,    // squared sample r[n] for the lock detector
     output logic               o_sq_strobe,
+    output logic               o_sq_present,
     output logic signed [15:0] o_sq_re,
     output logic signed [15:0] o_sq_im,
-    output logic        [15:0] o_sq_mag      // abs(r[n])
+    output logic        [15:0] o_sq_mag       // abs(r[n])
 );
 
   localparam int SQ_SHIFT = 15;  // squared sample scaled back to 16 bits
@@ -40,6 +43,7 @@ module bgm_ted
   logic [LAT-1:0] valid_r;
   logic [1:0] strobe_r;
   logic [LAT-1:0] settle_r;
+  logic [LAT-1:0] present_r;
   logic [LAT-1:0] rewind_r;
   logic [1:0] ovr_r;
   logic [LAT-1:0] track_r;
@@ -55,6 +59,7 @@ module bgm_ted
   always_ff @(posedge i_clk) begin
     strobe_r <= {strobe_r[0], i_smp.flags.strobe};
     settle_r <= {settle_r[LAT-2:0], i_smp.flags.settle};
+    present_r <= {present_r[LAT-2:0], i_smp.flags.present};
     rewind_r <= {rewind_r[LAT-2:0], i_smp.flags.rewind};
     ovr_r    <= {ovr_r[0], i_smp.flags.ovr};
     track_r  <= {track_r[LAT-2:0], i_track};
@@ -68,24 +73,9 @@ module bgm_ted
   logic signed [2*BB_W+1:0] sq_im;
   sq_t sq_r;
 
-  // A negative value is squared as its complement c = -value - 1, so (c + 1)^2 = c^2 + 2c + 1
-  // and no carry chain is needed before the partial products.
-  function automatic logic [2*BB_W-1:0] square(input logic signed [BB_W-1:0] value);
-    logic negative;
-    logic [BB_W-2:0] size;
-    logic [2*BB_W-1:0] sum;
-    negative = value[BB_W-1];
-    size = negative ? ~value[BB_W-2:0] : value[BB_W-2:0];
-    sum = negative ? (2 * BB_W)'({size, 1'b1}) : '0;
-    for (int k = 0; k < BB_W - 1; k++) begin
-      sum = sum + (((2 * BB_W)'({size >> (k + 1), 2'b01}) & {(2 * BB_W) {size[k]}}) << (2 * k));
-    end
-    return sum;
-  endfunction
-
   always_ff @(posedge i_clk) begin
-    ii_r <= square(i_smp.i);
-    qq_r <= square(i_smp.q);
+    ii_r <= (2 * BB_W)'(square(square_in_t'(i_smp.i)));
+    qq_r <= (2 * BB_W)'(square(square_in_t'(i_smp.q)));
     iq_r <= i_smp.i * i_smp.q;
   end
 
@@ -126,10 +116,11 @@ module bgm_ted
   end
 
   always_ff @(posedge i_clk) begin
-    o_sq_strobe <= strobe_r[1];
-    o_sq_re     <= sq_r.re;
-    o_sq_im     <= sq_r.im;
-    o_sq_mag    <= sq_mag_r;
+    o_sq_strobe  <= strobe_r[1];
+    o_sq_present <= present_r[1];
+    o_sq_re      <= sq_r.re;
+    o_sq_im      <= sq_r.im;
+    o_sq_mag     <= sq_mag_r;
   end
 
   // SAMPLE HISTORY
@@ -445,8 +436,9 @@ module bgm_ted
   end
 
   always_ff @(posedge i_clk) begin
-    o_settle <= settle_r[LAT-1];
-    o_track  <= track_now;
+    o_settle  <= settle_r[LAT-1];
+    o_present <= present_r[LAT-1];
+    o_track   <= track_now;
   end
 
   assign err_avg = (restart_r ? AVG_W'(err_now_r) : err_acc_nxt) >>> $clog2(AVG_LEN);

@@ -20,6 +20,7 @@ module bgm_timing
     input  bgm_bb_smp_t          i_c0,
     input  logic                 i_gear,
     input  logic                 i_freeze,
+    input  logic                 i_hold,          // controller in HOLD
     input  logic                 i_replay_hold,
     input  logic                 i_rate_reset,
     output logic                 o_lock,
@@ -32,6 +33,8 @@ module bgm_timing
   localparam int GAIN_STAGES = 4;  // paced stages of bgm_timing_loop
   localparam int FIFO_PRIME = TIM_LOOP_DELAY - GAIN_STAGES;
   localparam int FIFO_DEPTH = 64;  // power of two at or above the primed count
+  localparam int NU_W = 40;  // rate integrator, 2^-38 input samples per output sample
+  localparam int REL_W = 24;  // relative rate carried over a ratio change, 2^-30 units
 
   // The FIFO carries the narrow detector error. Gains are applied after it, so an entry keeps
   // the gear of the detector that formed it.
@@ -51,8 +54,10 @@ module bgm_timing
   bgm_lock_cfg_t lock_cfg_r;
   logic epoch_take;
   logic load;
+  logic ratio_change;
 
   assign load = i_cfg_load || epoch_take;
+  assign ratio_change = load && i_rcfg.farrow_ratio != ratio_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || load) begin
@@ -81,6 +86,7 @@ module bgm_timing
   logic fifo_empty;
   logic signed [31:0] corr_step;
   logic signed [31:0] corr_rate;
+  logic signed [31:0] corr_rate_rel;
 
   bgm_timing_fifo #(
       .WIDTH($bits(entry_t)),
@@ -134,13 +140,66 @@ module bgm_timing
   assign handover   = issue && head.track && !head_track_r;
   assign rate_reset = i_rate_reset || handover;
 
+  // RATE RESCALE
+  // A second integrator sums the same corrections at a ratio of 1.0, which is the loop's rate
+  // relative to nominal. When a load changes the ratio, the integrator is set to that relative
+  // rate times the new ratio, so a rate change keeps the learned offset in ppm and not in input
+  // samples. Corrections made during the three clocks of the rescale are dropped.
+  logic signed [NU_W-1:0] nu_rel_r;
+  logic signed [REL_W-1:0] rel_sat_r;
+  logic signed [REL_W+16:0] rescaled_r;
+  logic [1:0] rescale_r;
+  logic signed [NU_W-1:0] rel_top;
+  logic nu_load;
+  logic signed [NU_W-1:0] nu_value;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || rate_reset) begin
+      nu_rel_r <= '0;
+    end else if (issue) begin
+      nu_rel_r <= nu_rel_r + NU_W'(corr_rate_rel);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || rate_reset) begin
+      rescale_r <= '0;
+    end else begin
+      rescale_r <= {rescale_r[0], ratio_change};
+    end
+  end
+
+  assign rel_top = nu_rel_r >>> 8;
+
+  always_ff @(posedge i_clk) begin
+    if (ratio_change) begin
+      if (rel_top > NU_W'((1 << (REL_W - 1)) - 1)) begin
+        rel_sat_r <= REL_W'((1 << (REL_W - 1)) - 1);
+      end else if (rel_top < -NU_W'(1 << (REL_W - 1))) begin
+        rel_sat_r <= -REL_W'(1 << (REL_W - 1));
+      end else begin
+        rel_sat_r <= REL_W'(rel_top);
+      end
+    end
+    if (rescale_r[0]) begin
+      rescaled_r <= rel_sat_r * $signed({1'b0, ratio_r[31-:16]});
+    end
+  end
+
+  assign nu_load  = rescale_r[1];
+  assign nu_value = NU_W'(rescaled_r >>> 6);
+
   // RESAMPLER
-  bgm_farrow u_farrow (
+  bgm_farrow #(
+      .NU_W(NU_W)
+  ) u_farrow (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_clear       (i_clear),
       .i_ratio       (ratio_r),
       .i_rate_reset  (rate_reset),
+      .i_nu_load     (nu_load),
+      .i_nu          (nu_value),
       .i_rd_count    (i_rd_count),
       .i_rd_smp0     (i_rd_smp0),
       .i_rd_smp1     (i_rd_smp1),
@@ -160,31 +219,35 @@ module bgm_timing
   logic ted_valid;
   logic ted_strobe;
   logic ted_settle;
+  logic ted_present;
   logic ted_track;
   logic signed [15:0] ted_err;
   logic sq_valid;
   logic sq_strobe;
+  logic sq_present;
   logic signed [15:0] sq_re;
   logic signed [15:0] sq_im;
   logic [15:0] sq_mag;
 
   bgm_ted u_ted (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_clear    (i_clear),
-      .i_valid    (i_c0_valid),
-      .i_smp      (i_c0),
-      .i_track    (track_r),
-      .o_valid    (ted_valid),
-      .o_strobe   (ted_strobe),
-      .o_settle   (ted_settle),
-      .o_track    (ted_track),
-      .o_err      (ted_err),
-      .o_sq_valid (sq_valid),
-      .o_sq_strobe(sq_strobe),
-      .o_sq_re    (sq_re),
-      .o_sq_im    (sq_im),
-      .o_sq_mag   (sq_mag)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_clear),
+      .i_valid     (i_c0_valid),
+      .i_smp       (i_c0),
+      .i_track     (track_r),
+      .o_valid     (ted_valid),
+      .o_strobe    (ted_strobe),
+      .o_settle    (ted_settle),
+      .o_present   (ted_present),
+      .o_track     (ted_track),
+      .o_err       (ted_err),
+      .o_sq_valid  (sq_valid),
+      .o_sq_strobe (sq_strobe),
+      .o_sq_present(sq_present),
+      .o_sq_re     (sq_re),
+      .o_sq_im     (sq_im),
+      .o_sq_mag    (sq_mag)
   );
 
   always_ff @(posedge i_clk) begin
@@ -195,10 +258,20 @@ module bgm_timing
     end
   end
 
+  // HOLD
+  // In HOLD an entry of a sample without signal is pushed as a plain sample, so it moves neither
+  // the position nor the integrator and the Farrow coasts on its rate. An entry of a sample with
+  // signal runs the loop as in track.
+  logic coast;
+  logic run_in_hold;
+
+  assign coast       = i_hold && !ted_present;
+  assign run_in_hold = i_hold && ted_present;
+
   always_ff @(posedge i_clk) begin
-    push_data.strobe <= ted_strobe;
+    push_data.strobe <= ted_strobe && !coast;
     push_data.track  <= ted_track;
-    push_data.hold   <= i_freeze || i_replay_hold || ted_settle;
+    push_data.hold   <= (i_freeze && !run_in_hold) || i_replay_hold || ted_settle;
     push_data.err    <= ted_err;
   end
 
@@ -344,9 +417,8 @@ module bgm_timing
   end
 
   // Coherent sums over eight bits
-  function automatic logic signed [LINE_W-1:0] signed_add(input logic signed [LINE_W-1:0] sum,
-                                                          input logic signed [15:0] value,
-                                                          input logic negate);
+  function automatic logic signed [LINE_W-1:0] signed_add(
+      input logic signed [LINE_W-1:0] sum, input logic signed [15:0] value, input logic negate);
     return negate ? sum - LINE_W'(value) : sum + LINE_W'(value);
   endfunction
 
@@ -457,15 +529,20 @@ module bgm_timing
       .i_kp_track(kp_track_r),
       .i_ki_track(ki_track_r),
       .o_step    (corr_step),
-      .o_rate    (corr_rate)
+      .o_rate    (corr_rate),
+      .o_rate_rel(corr_rate_rel)
   );
 
   // LOCK DETECTOR
   // The pull-in loop wanders by up to 0.2 bit at 5 dB, so a window mean inside the phase test
   // says little about the strobe at the end of the window. Its verdict only starts the handover.
+  // In HOLD the detector keeps its level over samples without signal and starts a fresh window
+  // after them.
   logic lock_clear;
+  logic lock_hold;
 
   assign lock_clear = i_clear || track_start || (jump_end && !track_r);
+  assign lock_hold  = i_replay_hold || (i_hold && !sq_present);
   assign o_lock     = lock_raw && track_r;
 
   bgm_timing_lock u_lock (
@@ -473,7 +550,7 @@ module bgm_timing
       .i_rst_n (i_rst_n),
       .i_clear (lock_clear),
       .i_valid (sq_valid),
-      .i_hold  (i_replay_hold),
+      .i_hold  (lock_hold),
       .i_strobe(sq_strobe),
       .i_re    (sq_re),
       .i_im    (sq_im),
@@ -505,6 +582,14 @@ module bgm_timing
 
   a_jump_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) jump_r <= 0 && jump_r >= -JUMP_STEP);
+
+  a_hold_coast :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    ted_valid && i_hold && !ted_present |=> !push_data.strobe)
+  else $error("timing loop moved on a sample without signal in HOLD");
+
+  a_hold_only_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |-> i_freeze);
 
   a_epoch_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_epoch |=> !o_epoch || $past(

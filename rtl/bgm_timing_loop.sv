@@ -17,7 +17,8 @@ module bgm_timing_loop
     input  bgm_gain_t          i_kp_track,
     input  bgm_gain_t          i_ki_track,
     output logic signed [31:0] o_step,      // 2^-30 input samples
-    output logic signed [31:0] o_rate       // 2^-38 input samples per output sample
+    output logic signed [31:0] o_rate,      // 2^-38 input samples per output sample
+    output logic signed [31:0] o_rate_rel  // o_rate at a ratio of 1.0
 );
 
   localparam int RATIO_W = 16;  // UQ2.14 copy of the ratio for gain scaling
@@ -33,6 +34,7 @@ module bgm_timing_loop
   // for both gains, and each mantissa is applied after it.
   logic strobe_r;
   logic hold_r;
+  logic signed [15:0] err_r;
   logic signed [SCALED_W-1:0] err_scaled_r;
   logic [GAIN_MANT_W-1:0] kp_mant_r;
   logic [GAIN_MANT_W-1:0] ki_mant_r;
@@ -55,6 +57,7 @@ module bgm_timing_loop
   always_ff @(posedge i_clk) begin
     if (i_issue) begin
       hold_r       <= i_hold;
+      err_r        <= i_err;
       err_scaled_r <= i_err * $signed({1'b0, i_ratio});
       kp_mant_r    <= kp_sel.mant;
       ki_mant_r    <= ki_sel.mant;
@@ -68,6 +71,7 @@ module bgm_timing_loop
   logic use_i_r;
   logic signed [PROD_W-1:0] prod_p_r;
   logic signed [PROD_W-1:0] prod_i_r;
+  logic signed [PROD_W-1:0] prod_rel_r;
   logic [GAIN_SHIFT_W-1:0] kp_shift_d_r;
   logic [GAIN_SHIFT_W-1:0] ki_shift_d_r;
 
@@ -85,6 +89,7 @@ module bgm_timing_loop
     if (i_issue) begin
       prod_p_r     <= err_scaled_r * $signed({1'b0, kp_mant_r});
       prod_i_r     <= err_scaled_r * $signed({1'b0, ki_mant_r});
+      prod_rel_r   <= PROD_W'(err_r * $signed({1'b0, ki_mant_r})) <<< (RATIO_W - 2);
       kp_shift_d_r <= kp_shift_r;
       ki_shift_d_r <= ki_shift_r;
     end
@@ -95,6 +100,7 @@ module bgm_timing_loop
   logic use_i_s_r;
   logic signed [WIDE_W-1:0] shift_p_r;
   logic signed [WIDE_W-1:0] shift_i_r;
+  logic signed [WIDE_W-1:0] shift_rel_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -110,21 +116,26 @@ module bgm_timing_loop
     if (i_issue) begin
       shift_p_r <= (WIDE_W'(prod_p_r) <<< 2) >>> kp_shift_d_r;
       shift_i_r <= (WIDE_W'(prod_i_r) <<< 2) >>> ki_shift_d_r;
+      shift_rel_r <= (WIDE_W'(prod_rel_r) <<< 2) >>> ki_shift_d_r;
     end
   end
 
   // SIGN AND LIMIT
   logic signed [WIDE_W-1:0] step_full;
   logic signed [WIDE_W-1:0] rate_full;
+  logic signed [WIDE_W-1:0] rate_rel_full;
   logic signed [31:0] step_nxt;
   logic signed [31:0] rate_nxt;
+  logic signed [31:0] rate_rel_nxt;
 
   assign step_full = WIDE_W'(i_jump) - (use_p_s_r ? shift_p_r : '0);
   assign rate_full = -shift_i_r;
+  assign rate_rel_full = -shift_rel_r;
 
   always_comb begin
     step_nxt = '0;
     rate_nxt = '0;
+    rate_rel_nxt = '0;
     if (step_full > WIDE_W'(STEP_LIMIT)) begin
       step_nxt = STEP_LIMIT;
     end else if (step_full < -WIDE_W'(STEP_LIMIT)) begin
@@ -140,16 +151,25 @@ module bgm_timing_loop
       end else begin
         rate_nxt = 32'(rate_full);
       end
+      if (rate_rel_full > WIDE_W'(32'sh7fff_ffff)) begin
+        rate_rel_nxt = 32'sh7fff_ffff;
+      end else if (rate_rel_full < -WIDE_W'(32'sh7fff_ffff)) begin
+        rate_rel_nxt = -32'sh7fff_ffff;
+      end else begin
+        rate_rel_nxt = 32'(rate_rel_full);
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      o_step <= '0;
-      o_rate <= '0;
+      o_step     <= '0;
+      o_rate     <= '0;
+      o_rate_rel <= '0;
     end else if (i_issue) begin
-      o_step <= step_nxt;
-      o_rate <= rate_nxt;
+      o_step     <= step_nxt;
+      o_rate     <= rate_nxt;
+      o_rate_rel <= rate_rel_nxt;
     end
   end
 

@@ -275,6 +275,7 @@ module bgm_top
     .i_c0        (c0_smp),
     .i_gear      (gear),
     .i_freeze    (tim_freeze),
+    .i_hold      (freeze),
     .i_replay_hold(replay_hold),
     .i_rate_reset(nco_est_load),
     .o_lock      (tim_lock),

@@ -21,6 +21,7 @@ module tb_timing;
   bgm_bb_smp_t c0_smp;
   logic gear = 1'b0;
   logic freeze = 1'b0;
+  logic hold = 1'b0;
   logic rate_reset = 1'b0;
   logic replay_hold;
   logic lock;
@@ -45,6 +46,7 @@ module tb_timing;
       .i_c0        (c0_smp),
       .i_gear      (gear),
       .i_freeze    (freeze),
+      .i_hold      (hold),
       .i_replay_hold(replay_hold),
       .i_rate_reset(rate_reset),
       .o_lock      (lock),
@@ -69,6 +71,10 @@ module tb_timing;
   int ovr_hi = -1;
   int loud_lo = -1;  // input samples in [loud_lo, loud_hi) are 2.5 times louder
   int loud_hi = -1;
+  int absent_lo = -1;  // input samples in [absent_lo, absent_hi) are flagged without signal
+  int absent_hi = -1;
+  int blank_lo = -1;  // input samples in [blank_lo, blank_hi) are zeros
+  int blank_hi = -1;
   int rd_pos;  // next entry of order to present
   int written;  // live mode: entries of order released so far
   int mode;  // 0 all available, 1 one per clock, 2 fixed pattern of gaps
@@ -87,6 +93,10 @@ module tb_timing;
     // Reads under the replay hold come before the onset, so the loop cannot settle on them. The
     // onset lies ONSET_LEAD reads before the end of the hold, as the presence decision point
     // follows the onset.
+    if (order[k] >= blank_lo && order[k] < blank_hi) begin
+      s.i = '0;
+      s.q = '0;
+    end
     if ((k >= hold_lo[0] && k < hold_hi[0] - ONSET_LEAD) ||
         (k >= hold_lo[1] && k < hold_hi[1] - ONSET_LEAD)) begin
       s.i = '0;
@@ -98,6 +108,7 @@ module tb_timing;
     s.flags.gap = order_gap[k];
     s.flags.dlv = 1'b1;
     s.flags.ovr = order[k] >= ovr_lo && order[k] < ovr_hi;
+    s.flags.present = !(order[k] >= absent_lo && order[k] < absent_hi);
     return s;
   endfunction
 
@@ -323,6 +334,39 @@ module tb_timing;
         $display("half-bit jump with the strobe %.3f bit from the centre", strobe_err[$]);
       end
     end
+  end
+
+  // HOLD MONITOR
+  // While check_coast is set every output must move by the rate alone, and timing lock must keep
+  // its level. While check_run is set the loop must make corrections.
+  logic check_coast = 1'b0;
+  logic check_run = 1'b0;
+  logic lock_at_coast;
+  int coast_issues;
+  int coast_moves;
+  int coast_lock_changes;
+  int run_issues;
+  int run_moves;
+  real coast_pos[$];
+  logic [31:0] coast_rate[$];
+
+  always @(posedge clk) begin
+    if (rst_n && !clear && dut.issue) begin
+      if (check_coast) begin
+        coast_issues++;
+        if (dut.corr_step != 0 || dut.corr_rate != 0) coast_moves++;
+        if (dut.u_farrow.u_control.out_flags.strobe) begin
+          coast_pos.push_back(real'(taken_hist[2+int'(rd_take)]) +
+                              real'(dut.u_farrow.u_control.mu_r) / FRAC);
+          coast_rate.push_back(rate);
+        end
+      end
+      if (check_run) begin
+        run_issues++;
+        if (dut.corr_step != 0) run_moves++;
+      end
+    end
+    if (rst_n && !clear && check_coast && lock != lock_at_coast) coast_lock_changes++;
   end
 
   // OUTPUT CAPTURE
@@ -676,6 +720,153 @@ module tb_timing;
     hold_hi = '{-1, -1};
   endtask
 
+  // HOLD AND RATE CHANGE
+  // The track loop settles, then HOLD is entered. With signal present the loop must keep running.
+  // Over a stretch flagged without signal, first with the signal still there and then blanked for
+  // more than three lock windows, the Farrow must coast on its rate and lock must keep its level.
+  // After the stretch the loop runs again and the strobe must still be near the bit centre. Last,
+  // with the integrator held, an epoch loads a ratio 1.25 times larger, and the rate must keep its
+  // offset relative to the ratio.
+  localparam int HOLD_FROM = 9000;
+  localparam int ABSENT_FROM = 11000;
+  localparam int BLANK_FROM = 11500;
+  localparam int ABSENT_TO = 16000;
+  localparam int HOLD_TO = 18500;
+  localparam int EPOCH_AT = 20000;
+  localparam int COAST_LAG = 150;  // reads from a sample to the correction that it makes
+
+  task automatic hold_case(string stem);
+    int fd, fixed, kp_m, kp_s, ki_m, ki_s, n, kpt_m, kpt_s, kit_m, kit_s, strobes_before;
+    logic [31:0] rate_run, rate_before, ratio_old, ratio_new;
+    real rel_before, rel_after, mean_after, worst_spacing;
+    int count;
+    read_samples({stem, "_in.txt"}, in_count);
+    fd = $fopen({stem, "_cfg.txt"}, "r");
+    void'($fscanf(fd, "%d %d %d %d %d %d", fixed, kp_m, kp_s, ki_m, ki_s, n));
+    void'($fscanf(fd, "%f %f", bit_t0, bit_sps));
+    void'($fscanf(fd, "%d %d %d %d %d %d %d", kpt_m, kpt_s, kit_m, kit_s, arm_phase, rot_cos, rot_sin));
+    $fclose(fd);
+    derotate = 1'b0;
+    rcfg.farrow_ratio = 32'(fixed);
+    set_gains(kp_m, kp_s, ki_m, ki_s);
+    rcfg.tim_kp_track = '{mant: 8'(kpt_m), shift: 5'(kpt_s)};
+    rcfg.tim_ki_track = '{mant: 8'(kit_m), shift: 5'(kit_s)};
+    rcfg.tim_lock = '{on: 8'd192, off: 8'd128, window: 4'd8};
+    gear = 1'b0;
+    strobe_err.delete();
+    strobe_src.delete();
+    linear_order(n);
+    absent_lo = ABSENT_FROM;
+    absent_hi = ABSENT_TO;
+    blank_lo = BLANK_FROM;
+    blank_hi = ABSENT_TO;
+    order_epoch[EPOCH_AT] = 1'b1;
+    mode = 2;
+    @(negedge clk);
+    cfg_load = 1'b1;
+    @(negedge clk);
+    cfg_load = 1'b0;
+    pulse_reset(1'b0);
+    track_positions = 1'b1;
+    wait (rd_pos >= 3000);
+    derotate = 1'b1;
+    wait (rd_pos >= 6000);
+    gear = 1'b1;
+
+    // HOLD with signal present
+    wait (rd_pos >= HOLD_FROM);
+    if (!lock) $fatal(1, "hold: timing lock not set before HOLD");
+    @(negedge clk);
+    freeze = 1'b1;
+    hold   = 1'b1;
+    wait (rd_pos >= HOLD_FROM + 300);
+    rate_run  = rate;
+    run_issues = 0;
+    run_moves = 0;
+    check_run = 1'b1;
+    wait (rd_pos >= ABSENT_FROM - 100);
+    check_run = 1'b0;
+    $display("hold: %0d of %0d outputs corrected with signal present, rate moved by %0d LSB",
+             run_moves, run_issues, $signed(rate - rate_run));
+    if (run_moves < 100) $fatal(1, "hold: loop stopped with signal present");
+    if (rate == rate_run) $fatal(1, "hold: integrator stopped with signal present");
+
+    // HOLD without signal
+    wait (rd_pos >= ABSENT_FROM + COAST_LAG);
+    coast_issues = 0;
+    coast_moves = 0;
+    coast_lock_changes = 0;
+    coast_pos.delete();
+    coast_rate.delete();
+    lock_at_coast = lock;
+    check_coast = 1'b1;
+    wait (rd_pos >= ABSENT_TO - 50);
+    check_coast = 1'b0;
+    worst_spacing = 0.0;
+    for (int k = 1; k < coast_pos.size(); k++) begin
+      real spacing;
+      spacing = fabs(coast_pos[k] - coast_pos[k-1] - 4.0 * real'(coast_rate[0]) / FRAC);
+      if (spacing > worst_spacing) worst_spacing = spacing;
+      if (coast_rate[k] != coast_rate[0]) $fatal(1, "hold: rate moved without signal");
+    end
+    $display(
+        "hold: %0d outputs without signal, %0d corrected, strobe spacing off 4 steps by %.2e samples at most, lock %0b with %0d changes",
+        coast_issues, coast_moves, worst_spacing, lock_at_coast, coast_lock_changes);
+    if (coast_issues < 3000) $fatal(1, "hold: too few outputs checked without signal");
+    if (coast_moves != 0) $fatal(1, "hold: loop moved on samples without signal");
+    if (worst_spacing > 1e-6) $fatal(1, "hold: Farrow did not coast on its rate");
+    if (!lock_at_coast || coast_lock_changes != 0)
+      $fatal(1, "hold: timing lock not kept over samples without signal");
+
+    // Signal back in HOLD
+    strobes_before = strobe_err.size();
+    run_issues = 0;
+    run_moves = 0;
+    check_run = 1'b1;
+    wait (rd_pos >= HOLD_TO);
+    check_run = 1'b0;
+    mean_after = 0.0;
+    count = 0;
+    for (int k = strobes_before; k < strobe_err.size(); k++) begin
+      if (strobe_src[k] >= ABSENT_TO + 1000) begin
+        mean_after += strobe_err[k];
+        count++;
+      end
+    end
+    mean_after = mean_after / count;
+    $display("hold: signal back, %0d of %0d outputs corrected, mean strobe error %.4f bit, lock %0b",
+             run_moves, run_issues, mean_after, lock);
+    if (run_moves < 100) $fatal(1, "hold: loop did not run again after the signal returned");
+    if (fabs(mean_after) > 0.06) $fatal(1, "hold: strobe %.4f bit off after the signal returned",
+                                         mean_after);
+    if (!lock) $fatal(1, "hold: timing lock lost after the signal returned");
+
+    // Rate change with the integrator held
+    @(negedge clk);
+    hold = 1'b0;
+    track_positions = 1'b0;
+    ratio_old = rcfg.farrow_ratio;
+    ratio_new = ratio_old + (ratio_old >> 2);
+    wait (rd_pos >= EPOCH_AT - 500);
+    rate_before = rate;
+    rcfg.farrow_ratio = ratio_new;
+    wait (epoch);
+    repeat (10) @(posedge clk);
+    rel_before = real'($signed(rate_before - ratio_old)) / real'(ratio_old);
+    rel_after = real'($signed(rate - ratio_new)) / real'(ratio_new);
+    $display("rate change: ratio %.6f to %.6f, rate %.3e from nominal before and %.3e after",
+             real'(ratio_old) / FRAC, real'(ratio_new) / FRAC, rel_before, rel_after);
+    if (fabs(rel_before) < 1e-4) $fatal(1, "rate change: no rate offset learned before the epoch");
+    if (fabs(rel_after - rel_before) > 1e-7)
+      $fatal(1, "rate change: relative rate not kept over the ratio change");
+    freeze = 1'b0;
+    gear = 1'b0;
+    absent_lo = -1;
+    absent_hi = -1;
+    blank_lo = -1;
+    blank_hi = -1;
+  endtask
+
   // ACTIVE-ARM DETECTOR ON ITS OWN
   logic ted_in_valid = 1'b0;
   bgm_bb_smp_t ted_in = '0;
@@ -813,6 +1004,8 @@ module tb_timing;
     // Ring at the AGC target through the default C0 taps, the level of the full receiver
     load_taps("c0_taps_default.txt", 15);
     loop_case("loop_target", 9001, 2800, 1'b1);
+    load_taps("c0_taps.txt", 14);
+    hold_case("loop");
     $display("loop corrections: %0d checked against the reference, %0d of them nonzero", corr_checked,
              corr_nonzero);
     if (corr_nonzero < 1000) $fatal(1, "too few nonzero corrections checked");
