@@ -538,8 +538,19 @@ module bgm_timing
   // says little about the strobe at the end of the window. Its verdict only starts the handover.
   // In HOLD the detector keeps its level over samples without signal and starts a fresh window
   // after them.
+  // Until the active-arm loop first holds lock, both the window that starts the handover and the
+  // first window judged after it are half windows.
   logic lock_clear;
   logic lock_hold;
+  logic acquired_r;  // timing lock reported since the track gear came
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || !i_gear) begin
+      acquired_r <= 1'b0;
+    end else if (o_lock) begin
+      acquired_r <= 1'b1;
+    end
+  end
 
   assign lock_clear = i_clear || track_start || (jump_end && !track_r);
   assign lock_hold  = i_replay_hold || (i_hold && !sq_present);
@@ -551,6 +562,7 @@ module bgm_timing
       .i_clear (lock_clear),
       .i_valid (sq_valid),
       .i_hold  (lock_hold),
+      .i_short (!acquired_r),
       .i_strobe(sq_strobe),
       .i_re    (sq_re),
       .i_im    (sq_im),

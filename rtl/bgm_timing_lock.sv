@@ -12,6 +12,7 @@ module bgm_timing_lock
     input  logic                 i_clear,
     input  logic                 i_valid,
     input  logic                 i_hold,    // level kept, window restarted
+    input  logic                 i_short,   // half windows, set at the hold strength
     input  logic                 i_strobe,
     input  logic signed   [15:0] i_re,
     input  logic signed   [15:0] i_im,
@@ -170,8 +171,11 @@ module bgm_timing_lock
   // A hold empties the window and makes no decision, so the level is kept and the first decision
   // after the hold judges a full window of samples taken after it. A change of the window length
   // does the same, because a count past a shorter window would never end it.
+  logic [3:0] window;
   logic [3:0] window_r;
   logic restart;
+
+  assign window = (i_short && i_cfg.window != '0) ? i_cfg.window - 4'd1 : i_cfg.window;
 
   // Reset to a constant, so the first clock after a reset of any length may restart a window
   // that is empty then anyway.
@@ -179,11 +183,11 @@ module bgm_timing_lock
     if (!i_rst_n) begin
       window_r <= '0;
     end else begin
-      window_r <= i_cfg.window;
+      window_r <= window;
     end
   end
 
-  assign restart = rot_hold_r || (window_r != i_cfg.window);
+  assign restart = rot_hold_r || (window_r != window);
 
   acc_t up_re_r;
   acc_t up_im_r;
@@ -194,7 +198,7 @@ module bgm_timing_lock
   logic done;
   logic [15:0] last;
 
-  assign last = 16'((32'd1 << i_cfg.window) - 1);
+  assign last = 16'((32'd1 << window) - 1);
   assign done = rot_valid_r && rot_strobe_r && !restart && (bits_r == last);
 
   always_ff @(posedge i_clk) begin
@@ -247,6 +251,7 @@ module bgm_timing_lock
   typedef logic signed [SQ_W-1:0] line_t;
 
   logic [PIPE-1:0] pipe_r;
+  logic [PIPE-1:0] short_r;
   logic [4:0] reduce;
   red_t up_re_red;
   red_t up_im_red;
@@ -258,7 +263,7 @@ module bgm_timing_lock
   line_t dif_im_r;
   line_t mag_red_r;
 
-  assign reduce = 5'(i_cfg.window) + 5'd2;
+  assign reduce = 5'(window) + 5'd2;
   assign up_re_red = RED_W'(up_re_r >>> reduce);
   assign up_im_red = RED_W'(up_im_r >>> reduce);
   assign low_re_red = RED_W'(low_re_r >>> reduce);
@@ -270,6 +275,10 @@ module bgm_timing_lock
     end else begin
       pipe_r <= {pipe_r[PIPE-2:0], done};
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    short_r <= {short_r[PIPE-2:0], i_short};
   end
 
   always_ff @(posedge i_clk) begin
@@ -347,6 +356,8 @@ module bgm_timing_lock
   // test or on the second window in a row at or below the hold strength. One weak window is let
   // through because a dropout inside it fails the strength test while the lines keep their phase.
   // A hold drops the memory of the last window.
+  // A half window has half the line strength of a full one on a signal and the same on noise, so
+  // it sets lock on the hold strength.
   logic phase_pass;
   logic weak_last_r;
   logic lock_nxt;
@@ -359,7 +370,7 @@ module bgm_timing_lock
       if (o_lock) begin
         lock_nxt = phase_pass && !(weak_r && weak_last_r);
       end else begin
-        lock_nxt = phase_pass && strong_r;
+        lock_nxt = phase_pass && (short_r[PIPE-1] ? !weak_r : strong_r);
       end
     end
   end

@@ -211,7 +211,7 @@ def window_stats(r, n_win=4 << 8):
     return m, strength
 
 
-def signal_windows(rng, ebn0_db, sps_in, nbits=100000):
+def signal_windows(rng, ebn0_db, sps_in, nbits=100000, half=False):
     """Phase and strength over 256-bit windows of a GMSK signal at the correct timing.
 
     The noise at the Farrow output is white with the power of the decimated band, so its share
@@ -224,7 +224,7 @@ def signal_windows(rng, ebn0_db, sps_in, nbits=100000):
     x = s + rng.normal(scale=sigma, size=t.size) + 1j * rng.normal(scale=sigma, size=t.size)
     c0 = gmsk.c0_pulse(4)
     y = np.convolve(x, c0 / c0.sum(), mode="full")[200:t.size]
-    return window_stats((y * y)[:(y.size // 4) * 4])
+    return window_stats((y * y)[:(y.size // 4) * 4], (4 << 7) if half else (4 << 8))
 
 
 def build(seed):
@@ -335,10 +335,21 @@ def main():
         strong, weak = (strong + weak) * keep_strong, strong * (keep - keep_strong)
         survival.append(strong + weak)
     print("  lock still held after n windows of noise, n = 1 to 6: " + ", ".join(f"{p:.1e}" for p in survival))
+    # Half windows before the first lock set on the hold strength. Noise gives the same strength
+    # law at any window, and a signal half the strength of a full window.
+    m, strength = window_stats(squared_noise(np.random.default_rng(7), 3000.0, 16000 * (4 << 7)), 4 << 7)
+    half_set = np.mean((m >= 192) & (strength > STRENGTH_HOLD))
+    print(f"noise, 16,000 windows of 128 bits: P(m >= 192 and strength > {STRENGTH_HOLD:g}) {half_set:.2e}, "
+          f"two in a row {half_set ** 2:.1e}")
     rng = np.random.default_rng(6)
     m, strength = window_stats(np.convolve(gmsk.modulate(gmsk.precode(gmsk.bits_to_symbols(
         rng.integers(0, 2, 20000))), np.arange(80000) / 4.0, 1.0, 0.0), gmsk.c0_pulse(4), mode="full")[200:80000] ** 2)
     print(f"clean signal: m mean {m.mean():.1f}, strength mean {strength.mean():.1f}")
+    for sps_in in (4.0, 5.625, 8.0):
+        m, strength = signal_windows(rng, 5.0, sps_in, half=True)
+        print(f"signal at 5 dB, {sps_in:g} samples per bit in, 128-bit windows: strength mean "
+              f"{strength.mean():.1f}, at or below {STRENGTH_HOLD:g} {np.mean(strength <= STRENGTH_HOLD):.3f}, "
+              f"m below 192 {np.mean(m < 192):.3f}, set {np.mean((m >= 192) & (strength > STRENGTH_HOLD)):.3f}")
     for sps_in in (4.0, 5.625, 8.0):
         m, strength = signal_windows(rng, 5.0, sps_in)
         print(f"signal at 5 dB, {sps_in:g} samples per bit in: strength mean {strength.mean():.1f}, "

@@ -9,11 +9,13 @@ module tb_timing_lock;
   localparam int SEGMENT_LEN = 6 * (4 << WINDOW);
   localparam int LINES_SEGMENT = 4;  // equal lines in phase, locks at the nominal thresholds
   localparam int FAIL_SEGMENT = 6;  // lines a quarter turn apart, fails the phase test
+  localparam bit HALF_CASES[2] = '{1'b0, 1'b1};
 
   logic clk;
   logic rst_n;
   logic clear;
   logic hold;
+  logic short;
   logic valid;
   logic strobe;
   logic signed [15:0] re;
@@ -33,6 +35,7 @@ module tb_timing_lock;
       .i_clear (clear),
       .i_valid (valid),
       .i_hold  (hold),
+      .i_short (short),
       .i_strobe(strobe),
       .i_re    (re),
       .i_im    (im),
@@ -176,6 +179,7 @@ module tb_timing_lock;
     rst_n  = 1'b0;
     clear  = 1'b0;
     hold   = 1'b0;
+    short  = 1'b0;
     valid  = 1'b0;
     strobe = 1'b0;
     re     = '0;
@@ -250,6 +254,28 @@ module tb_timing_lock;
     idle(SETTLE);
     if (lock !== 1'b0) $fatal(1, "window change: lock kept after a shorter window was applied");
     $display("window change: lock dropped after the window shrank past the count");
+
+    // HALF WINDOWS
+    // After a clear, lines set lock at the end of the first window: a half window with i_short.
+    foreach (HALF_CASES[c]) begin
+      int strobes;
+      clear <= 1'b1;
+      idle(1);
+      clear <= 1'b0;
+      short <= HALF_CASES[c];
+      cfg <= '{on: 8'(segments[LINES_SEGMENT].on), off: 8'(segments[LINES_SEGMENT].off), window: 4'(WINDOW)};
+      idle(1);
+      strobes = 0;
+      for (int n = 0; n < SEGMENT_LEN && lock !== 1'b1; n++) begin
+        drive(LINES_SEGMENT * SEGMENT_LEN + n, 0);
+        if (strobe) strobes++;
+      end
+      $display("half windows %0d: lock set after %0d strobes", HALF_CASES[c], strobes);
+      if (lock !== 1'b1 || strobes < (1 << (WINDOW - int'(HALF_CASES[c]))) ||
+          strobes > (1 << (WINDOW - int'(HALF_CASES[c]))) + 4)
+        $fatal(1, "half windows %0d: lock not set at the end of the first window", HALF_CASES[c]);
+    end
+    short <= 1'b0;
 
     $display("TEST PASSED");
     $finish;
