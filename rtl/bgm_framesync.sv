@@ -37,11 +37,12 @@ module bgm_framesync
   localparam int FAULT_FLAGS = USER_NOTRACK - USER_OVR + 1;
   localparam int SEARCH_W = 18;
 
-  typedef enum logic [1:0] {
-    SYNC_SEARCH   = 2'd0,
-    SYNC_CHECK    = 2'd1,
-    SYNC_LOCK     = 2'd2,
-    SYNC_FLYWHEEL = 2'd3
+  typedef enum logic [2:0] {
+    SYNC_SEARCH   = 3'd0,
+    SYNC_CHECK    = 3'd1,
+    SYNC_LOCK     = 3'd2,
+    SYNC_FLYWHEEL = 3'd3,
+    SYNC_RECOVER  = 3'd4
   } sync_state_e;
 
   // ACTIVE CONFIGURATION
@@ -49,10 +50,12 @@ module bgm_framesync
   logic      [      7:0] byte_en_r;
   logic      [POS_W-1:0] last_payload_r;  // frame_len - marker_len - 1
   logic      [POS_W-1:0] check_pos_r;  // frame_len - 1
+  logic      [POS_W-1:0] early_pos_r;  // frame_len - 2
   bgm_fcfg_t             cfg_nxt;
   logic      [      7:0] byte_en_nxt;
   logic      [POS_W-1:0] last_payload_nxt;
   logic      [POS_W-1:0] check_pos_nxt;
+  logic      [POS_W-1:0] early_pos_nxt;
 
   // CORRELATOR
   logic                  corr_valid;
@@ -94,6 +97,7 @@ module bgm_framesync
   logic        [ AXIS_UW-1:0] hold_user_r;
   logic                       closed_r;
   logic        [   RAW_W-1:0] raw_waiting_r;  // raw beats queued for their late flags
+  logic                       late_r;  // next bit is the late end of a recovery window
 
   sync_state_e                state_nxt;
   logic        [         1:0] rotation_nxt;
@@ -112,6 +116,7 @@ module bgm_framesync
   logic        [ AXIS_UW-1:0] hold_user_nxt;
   logic                       closed_nxt;
   logic        [   RAW_W-1:0] raw_waiting_nxt;
+  logic                       late_nxt;
 
   // EVENTS
   logic                       boundary_nxt;
@@ -171,6 +176,7 @@ module bgm_framesync
   logic [      7:0] pend_byte_en;
   logic [POS_W-1:0] pend_last_payload;
   logic [POS_W-1:0] pend_check_pos;
+  logic [POS_W-1:0] pend_early_pos;
   logic             pend_restart;  // marker or lengths differ from the active ones
   logic             pend_raw_keep;  // raw to raw needs no close
 
@@ -180,6 +186,7 @@ module bgm_framesync
     end
     pend_last_payload = i_fcfg.frame_len - POS_W'(i_fcfg.marker_len) - POS_W'(1);
     pend_check_pos = i_fcfg.frame_len - POS_W'(1);
+    pend_early_pos = i_fcfg.frame_len - POS_W'(2);
     pend_restart      = (i_fcfg.marker != cfg_r.marker) || (i_fcfg.marker_len != cfg_r.marker_len)
                       || (i_fcfg.frame_len != cfg_r.frame_len) || (i_fcfg.raw_mode != cfg_r.raw_mode);
     pend_raw_keep = i_fcfg.raw_mode && cfg_r.raw_mode;
@@ -206,12 +213,20 @@ module bgm_framesync
   logic                              hold_started;
   logic                              gap_pend_r;  // gap outside any frame, for the next frame
   logic                              gap_pend_nxt;
+  logic                              recovering;
+  logic                              marker_whole;  // every marker bit arrived since the break
+  logic                              in_window;
+  logic                              moved;  // recovered off the flywheel position or rotation
+  logic [      POS_W-1:0]            pos_next;
 
   // SEARCH LENGTH
   logic [   SEARCH_W-1:0]            search_count_r;  // delivered bits since the last restart
   logic                              skip_done_r;  // this search has passed the limit
   logic                              skip_pend_r;  // SKIP waits for the next frame found
   logic [   SEARCH_W-1:0]            skip_limit_r;
+  logic                              lead_r;  // first search after a replay mark
+  logic                              lead_nxt;
+  logic                              lead_end;
   logic [   SEARCH_W-1:0]            search_count_nxt;
   logic                              skip_done_nxt;
   logic                              skip_pend_nxt;
@@ -228,6 +243,7 @@ module bgm_framesync
     byte_en_nxt      = byte_en_r;
     last_payload_nxt = last_payload_r;
     check_pos_nxt    = check_pos_r;
+    early_pos_nxt    = early_pos_r;
     state_nxt        = state_r;
     rotation_nxt     = rotation_r;
     pos_nxt          = pos_r;
@@ -244,6 +260,7 @@ module bgm_framesync
     lag_nxt          = lag_r;
     hold_user_nxt    = hold_user_r;
     raw_waiting_nxt  = raw_waiting_r;
+    late_nxt         = late_r;
     gap_pend_nxt     = gap_pend_r;
     skip_pend_nxt    = skip_pend_r;
 
@@ -254,6 +271,7 @@ module bgm_framesync
     loss_event_nxt   = 1'b0;
     skip_event_nxt   = 1'b0;
     search_restart   = 1'b0;
+    lead_end         = 1'b0;
 
     push             = 1'b0;
     push_beat        = '0;
@@ -274,6 +292,11 @@ module bgm_framesync
     invert           = 1'b0;
     soft_in          = corr_bit.soft_value;
     soft_out         = soft_in;
+    pos_next         = (pos_r == check_pos_r) ? '0 : pos_r + POS_W'(1);
+    recovering       = 1'b0;
+    marker_whole     = 1'b0;
+    in_window        = 1'b0;
+    moved            = 1'b0;
 
     // STREAM STOP
     // A close request, or a bit that may not be delivered, ends the stream. Anything open is
@@ -298,7 +321,16 @@ module bgm_framesync
       if (locked && !i_close_req) begin
         loss_event_nxt = 1'b1;
       end
-      state_nxt  = SYNC_SEARCH;
+
+      // Bits still arrive while delivery is stopped, so the flywheel position is counted on
+      // through the stop and tried once delivery resumes.
+      if ((locked || (state_r == SYNC_RECOVER && !late_r)) && !i_close_req) begin
+        state_nxt = SYNC_RECOVER;
+        pos_nxt   = pos_next;
+      end else begin
+        state_nxt = SYNC_SEARCH;
+      end
+      late_nxt   = 1'b0;
       fill_nxt   = '0;
       nibble_nxt = '0;
       pack_nxt   = '0;
@@ -313,6 +345,7 @@ module bgm_framesync
       byte_en_nxt      = pend_byte_en;
       last_payload_nxt = pend_last_payload;
       check_pos_nxt    = pend_check_pos;
+      early_pos_nxt    = pend_early_pos;
       fcfg_done_nxt    = 1'b1;
       epoch_pend_nxt   = 1'b0;
       if (!pend_raw_keep) begin
@@ -418,28 +451,44 @@ module bgm_framesync
         nibble_nxt = '0;
         pack_nxt = '0;
         user_nxt = '0;
-      end else if (state_nxt == SYNC_SEARCH) begin
-        // SEARCH
-        if (corr_match && (fill_nxt >= FILL_W'(cfg_nxt.marker_len) - FILL_W'(1))) begin
+      end else if ((state_nxt == SYNC_SEARCH) || (state_nxt == SYNC_RECOVER)) begin
+        // SEARCH AND RECOVERY
+        // After a loss of lock the marker is looked for only one bit either side of the flywheel
+        // position, the earliest match first.
+        recovering   = state_nxt == SYNC_RECOVER;
+        marker_whole = fill_nxt >= FILL_W'(cfg_nxt.marker_len) - FILL_W'(1);
+        in_window    = !recovering || (pos_r == early_pos_r) || (pos_r == check_pos_r) || late_r;
+        moved        = recovering && ((pos_r != check_pos_r) || (corr_form != rotation_r));
+        late_nxt     = 1'b0;
+        if (recovering) begin
+          pos_nxt = pos_next;
+        end
+        if (corr_match && marker_whole && in_window) begin
           rotation_nxt = corr_form;
           pos_nxt = '0;
           hits_nxt = '0;
           misses_nxt = '0;
+          slip_nxt = moved;
           // A pending gap or SKIP is dropped only with the first payload bit, because a stream
           // break right after the marker ends the frame before it opens and loses its status.
           user_nxt = marker_user | (gap_pend_r ? one_hot(USER_GAP) : '0) |
-              ((skip_pend_r || over_limit) ? one_hot(USER_SKIP) : '0);
+              ((skip_pend_r || over_limit) ? one_hot(USER_SKIP) : '0) |
+              (moved ? one_hot(USER_SLIP) : '0);
           if (over_limit) begin
             skip_event_nxt = !skip_pend_r;
             skip_done_base = 1'b1;
             skip_pend_nxt  = 1'b1;
           end
-          if (cfg_nxt.check_count == '0) begin
+          if (recovering || (cfg_nxt.check_count == '0)) begin
             state_nxt      = SYNC_LOCK;
             lock_event_nxt = 1'b1;
           end else begin
             state_nxt = SYNC_CHECK;
           end
+        end else if (recovering && late_r) begin
+          state_nxt = SYNC_SEARCH;
+        end else if (recovering && (pos_r == check_pos_r) && marker_whole) begin
+          late_nxt = 1'b1;
         end
       end else begin
         // FRAME TIMING
@@ -490,6 +539,7 @@ module bgm_framesync
           // A marker found in SEARCH counts as the start of a frame only once its trailing
           // marker is found, so the bits of a CHECK that fails at once stay in the count.
           search_restart = corr_match || (state_r != SYNC_CHECK) || (hits_r != '0);
+          lead_end       = search_restart;
           user_nxt       = marker_user;
           if (hold_r && !checked_r) begin
             checked_nxt = 1'b1;
@@ -520,7 +570,7 @@ module bgm_framesync
             if (state_r == SYNC_CHECK) begin
               state_nxt = SYNC_SEARCH;
             end else if (misses_r + 4'd1 >= cfg_r.flywheel) begin
-              state_nxt      = SYNC_SEARCH;
+              state_nxt      = SYNC_RECOVER;
               loss_event_nxt = 1'b1;
             end else begin
               state_nxt  = SYNC_FLYWHEEL;
@@ -529,7 +579,7 @@ module bgm_framesync
 
             // The frames up to the next marker found are never started, so the frame ended by
             // this miss reports the loss with ABORT.
-            if (state_nxt == SYNC_SEARCH && hold_r && !checked_r) begin
+            if ((state_nxt == SYNC_SEARCH || state_nxt == SYNC_RECOVER) && hold_r && !checked_r) begin
               hold_user_nxt[USER_ABORT] = 1'b1;
             end
 
@@ -559,7 +609,8 @@ module bgm_framesync
       if (corr_bit.flags.epoch && !early_switch) begin
         epoch_pend_nxt = 1'b1;
       end
-      late_switch = epoch_pend_nxt && (check || (state_nxt == SYNC_SEARCH));
+      late_switch = epoch_pend_nxt && (check || (state_nxt == SYNC_SEARCH)
+                  || (state_nxt == SYNC_RECOVER));
 
       // FRAME BOUNDARY SWITCH
       // The boundary bit itself was checked against the old marker. The new fields apply from
@@ -569,6 +620,7 @@ module bgm_framesync
         byte_en_nxt      = pend_byte_en;
         last_payload_nxt = pend_last_payload;
         check_pos_nxt    = pend_check_pos;
+        early_pos_nxt    = pend_early_pos;
         fcfg_done_nxt    = 1'b1;
         epoch_pend_nxt   = 1'b0;
         if (pend_restart) begin
@@ -597,12 +649,25 @@ module bgm_framesync
     if (search_restart || cfg_nxt.raw_mode) begin
       search_count_nxt = '0;
       skip_done_nxt    = 1'b0;
-    end else if (framed_bit && over_limit && (state_nxt == SYNC_SEARCH)) begin
+    end else if (framed_bit && over_limit
+                 && ((state_nxt == SYNC_SEARCH) || (state_nxt == SYNC_RECOVER))) begin
       // A SKIP still pending from an earlier search also covers this one, so the count stays
       // at most one ahead of the frames delivered with SKIP.
       skip_event_nxt = !skip_pend_now;
       skip_done_nxt  = 1'b1;
       skip_pend_nxt  = 1'b1;
+    end
+
+    // REPLAY LEAD
+    // The bits of a settle pass come just before delivery from a replay mark, so the search that
+    // follows them may pass over the noise ahead of the onset as well.
+    if (take && corr_bit.flags.settle) begin
+      lead_nxt = 1'b1;
+    end else begin
+      lead_nxt = lead_r && !stop && !lead_end;
+    end
+    if (state_nxt != SYNC_RECOVER) begin
+      late_nxt = 1'b0;
     end
 
     // CLOSE STATUS
@@ -616,11 +681,13 @@ module bgm_framesync
       byte_en_r      <= pend_byte_en;
       last_payload_r <= pend_last_payload;
       check_pos_r    <= pend_check_pos;
+      early_pos_r    <= pend_early_pos;
     end else begin
       cfg_r          <= cfg_nxt;
       byte_en_r      <= byte_en_nxt;
       last_payload_r <= last_payload_nxt;
       check_pos_r    <= check_pos_nxt;
+      early_pos_r    <= early_pos_nxt;
     end
   end
 
@@ -640,6 +707,8 @@ module bgm_framesync
       lag_r          <= '0;
       closed_r       <= 1'b0;
       raw_waiting_r  <= '0;
+      late_r         <= 1'b0;
+      lead_r         <= 1'b0;
       gap_pend_r     <= 1'b0;
       search_count_r <= '0;
       skip_done_r    <= 1'b0;
@@ -665,6 +734,8 @@ module bgm_framesync
       lag_r          <= lag_nxt;
       closed_r       <= closed_nxt;
       raw_waiting_r  <= raw_waiting_nxt;
+      late_r         <= late_nxt;
+      lead_r         <= lead_nxt;
       gap_pend_r     <= gap_pend_nxt;
       search_count_r <= search_count_nxt;
       skip_done_r    <= skip_done_nxt;
@@ -690,13 +761,23 @@ module bgm_framesync
   end
 
   always_ff @(posedge i_clk) begin
-    hold_user_r <= hold_user_nxt;
+    if (!i_rst_n || i_clear) begin
+      hold_user_r <= '0;
+    end else begin
+      hold_user_r <= hold_user_nxt;
+    end
   end
 
   // The limit follows the active lengths and the margin one clock late. The count restarts at
-  // every switch of the lengths, so it is far below either limit in that clock.
+  // every switch of the lengths, so it is far below either limit in that clock. The lead flag
+  // is taken before its register for the same reason, and the reset value passes no count.
   always_ff @(posedge i_clk) begin
-    skip_limit_r <= SEARCH_W'(cfg_r.frame_len) + SEARCH_W'(cfg_r.marker_len) + SEARCH_W'(i_search_margin);
+    if (!i_rst_n) begin
+      skip_limit_r <= '1;
+    end else begin
+      skip_limit_r <= SEARCH_W'(cfg_r.frame_len) + SEARCH_W'(cfg_r.marker_len)
+                    + (lead_nxt ? SEARCH_W'(i_search_margin) : '0);
+    end
   end
 
   always_ff @(posedge i_clk) begin

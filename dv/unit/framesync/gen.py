@@ -76,6 +76,9 @@ class Model:
         self.waiting = []  # raw beats still taking the flags of later bits
         self.gap_pend = False  # a gap with no frame open, reported on the next frame
         self.skip_pend = False  # a search passed the limit, reported on the next frame found
+        self.lead = False  # first search after a settle pass, which may pass the replay lead
+        self.late = False  # the next bit ends a recovery window
+        self.recoveries = 0
         self.restart_search()
         self.restart = False
 
@@ -109,8 +112,14 @@ class Model:
 
     def break_stream(self):
         self.state = 'SEARCH'
+        self.late = False
         self.hist = []
         self.fhist = []
+
+    def step_pos(self):
+        self.pos += 1
+        if self.pos == self.cfg.frame:
+            self.pos = 0
 
     def marker_user(self):
         user = 0
@@ -150,10 +159,16 @@ class Model:
             self.release(U_ABORT)
         if loss and self.locked():
             self.events['loss'] += 1
+        # A bit without dlv still counts toward the flywheel position after a loss of lock.
+        recover = loss and (self.locked() or (self.state == 'RECOVER' and not self.late))
         self.break_stream()
+        if recover:
+            self.state = 'RECOVER'
+            self.step_pos()
 
     def close(self):
         self.stop(loss=False)
+        self.lead = False
         if self.epoch_pend:
             self.switch_now()
 
@@ -193,6 +208,7 @@ class Model:
         user = flag_user(flags)
         if not flags & DLV:
             self.stop(loss=True)
+            self.lead = bool(flags & SETTLE)
             if epoch or self.epoch_pend:
                 self.switch_now()
             return
@@ -206,7 +222,8 @@ class Model:
         self.restart = False
         framed = not cfg.raw
         count = min(self.search + 1, SEARCH_MAX)
-        over = framed and not self.skip_done and count > cfg.frame + cfg.length + self.margin
+        margin = self.margin if self.lead else 0
+        over = framed and not self.skip_done and count > cfg.frame + cfg.length + margin
         if cfg.raw:
             for index in self.waiting:
                 self.out[index][2] |= user
@@ -258,6 +275,8 @@ class Model:
                         self.events['lock'] += 1
                     else:
                         self.state = 'CHECK'
+            elif self.state == 'RECOVER':
+                self.recover_bit(over)
             else:
                 self.pos += 1
                 payload_len = cfg.frame - cfg.length
@@ -285,7 +304,7 @@ class Model:
                     self.check_marker(held_before)
         if epoch and not switched:
             self.epoch_pend = True
-        if self.epoch_pend and (check or self.state == 'SEARCH'):
+        if self.epoch_pend and (check or self.state in ('SEARCH', 'RECOVER')):
             restart = self.pend.frame_key() != self.cfg.frame_key()
             self.events['done'] += 1
             self.epoch_pend = False
@@ -297,7 +316,7 @@ class Model:
             self.search = count
         if self.restart or self.cfg.raw:
             self.restart_search()
-        elif framed and over and not self.skip_done and self.state == 'SEARCH':
+        elif framed and over and not self.skip_done and self.state in ('SEARCH', 'RECOVER'):
             self.events['skip'] += 0 if self.skip_pend else 1
             self.skip_done = True
             self.skip_pend = True
@@ -306,6 +325,40 @@ class Model:
             held_before['lag'] += 1
             if held_before['lag'] == FLAG_LAG and held_before['checked']:
                 self.release()
+
+    def recover_bit(self, over):
+        """Look for the marker one bit either side of the flywheel position, earliest first."""
+        cfg = self.cfg
+        self.step_pos()
+        early = self.pos == cfg.frame - 1
+        on_time = self.pos == 0
+        late = self.late
+        self.late = False
+        form = self.best_form()
+        if form is not None and (early or on_time or late):
+            moved = not on_time or form != self.rot
+            if moved:
+                self.events['slip'] += 1
+            self.recoveries += 1
+            self.rot = form
+            self.pos = 0
+            self.hits = 0
+            self.misses = 0
+            self.user = self.marker_user() | (U_GAP if self.gap_pend else 0)
+            if moved:
+                self.user |= U_SLIP
+            if self.skip_pend or over:
+                self.user |= U_SKIP
+            if over:
+                self.events['skip'] += 0 if self.skip_pend else 1
+                self.skip_done = True
+                self.skip_pend = True
+            self.state = 'LOCK'
+            self.events['lock'] += 1
+        elif late:
+            self.state = 'SEARCH'
+        elif on_time and len(self.hist) >= cfg.length:
+            self.late = True
 
     def check_marker(self, held):
         was_locked = self.locked()
@@ -316,6 +369,8 @@ class Model:
             held['checked'] = True
         # A CHECK that fails at its first marker leaves its bits in the search count.
         self.restart = self.best_form() is not None or self.state != 'CHECK' or self.hits != 0
+        if self.restart:
+            self.lead = False
         self.user = self.marker_user()
         form = self.best_form()
         if form is not None:
@@ -339,12 +394,12 @@ class Model:
             if self.state == 'CHECK':
                 self.state = 'SEARCH'
             elif self.misses + 1 >= self.cfg.fly:
-                self.state = 'SEARCH'
+                self.state = 'RECOVER'
                 self.events['loss'] += 1
             else:
                 self.state = 'FLYWHEEL'
                 self.misses += 1
-            if self.state == 'SEARCH' and first_check:
+            if self.state in ('SEARCH', 'RECOVER') and first_check:
                 held['user'] |= U_ABORT
             # A frame that a false marker started hands its SKIP back to the search.
             if not self.restart and first_check and held['user'] & U_SKIP:
@@ -575,16 +630,16 @@ def build(rng):
         s.frame(cfg1)
 
     # Searches against the limit of frame_len + margin bits before a marker start, each after a
-    # stream break. The first marker starts exactly at the limit and raises nothing, the second
+    # settle pass. The first marker starts exactly at the limit and raises nothing, the second
     # one bit past it.
     limit = cfg1.frame + SKIP_MARGIN
     s.control('Q', (0, 0))
-    s.noise(3, 0)
+    s.noise(3, SETTLE)
     s.noise(limit)
     for _ in range(4):
         s.frame(cfg1)
     s.control('Q', (0, 0))
-    s.noise(3, 0)
+    s.noise(3, SETTLE)
     s.noise(limit + 1)
     for _ in range(4):
         s.frame(cfg1)
@@ -650,7 +705,7 @@ def build(rng):
         s.frame(cfg1)
     s.control('Q', (1, 0))
     s.control('M', 2 * SKIP_MARGIN)
-    s.noise(3, 0)
+    s.noise(3, SETTLE)
     s.noise(limit + SKIP_MARGIN)
     for _ in range(3):
         s.frame(cfg1)
@@ -664,7 +719,7 @@ def build(rng):
                                        (limit + 41, 2, ()), (0, 1, (0, 1, 2)), (9, 1, (30, 31))):
         s.frame(cfg1)
         s.control('G', 0)
-        s.noise(60, 0)
+        s.noise(60, SETTLE)
         s.noise(gap_bits, DLV | GAP)
         s.noise(lead)
         s.frame(cfg1, marker_flags={i: GAP for i in marker_gap})
@@ -672,6 +727,71 @@ def build(rng):
             s.frame(cfg1)
         s.control('G', 1)
     s.control('Q', (1, 1))
+
+    # Recovery at the flywheel position after three missed markers: a bit inserted, a bit
+    # dropped, a 90 degree rotation, no change, and a shift of five bits that leaves it to the
+    # search. Each case checks slips, recoveries and SLIP on the first frame after the loss.
+    s.rotation = 0
+    for insert, drop, rot_at, expect in ((1, (), None, (1, 1, True)), (0, (511,), None, (1, 1, True)),
+                                         (0, (), {100: 2}, (1, 1, True)), (0, (), None, (0, 1, False)),
+                                         (5, (), None, (0, 0, False))):
+        for _ in range(3):
+            s.frame(cfg1)
+        for k in range(2):
+            s.frame(cfg1, marker_errors=range(k, 32, 3))
+        s.frame(cfg1, marker_errors=range(2, 32, 3), lost=drop, rot_at=rot_at)
+        s.control('S', None)
+        s.noise(insert)
+        for _ in range(4):
+            s.frame(cfg1)
+        s.control('S', expect)
+        s.rotation = 0
+        s.frame(cfg1)
+
+    # A stop of delivery while locked keeps the flywheel position. The marker after the first
+    # stop is whole and is found there. The second stop cuts the marker, so that position is
+    # passed and the next one is found.
+    for _ in range(3):
+        s.frame(cfg1)
+    s.frame(cfg1, no_dlv=range(300, 512))
+    s.control('S', None)
+    for _ in range(3):
+        s.frame(cfg1)
+    s.control('S', (0, 1, False))
+    s.frame(cfg1, no_dlv=range(300, 512))
+    s.control('S', None)
+    for i in range(cfg1.length):
+        s.send((cfg1.marker >> (cfg1.length - 1 - i)) & 1, DLV if i >= 20 else 0, marker=True)
+    s.noise(cfg1.frame - cfg1.length)
+    for _ in range(3):
+        s.frame(cfg1)
+    s.control('S', (0, 1, False))
+    s.control('Q', (0, 0))
+
+    # Shortest frame with the longest marker and a margin longer than the payload. The first
+    # search after a settle pass takes the margin, so its noise lead raises nothing. After a
+    # loss of lock the flywheel position and the next marker are both missed, and the frame
+    # found after them carries SKIP for the second frame lost.
+    cfg5 = Cfg(0x0123456789ABCDEF, 64, 64 + 256, tol=4, check=1, fly=1)
+    s.control('P', cfg5.packed())
+    s.control('L')
+    s.control('M', 260)
+    s.noise(3, SETTLE)
+    s.noise(cfg5.frame + 250)
+    for _ in range(4):
+        s.frame(cfg5)
+    s.control('Q', (0, 0))
+    for _ in range(2):
+        s.frame(cfg5, marker_errors=range(0, 64, 5))
+    for _ in range(4):
+        s.frame(cfg5)
+    s.control('Q', (1, 1))
+    s.control('M', SKIP_MARGIN)
+    s.control('P', cfg1.packed())
+    s.control('L')
+    s.noise(40)
+    for _ in range(3):
+        s.frame(cfg1)
 
     # Random soak on one framing: marker errors, rotations, flags, drops, gaps and switches
     cfg1d = Cfg(cfg1.marker, 32, 32 + 512, tol=1, check=0, fly=1)
@@ -713,6 +833,7 @@ def run_model(ops):
     skips = 0
     skip_frames = 0
     gap_from = 0
+    marks = (0, 0, 0)
     for op, value, _ in ops:
         if op == 'M':
             margin = value
@@ -726,6 +847,16 @@ def run_model(ops):
                 sys.exit(f'gen: {got} SKIP events and {got_frames} SKIP frames where {value} belong')
             skips += got
             skip_frames += got_frames
+        elif op == 'S':
+            # Slips, recoveries and SLIP on the first frame closed since the mark
+            if value is None:
+                marks = (model.events['slip'], model.recoveries, len(model.out))
+            else:
+                closing = [user for _, last, user in model.out[marks[2]:] if last]
+                got = (model.events['slip'] - marks[0], model.recoveries - marks[1],
+                       bool(closing and closing[0] & U_SLIP))
+                if got != value:
+                    sys.exit(f'gen: slips, recoveries and SLIP {got} where {value} belong')
         elif op == 'G':
             # The first frame closed after the lost head must carry GAP
             if value == 0:
@@ -769,7 +900,7 @@ def main():
 
     with open(os.path.join(folder, 'stim.txt'), 'w') as f:
         for op, value, spacing in ops:
-            if op not in ('Q', 'G'):
+            if op not in ('Q', 'G', 'S'):
                 f.write(f'{op} {value:x} {spacing:x}\n')
     with open(os.path.join(folder, 'expect.txt'), 'w') as f:
         for data, last, user in model.out:

@@ -174,8 +174,10 @@ module tb_framesync;
       if (op != "B") valid = 1'b0;
       case (op)
         "B": begin
-          valid  = 1'b1;
-          bit_in = bgm_bit_t'(value[15:0]);
+          valid             = 1'b1;
+          bit_in            = '0;
+          bit_in.soft_value = value[15:12];
+          bit_in.flags      = bgm_flags_t'(value[11:0]);
           @(negedge clk);
           if (spacing != 0) begin
             valid = 1'b0;
