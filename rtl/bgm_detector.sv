@@ -14,6 +14,7 @@ module bgm_detector
     input  logic               i_cfg_load,
     input  logic               i_valid,
     input  bgm_bb_smp_t        i_smp,
+    input  logic               i_freeze,
     output logic               o_valid,
     output bgm_bit_t           o_bit,
     output logic        [15:0] o_ebn0
@@ -46,6 +47,16 @@ module bgm_detector
     end
   end
 
+  // PARITY FREEZE
+  // In HOLD a parity change on a sample without signal comes from noise, so its flag is dropped
+  // there. Such bits still carry notrack, which HOLD sets on every sample.
+  bgm_bb_smp_t smp;
+
+  always_comb begin
+    smp = i_smp;
+    if (i_freeze && !i_smp.flags.present) smp.flags.parity = 1'b0;
+  end
+
   // EQUALIZER
   logic y_valid;
   logic signed [Y_W-1:0] y;
@@ -61,7 +72,7 @@ module bgm_detector
       .i_w1   (w1_r),
       .i_w2   (w2_r),
       .i_valid(i_valid),
-      .i_smp  (i_smp),
+      .i_smp  (smp),
       .o_valid(y_valid),
       .o_y    (y),
       .o_flags(y_flags)

@@ -339,6 +339,7 @@ module bgm_top
     .i_cfg_load (cfg_load),
     .i_valid    (c0_valid),
     .i_smp      (c0_smp),
+    .i_freeze   (freeze),
     .o_valid    (bit_valid),
     .o_bit      (bit_out),
     .o_ebn0     (ebn0)

@@ -12,7 +12,7 @@ MAG_MASK = (1 << 18) - 1
 SNR_ACC_MASK = (1 << 33) - 1
 GAIN_FRAC = 5
 
-F_ARM, F_STROBE, F_LOWQ, F_EPOCH = 8, 7, 9, 2
+F_ARM, F_STROBE, F_LOWQ, F_EPOCH, F_PARITY, F_PRESENT = 8, 7, 9, 2, 10, 12
 STICKY = 0b111000000011  # excursion, parity, lowq, gap, ovr
 
 
@@ -60,10 +60,12 @@ class Detector:
         self.cfg = cfg
         self.clear()
 
-    def step(self, i, q, flags, new_cfg=None):
+    def step(self, i, q, flags, new_cfg=None, freeze=0):
         """One C0 sample in; returns a list of (soft, flags) bits out (zero or one)."""
         if flags >> 2 & 1 and new_cfg is not None:
             self.cfg = new_cfg
+        if freeze and not flags >> F_PRESENT & 1:
+            flags &= ~(1 << F_PARITY)
         self.line = [(i, q, flags)] + self.line[:-1]
         ci, cq, cf = self.line[SPACING]
         if not cf >> F_STROBE & 1:

@@ -14,6 +14,8 @@ EV_NONE, EV_RESET, EV_CLEAR, EV_LOAD, EV_NEXT_CFG = range(5)
 W_OUTER = int(round(-0.0859984 * 2 ** 14))
 W_CENTRE = int(round(1.0116342 * 2 ** 14))
 ZERO_BITS = (6100, 6350)
+ABSENT_BITS = (3000, 3400)  # the dropout, where presence is low
+FREEZE_BITS = (2900, 3600)  # HOLD around it
 CONST_BITS = (6400, 6500)
 BLANK_BITS = 3000  # exact zeros in the model check
 BLANK_COVER = 1000  # bits from the start of the zeros that lowq must cover without a break
@@ -80,6 +82,11 @@ def main():
     flags |= (rng.random(n) < 0.002) << 11  # excursion
     flags |= (rng.random(n) < 0.2) << 3  # dlv
     flags[4 * 1800 + 3] |= 1 << 2  # epoch
+    present = (idx < 4 * ABSENT_BITS[0]) | (idx >= 4 * ABSENT_BITS[1])
+    flags |= present << dm.F_PRESENT
+    parity_rng = np.random.default_rng(SEED + 1)  # keeps the draws of the other checks
+    flags |= (parity_rng.random(n) < np.where(present, 0.003, 0.02)) << dm.F_PARITY
+    freeze = ((idx >= 4 * FREEZE_BITS[0]) & (idx < 4 * FREEZE_BITS[1])).astype(int)
 
     events = {4 * 900 + 1: EV_RESET, 4 * 1700: EV_NEXT_CFG, 4 * 2000 + 2: EV_CLEAR, 4 * 5000: EV_LOAD}
     gaps = np.where(rng.random(n) < 0.5, 0, rng.integers(1, 4, n))
@@ -87,6 +94,8 @@ def main():
         gaps[s] = 0 if ev == EV_RESET else 40
 
     model = dm.Detector(cfgs[0])
+    unfrozen = dm.Detector(cfgs[0])  # the same stream without the freeze
+    changed = 0
     rcfg = cfgs[0]
     seg = 0
     bits = []
@@ -99,20 +108,25 @@ def main():
                 ebn0_checks.append(f"{seg} {model.ebn0}")
             if ev in (EV_RESET, EV_CLEAR):
                 seg += 1
-            if ev == EV_RESET:
-                model.reset(rcfg)
-            elif ev == EV_CLEAR:
-                model.clear()
-            elif ev == EV_NEXT_CFG:
+            for m in (model, unfrozen):
+                if ev == EV_RESET:
+                    m.reset(rcfg)
+                elif ev == EV_CLEAR:
+                    m.clear()
+                elif ev == EV_LOAD:
+                    m.cfg = cfgs[2]
+            if ev == EV_NEXT_CFG:
                 rcfg = cfgs[1]
             elif ev == EV_LOAD:
                 rcfg = cfgs[2]
-                model.cfg = rcfg
-            f.write(f"{gaps[k]} {ev} {ci[k] & 0xFFFF} {cq[k] & 0xFFFF} {flags[k]}\n")
-            for soft, bf in model.step(int(ci[k]), int(cq[k]), int(flags[k]),
-                                       rcfg if flags[k] >> 2 & 1 else None):
+            f.write(f"{gaps[k]} {ev} {ci[k] & 0xFFFF} {cq[k] & 0xFFFF} {flags[k] | freeze[k] << 13}\n")
+            new_cfg = rcfg if flags[k] >> 2 & 1 else None
+            plain = unfrozen.step(int(ci[k]), int(cq[k]), int(flags[k]), new_cfg)
+            for (soft, bf), (_, plain_bf) in zip(model.step(int(ci[k]), int(cq[k]), int(flags[k]),
+                                                           new_cfg, int(freeze[k])), plain):
                 bits.append(f"{seg} {soft & 0xF} {bf}")
                 stats.append((soft, bf >> dm.F_LOWQ & 1))
+                changed += bf != plain_bf
     ebn0_checks.append(f"{seg} {model.ebn0}")
     # The epoch sample sits between strobes and must still reach exactly one bit.
     epoch_bits = sum(int(b.split()[2]) >> 2 & 1 for b in bits)
@@ -121,7 +135,9 @@ def main():
         f.write(f"{len(bits)}\n" + "\n".join(bits) + "\n")
     with open(os.path.join(out, "exp_ebn0.txt"), "w") as f:
         f.write(f"{len(ebn0_checks)}\n" + "\n".join(ebn0_checks) + "\n")
-    print(f"detector gen: {n} samples, {len(bits)} bits")
+    # Parity flags on samples without signal in HOLD must reach some bits unless frozen.
+    assert changed > 0, "the parity freeze changes no expected bit"
+    print(f"detector gen: {n} samples, {len(bits)} bits, {changed} changed by the parity freeze")
     accuracy(rng)
 
 

@@ -16,6 +16,7 @@ module tb_detector;
   bgm_rcfg_t rcfg;
   logic in_valid = 1'b0;
   bgm_bb_smp_t in_smp;
+  logic freeze = 1'b0;
   logic bit_valid;
   bgm_bit_t bit_out;
   logic [15:0] ebn0;
@@ -32,6 +33,7 @@ module tb_detector;
       .i_cfg_load(cfg_load),
       .i_valid   (in_valid),
       .i_smp     (in_smp),
+      .i_freeze  (freeze),
       .o_valid   (bit_valid),
       .o_bit     (bit_out),
       .o_ebn0    (ebn0)
@@ -121,7 +123,7 @@ module tb_detector;
 
     if (bit_valid && armed) begin
       if (bit_seg.size() == 0) $fatal(1, "unexpected bit");
-      if (soft_out != 4'(bit_soft[0]) || bit_flags != 12'(bit_flag[0]))
+      if (soft_out != 4'(bit_soft[0]) || bit_flags != FLAGS_W'(bit_flag[0]))
         $fatal(
             1,
             "bit %0d: got soft_out %0d flags %03h, expected %0d %03h",
@@ -204,6 +206,7 @@ module tb_detector;
       in_smp.i <= si[15:0];
       in_smp.q <= sq[15:0];
       in_smp.flags <= sf[FLAGS_W-1:0];
+      freeze <= sf[FLAGS_W];  // one bit above the flags
       @(posedge clk);
       rows++;
     end
