@@ -10,12 +10,14 @@ import gmsk_model as gm  # noqa: E402
 
 SEED = 5
 RMS = 4096
-EV_NONE, EV_RESET, EV_CLEAR, EV_LOAD, EV_NEXT_CFG = range(5)
+EV_NONE, EV_RESET, EV_CLEAR, EV_LOAD, EV_NEXT_CFG, EV_FIRST_CFG = range(6)
 W_OUTER = int(round(-0.0859984 * 2 ** 14))
 W_CENTRE = int(round(1.0116342 * 2 ** 14))
 ZERO_BITS = (6100, 6350)
 ABSENT_BITS = (3000, 3400)  # the dropout, where presence is low
 FREEZE_BITS = (2900, 3600)  # HOLD around it
+TAIL_SIGNAL_BITS = 1000  # at 12 dB after the main stream
+TAIL_NOISE_BITS = 3000  # then noise alone, with presence low
 CONST_BITS = (6400, 6500)
 BLANK_BITS = 3000  # exact zeros in the model check
 BLANK_COVER = 1000  # bits from the start of the zeros that lowq must cover without a break
@@ -72,24 +74,39 @@ def main():
     cq[4 * ZERO_BITS[0]:4 * ZERO_BITS[1]] = 0
     ci[4 * CONST_BITS[0]:4 * CONST_BITS[1]] = 5000
     cq[4 * CONST_BITS[0]:4 * CONST_BITS[1]] = -3000
+    # The signal then ends in noise of the same level, several times longer than the amplitude
+    # test's hold. It has its own draws, so the stream before it is unchanged.
+    tail_rng = np.random.default_rng(SEED + 2)
+    _, tail_i, tail_q, _ = c0_stream(tail_rng, TAIL_SIGNAL_BITS + TAIL_NOISE_BITS,
+                                     [(0, 12.0), (TAIL_SIGNAL_BITS, None)])
+    main_n = ci.size
+    tail_start = main_n + 4 * TAIL_SIGNAL_BITS
+    ci = np.concatenate([ci, tail_i])
+    cq = np.concatenate([cq, tail_q])
     n = ci.size
     idx = np.arange(n)
+
+    def draw(make):
+        return np.concatenate([make(rng, main_n), make(tail_rng, n - main_n)])
+
     flags = np.zeros(n, int)
     strobe = (idx >= 20) & ((idx - 20) % 4 == 0)
     flags |= strobe << dm.F_STROBE
     flags |= (strobe & (((idx - 20) // 4) % 2 == 0)) << dm.F_ARM
-    flags |= (rng.random(n) < 0.002) << 0  # ovr
-    flags |= (rng.random(n) < 0.002) << 11  # excursion
-    flags |= (rng.random(n) < 0.2) << 3  # dlv
+    flags |= draw(lambda g, k: g.random(k) < 0.002) << 0  # ovr
+    flags |= draw(lambda g, k: g.random(k) < 0.002) << 11  # excursion
+    flags |= draw(lambda g, k: g.random(k) < 0.2) << 3  # dlv
     flags[4 * 1800 + 3] |= 1 << 2  # epoch
-    present = (idx < 4 * ABSENT_BITS[0]) | (idx >= 4 * ABSENT_BITS[1])
+    flags[main_n + 4 * 100 + 3] |= 1 << 2  # epoch back to the first configuration
+    present = ((idx < 4 * ABSENT_BITS[0]) | (idx >= 4 * ABSENT_BITS[1])) & (idx < tail_start)
     flags |= present << dm.F_PRESENT
     parity_rng = np.random.default_rng(SEED + 1)  # keeps the draws of the other checks
     flags |= (parity_rng.random(n) < np.where(present, 0.003, 0.02)) << dm.F_PARITY
     freeze = ((idx >= 4 * FREEZE_BITS[0]) & (idx < 4 * FREEZE_BITS[1])).astype(int)
 
-    events = {4 * 900 + 1: EV_RESET, 4 * 1700: EV_NEXT_CFG, 4 * 2000 + 2: EV_CLEAR, 4 * 5000: EV_LOAD}
-    gaps = np.where(rng.random(n) < 0.5, 0, rng.integers(1, 4, n))
+    events = {4 * 900 + 1: EV_RESET, 4 * 1700: EV_NEXT_CFG, 4 * 2000 + 2: EV_CLEAR, 4 * 5000: EV_LOAD,
+              main_n: EV_FIRST_CFG}
+    gaps = np.where(draw(lambda g, k: g.random(k)) < 0.5, 0, draw(lambda g, k: g.integers(1, 4, k)))
     for s, ev in events.items():
         gaps[s] = 0 if ev == EV_RESET else 40
 
@@ -117,6 +134,8 @@ def main():
                     m.cfg = cfgs[2]
             if ev == EV_NEXT_CFG:
                 rcfg = cfgs[1]
+            elif ev == EV_FIRST_CFG:
+                rcfg = cfgs[0]
             elif ev == EV_LOAD:
                 rcfg = cfgs[2]
             f.write(f"{gaps[k]} {ev} {ci[k] & 0xFFFF} {cq[k] & 0xFFFF} {flags[k] | freeze[k] << 13}\n")
@@ -128,16 +147,22 @@ def main():
                 stats.append((soft, bf >> dm.F_LOWQ & 1))
                 changed += bf != plain_bf
     ebn0_checks.append(f"{seg} {model.ebn0}")
-    # The epoch sample sits between strobes and must still reach exactly one bit.
+    # Each epoch sample sits between strobes and must still reach exactly one bit.
     epoch_bits = sum(int(b.split()[2]) >> 2 & 1 for b in bits)
-    assert epoch_bits == 1, f"{epoch_bits} epoch bits expected"
+    assert epoch_bits == 2, f"{epoch_bits} epoch bits where 2 belong"
     with open(os.path.join(out, "exp_bits.txt"), "w") as f:
         f.write(f"{len(bits)}\n" + "\n".join(bits) + "\n")
     with open(os.path.join(out, "exp_ebn0.txt"), "w") as f:
         f.write(f"{len(ebn0_checks)}\n" + "\n".join(ebn0_checks) + "\n")
+    # Every bit of the dropout and of the noise after the signal must carry lowq.
+    absent = [b for b in bits if not int(b.split()[2]) >> dm.F_PRESENT & 1]
+    unflagged = sum(1 for b in absent if not int(b.split()[2]) >> dm.F_LOWQ & 1)
+    assert len(absent) > TAIL_NOISE_BITS - 100, f"only {len(absent)} bits without signal"
+    assert unflagged == 0, f"{unflagged} of {len(absent)} bits without signal not flagged lowq"
     # Parity flags on samples without signal in HOLD must reach some bits unless frozen.
     assert changed > 0, "the parity freeze changes no expected bit"
-    print(f"detector gen: {n} samples, {len(bits)} bits, {changed} changed by the parity freeze")
+    print(f"detector gen: {n} samples, {len(bits)} bits, {len(absent)} without signal and all "
+          f"flagged lowq, {changed} changed by the parity freeze")
     accuracy(rng)
 
 

@@ -8,6 +8,7 @@ module tb_detector;
   localparam int EV_CLEAR = 2;
   localparam int EV_LOAD = 3;
   localparam int EV_NEXT_CFG = 4;
+  localparam int EV_FIRST_CFG = 5;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -200,6 +201,8 @@ module tb_detector;
         gap = 2;
       end else if (event_code == EV_NEXT_CFG) begin
         rcfg <= cfgs[1];
+      end else if (event_code == EV_FIRST_CFG) begin
+        rcfg <= cfgs[0];
       end
       repeat (gap) @(posedge clk);
       in_valid <= 1'b1;
