@@ -206,7 +206,9 @@ abort is shorter, and its last beat is padded with soft value 0.
        the frames up to the next one delivered are lost
    * - 1
      - SLIP
-     - The trailing marker was found in a different rotation than the leading one
+     - The trailing marker was found in a different rotation than the leading one, or frame lock
+       was regained on the leading marker one bit off the flywheel position or in a new rotation.
+       Either is counted in ``CNT_SLIP``
    * - 2
      - MISSED
      - The trailing marker was not found
@@ -278,15 +280,25 @@ delivered bits that a search may pass over:
 
 ::
 
-   limit = FRAME_LEN + margin,   margin = 2^(PRES_CFG.WINDOW - 2) + 4 bits
+   limit = FRAME_LEN + margin
 
-with ``WINDOW`` clamped to 4 to 14 (260 bits at the reset value of 10). The margin covers the noise that
-a replay delivers ahead of the signal onset, one presence window and 16 samples at 4 or more samples per
-bit. A search passes the limit when more than ``FRAME_LEN`` + margin delivered bits go by, from the
+The margin covers the noise that a replay delivers ahead of the signal onset, one presence window and
+16 samples at 4 or more samples per bit. It applies only to the search that starts with delivery from
+the replay mark after a lock, and lasts until that search has found a frame whose trailing marker is
+checked or delivery stops. It is
+
+::
+
+   margin = 2^(PRES_CFG.WINDOW - 2) + 4 bits
+
+with ``WINDOW`` clamped to 4 to 14 (260 bits at the reset value of 10). Every other search has a margin
+of 0. A search passes the limit when more than ``FRAME_LEN`` + margin delivered bits go by, from the
 point where it started, before the first bit of a marker that it finds. This is judged bit by bit, so
 a search that finds nothing passes the limit as well. A search starts when delivery
 starts or restarts after a stop, a gap or a configuration switch, at the end of each frame whose
-trailing marker is checked, and at a missed marker that loses frame lock. The frame bits after a
+trailing marker is checked, and at a missed marker that loses frame lock. After a loss of frame lock
+the frame synchronizer first looks for the marker within one bit of the position where the next one is
+due, and the count runs on while it waits for that position. The frame bits after a
 marker found in search whose very next marker is then missed count as passed over, because such a
 marker is taken as false. That frame is delivered with MISSED and ABORT, and a SKIP it had taken
 moves on to the next frame delivered.
@@ -302,8 +314,8 @@ with SKIP is therefore always 0 or 1.
 
 A single frame lost right after the onset is reported only when the noise before the onset and the
 distance from the onset to that frame's marker exceed the margin, since the limit cannot tell such a
-search from a clean start. With ``FRAME_LEN - MARKER_LEN`` shorter than the margin, the second frame
-lost after a loss of frame lock can go unreported as well.
+search from a clean start. After a loss of frame lock the first frame lost is reported by ABORT on the
+frame before it and every later one by SKIP.
 
 Interrupt
 ---------

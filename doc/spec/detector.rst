@@ -23,7 +23,10 @@ Ports
      - reader-side configuration and its immediate-load pulse
    * - ``i_valid``, ``i_smp``
      - in
-     - ``o_c0`` of the carrier unit, with ``flags.strobe`` and ``flags.arm``
+     - ``o_c0`` of the carrier unit, with ``flags.strobe``, ``flags.arm`` and ``flags.present``
+   * - ``i_freeze``
+     - in
+     - level from the controller, high in HOLD, sampled with each input sample
    * - ``o_valid``, ``o_bit``
      - out
      - one bit per strobe, 32 bits late
@@ -95,7 +98,14 @@ takes the arm that ``flags.arm`` names for that centre and forms
 with n the centre. The taps sit at the arm's symbol spacing of two bits. The bit takes the flags of the
 centre sample with ``ovr``, ``gap``, ``lowq``, ``parity`` and ``excursion`` ORed over all 17. An epoch
 sample that is not a strobe passes its ``epoch`` flag to the next bit, because the frame synchronizer
-finishes a commit only on a bit that carries it.
+finishes a commit only on a bit that carries it. The other flags, ``present`` among them, come from the
+centre sample alone.
+
+While ``i_freeze`` is high, a sample whose ``present`` flag is low enters with ``parity`` cleared. In a
+dropout the carrier's arm-parity statistic runs on noise and can change the parity at random, and a
+parity flag there would reach the frame status as a slip of the data. Every such bit still has
+``notrack``, which the replay sets on every sample read in HOLD. Samples with ``present`` high keep
+their ``parity`` in HOLD, so a change after the signal returns is flagged as before.
 
 Negating the Q arm makes the output follow the data directly. With zero phase error and the precoding
 a[k] = (−1)^k·d[k]·d[k−1], y has the sign of d[k]. A lock at 180° inverts every bit and a lock at ±90°
@@ -172,6 +182,23 @@ zeros. In the model at 5 dB it covered the first 2,640 bits of a 3,000-bit stret
 then stops, since both sides are zero, and longer stretches rely on ``notrack`` after the lock
 detectors have fallen (timing section, Lock-loss timing). The signal-to-noise test also stops once
 its means have decayed to zero.
+
+Bits after the signal ends
+""""""""""""""""""""""""""
+
+The amplitude test alone covers only a few hundred bits after the signal ends. When the loops hold
+lock on the noise that follows (lock thresholds set low, for example) and the controller stays in
+TRACK, nothing sets ``notrack``, so the remaining bits must be flagged by the signal-to-noise test. On
+noise alone its ratio settles at 53/32, below the ``qual_floor`` of 67, and once fired it clears only at
+(``qual_floor`` + ``qual_hyst``)/32 = 2.84, which noise does not reach. With the default configuration
+every bit after the signal ends therefore carries ``lowq``, the amplitude test taking the first 64 bits
+or so while the means of the other test move. Exact zeros take both tests to zero, but they also take
+the carrier lock detector below its fixed level floor, so those bits carry ``notrack``.
+
+With ``qual_floor`` set below about 56, or to 0, noise after the signal goes without ``lowq`` once the
+amplitude test stops. In framed mode those bits are still flagged, because every marker is missed and
+the frames carry MISSED. In raw mode they go out unflagged while the lock holds, and the presence flag
+that the samples carry is not used for ``lowq``.
 
 Signal-to-noise test
 """"""""""""""""""""
@@ -294,7 +321,18 @@ random idle gaps and compares every bit (soft value and all flags) with the bit-
 different ``QUAL_CFG`` on a sample between strobes, ``i_cfg_load`` with ``soft_fixed`` and the
 signal-to-noise test off, a reset in mid-traffic and ``i_clear``. Its last 7 dB stretch holds 250
 bits of exact zeros and then 100 bits of a constant input (5,000, −3,000). With the signal-to-noise test taken
-out of the model, 325 of the 6,493 expected bits change, so the bench sees the test.
+out of the model, 325 of the first 6,493 expected bits change, so the bench sees the test.
+
+The stream then returns to the first configuration through a second epoch sample and ends with 1,000
+bits at 12 dB and 3,000 bits of noise alone at the same level, drawn apart so that the stream before
+them is unchanged. ``present`` is low on the samples of the 400-bit dropout and of the final noise, and
+``i_freeze`` is high from 100 bits before the dropout to 200 bits after it. ``parity`` is set at random
+on 0.3 % of the samples with signal and 2 % of those without. ``gen.py`` fails unless every output bit
+whose centre has ``present`` low carries ``lowq`` (3,366 bits), and unless the freeze changes some
+expected bits (113 of 10,493 lose ``parity``), so a detector that ignored ``i_freeze`` fails the bench.
+On the third configuration, whose signal-to-noise test is off, 2,333 of the final noise bits went
+without ``lowq`` in the model, which is the case that the previous section leaves to the frame
+synchronizer.
 
 The model itself is checked against the transmitted data on 4,000 bits per point:
 

@@ -32,7 +32,8 @@ Ports
      - level from the register file during soft reset and disable
    * - ``i_search_margin``
      - in
-     - margin of the search limit in delivered bits, 2^(``pres_window`` - 2) + 4 from the top level
+     - margin of the search limit after a settle pass, in delivered bits, 2^(``pres_window`` - 2) + 4
+       from the top level
    * - ``o_closed``
      - out
      - level, high while ``i_close_req`` is high and nothing is open, held or queued
@@ -53,7 +54,8 @@ Ports
      - pulse when the pending configuration becomes active
    * - ``o_slip``
      - out
-     - pulse when a marker is found at its expected position in a new rotation
+     - pulse when a marker is found at its expected position in a new rotation, or when lock is
+       recovered off the flywheel position or in a new rotation
    * - ``o_frame_good``, ``o_frame_flagged``
      - out
      - pulse with the last beat of each framed packet, good or flagged
@@ -72,7 +74,8 @@ Bit stream
 ^^^^^^^^^^
 
 Only bits with ``flags.dlv`` set are delivered or correlated. A bit with ``dlv`` clear ends the stream, as
-described under stream breaks, and otherwise only takes part in the configuration switch. A bit with
+described under stream breaks, and otherwise only takes part in the configuration switch and the
+position count of RECOVER. A bit with
 ``flags.gap`` follows a ring overrun, so the bits before it and after it are not contiguous. It breaks
 the stream in framed mode and is delivered with its flags in raw mode.
 
@@ -112,7 +115,7 @@ separately at even and odd positions of the bit history (sums A and B). The four
 L - A - B, L/2 - A + B and L/2 + A - B. The sums are taken over whole bytes of history enabled by
 ``marker_len``.
 
-A marker is only accepted in SEARCH when all of its bits arrived after the last stream break. The
+A marker is only accepted in SEARCH and RECOVER when all of its bits arrived after the last stream break. The
 frame logic counts bits since the break for this, so a marker split by a dropped ``dlv`` or a gap, or one
 partly correlated with an old marker after a configuration switch, is never found.
 
@@ -139,24 +142,61 @@ tolerance) or a miss.
      - SEARCH
    * - LOCK
      - stay
-     - FLYWHEEL, or SEARCH when ``flywheel`` is 0 or 1
+     - FLYWHEEL, or RECOVER with ``o_loss_event`` when ``flywheel`` is 0 or 1
    * - FLYWHEEL
      - LOCK
-     - SEARCH after ``flywheel`` consecutive misses, with ``o_loss_event``
+     - RECOVER after ``flywheel`` consecutive misses, with ``o_loss_event``
+   * - RECOVER
+     - LOCK on a marker one bit either side of the position, in any form
+     - SEARCH
 
 In CHECK, LOCK and FLYWHEEL the frame timing runs on, so a frame follows each expected marker position,
-hit or miss, until the state returns to SEARCH. A hit takes the rotation of the form found, and a hit in
+hit or miss, until the state leaves them. A hit takes the rotation of the form found, and a hit in
 a new rotation pulses ``o_slip``. A miss keeps the rotation. ``o_lock_event`` pulses on each entry to
-LOCK from CHECK or SEARCH, and ``o_boundary`` at each check made while locked.
+LOCK from CHECK, SEARCH or RECOVER, and ``o_boundary`` at each check made while locked.
 
 Delivery begins with the first marker found in SEARCH. The frame is confirmed or flagged by its trailing
 marker like any other.
 
-A miss that returns to SEARCH (in CHECK, or the last miss the flywheel allows) starts no frame at
-that position, so the frames up to the next marker found are not delivered. The frame that the miss
+A miss that leaves the frame timing (in CHECK, or the last miss that the flywheel allows) starts no
+frame at that position, so the frames up to the next marker found are not delivered. The frame that the miss
 ends is marked ABORT as well as MISSED, so the consumer sees the loss. Without it a frame lost after
 the first marker found, for instance to a fade over the next marker during the replay, would be
 reported by nothing more than MISSED, which a frame followed by a flywheel frame also carries.
+
+Recovery after a loss of lock
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A dropout usually ends with the data where the flywheel expects it, so after a loss of lock we look
+at the next expected marker position before searching. A new search needs ``check_count`` + 1 markers
+(three at the reset value, 410 to 614 us at 10 Mbps), while the flywheel position comes within one
+frame.
+
+RECOVER is entered on the miss that loses lock and on a stream stop while locked. In RECOVER no frame is
+open and nothing is delivered. The position keeps counting bit by bit, and through a stream stop every
+arriving bit counts, delivered or not, because the bits keep their spacing while delivery is off. The
+unit looks for the marker, in any of the four forms, ending at position ``frame_len`` - 1, ``frame_len``
+or ``frame_len`` + 1, and takes the earliest match. The marker must have been delivered whole since the
+last stream break, as in SEARCH.
+
+- A match enters LOCK at once and starts a frame, with ``o_lock_event``. When it lies off the position
+  or in a rotation other than the last one, ``o_slip`` pulses and the frame it starts carries SLIP. A
+  one-bit timing slip or a 90-degree rotation across a dropout is therefore counted and flagged, and
+  the first frame after it is never good.
+- A match exactly at the position in the old rotation restores the frame timing without a slip. That
+  frame is judged like any other.
+- When the marker at the position was delivered whole and none of the three ends matches, the state
+  goes to SEARCH, which then works as after any other stream break. The bits counted so far stay in the
+  search count.
+- A position that falls in a stream stop, or whose marker was cut by one, is passed over and the next
+  one is tried.
+
+RECOVER ends in SEARCH on a gap, on a configuration switch that restarts the search and on a close
+request. One match suffices because the position is known. A 32-bit marker at a tolerance of 3 is at
+least 11 bits from any one-bit shift of itself in all four forms, so the earliest match cannot be the
+shifted copy of a marker at the position. On noise the three ends and four forms give a false match
+with a probability of about 1.5e-5 per position at the reset values, and the frame that such a match
+starts is flagged MISSED at its trailing marker.
 
 Frames passed over in search
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -168,7 +208,8 @@ framed bits of each search and raise SKIP when the count shows that more than on
 
 The search count restarts at 0 at every stream break (a stream stop, a gap, a configuration switch
 that restarts SEARCH) and at every expected marker position while the frame timing runs, hit or miss,
-with one exception. A miss in CHECK before any hit leaves the count running from the value it had
+with one exception. It runs on through RECOVER, whose positions start no frame, and a marker found
+there takes a SKIP as one found in SEARCH does. A miss in CHECK before any hit leaves the count running from the value it had
 before the marker was found in SEARCH, so the bits of a frame that a false marker started count as
 passed over. The bit that carries an immediate configuration switch is the first bit counted after
 it. A gap bit, a bit at a marker position and a bit that switches at a boundary are counted before
@@ -181,7 +222,13 @@ The search passes the limit on the delivered bit that brings the count above
    limit = frame_len + marker_len + margin
 
 so a marker found at that bit or later starts more than ``frame_len + margin`` bits after the
-restart. The margin is the noise that a replay can deliver ahead of the signal onset. The replay mark
+restart. The margin is the noise that a replay can deliver ahead of the signal onset, so it applies
+only to the first search after a settle pass, which is the search that starts with delivery from a
+replay mark. A bit with ``flags.settle`` arms the margin, and it is dropped again by a stream stop
+without ``settle``, a close request, ``i_clear`` and the first count restart at a checked marker
+position. A gap and a configuration switch keep it, because the noise ahead of the onset may still
+follow them. Every other search has a margin of 0, so it passes the limit as soon as more than
+``frame_len`` delivered bits go by before the marker that it finds starts. The replay mark
 lies at most one presence window and the 16-sample pipeline allowance before the onset (Front end,
 Signal presence), and the decimator output has at least 4 samples per bit, so
 
@@ -192,7 +239,9 @@ Signal presence), and the decimator output has at least 4 samples per bit, so
 with ``pres_window`` as the presence detector clamps it (4 to 14). The top level derives it from the
 presence latency as (``o_latency`` + 16) / 8. At the suggested window of 2^10 the margin is 260 bits.
 A clean start therefore raises nothing. The bits before its first marker are at most the noise of the
-replay plus one frame.
+replay plus one frame. The limit register follows the active lengths, the margin input and the lead
+flag one clock late, and it is reset to its largest value. Each of them changes only where the count
+restarts, so the lag never decides a bit.
 
 A search passes the limit once. For that bit ``o_skip_event`` pulses and SKIP becomes pending. The next
 marker found in SEARCH takes the pending SKIP into the status of the frame it starts, and a marker
@@ -212,10 +261,11 @@ delivered for it, and the flag then waits for the next frame found.
 A pending SKIP is kept across stream stops, gaps and configuration switches, so after a loss of
 delivery (HOLD to REACQUIRE) it goes on the next frame found, as a pending gap does. ``i_clear`` drops it
 with the rest of the state, so a soft reset or a disable that clears the datapath loses a pending SKIP,
-while ``CTRL.CLEAR_COUNTERS`` does not touch it. A single frame lost at the start of delivery is
-reported only when the noise before it and the distance from the onset to its marker add up to more
-than the margin. With a margin longer than ``frame_len - marker_len``, one frame lost after a loss of
-lock is covered by the ABORT of the frame before it and the next one lost may go unreported.
+while ``CTRL.CLEAR_COUNTERS`` does not touch it. A single frame lost at the start of delivery from a
+replay mark is reported only when the noise before it and the distance from the onset to its marker
+add up to more than the margin. After a loss of lock the first frame lost is covered by the ABORT of
+the frame before it, and the second one by SKIP whatever the margin, since the count restarts at the
+missed marker that loses lock.
 
 Frame format
 ^^^^^^^^^^^^
@@ -241,7 +291,8 @@ TUSER is zero on all beats but the last of a packet. The last beat carries:
        trailing marker returned to SEARCH
    * - 1
      - SLIP
-     - the trailing marker was found in a rotation other than the leading one
+     - the trailing marker was found in a rotation other than the leading one, or the leading marker
+       was recovered after a loss of lock off the flywheel position or in a new rotation
    * - 2
      - MISSED
      - the trailing marker was not found, or the search restarted before it was checked
@@ -312,7 +363,8 @@ so far plus ABORT.
    * - event
      - action
    * - bit with ``dlv`` clear
-     - close the open frame and release the held one with ABORT, return to SEARCH, loss event if locked
+     - close the open frame and release the held one with ABORT. If locked, loss event and RECOVER,
+       else SEARCH. RECOVER stays in RECOVER.
    * - ``i_close_req``
      - the same, without a loss event, and no further bit is taken while the request is high
    * - bit with ``gap`` (framed)
