@@ -323,8 +323,10 @@ module bgm_framesync
       end
 
       // Bits still arrive while delivery is stopped, so the flywheel position is counted on
-      // through the stop and tried once delivery resumes.
-      if ((locked || (state_r == SYNC_RECOVER && !late_r)) && !i_close_req) begin
+      // through the stop and tried once delivery resumes. A settle pass means that the ring
+      // reader has jumped back by an unknown number of bits, which voids the position.
+      if ((locked || (state_r == SYNC_RECOVER && !late_r)) && !i_close_req
+          && !corr_bit.flags.settle) begin
         state_nxt = SYNC_RECOVER;
         pos_nxt   = pos_next;
       end else begin

@@ -191,8 +191,10 @@ last stream break, as in SEARCH.
 - A position that falls in a stream stop, or whose marker was cut by one, is passed over and the next
   one is tried.
 
-RECOVER ends in SEARCH on a gap, on a configuration switch that restarts the search and on a close
-request. One match suffices because the position is known. A 32-bit marker at a tolerance of 3 is at
+RECOVER ends in SEARCH on a gap, on a configuration switch that restarts the search, on a close
+request and on a bit with ``flags.settle``. A settle pass means that the ring reader has jumped back to
+a replay mark by a number of bits that the unit cannot know, so the position is void. After REACQUIRE
+this is the usual case, because a presence rise there sets a fresh mark and the next lock rewinds. One match suffices because the position is known. A 32-bit marker at a tolerance of 3 is at
 least 11 bits from any one-bit shift of itself in all four forms, so the earliest match cannot be the
 shifted copy of a marker at the position. On noise the three ends and four forms give a false match
 with a probability of about 1.5e-5 per position at the reset values, and the frame that such a match

@@ -151,7 +151,7 @@ class Model:
         self.switch_now()
 
     # Stream stop (close request or a bit that may not be delivered)
-    def stop(self, loss):
+    def stop(self, loss, settle=False):
         self.restart_search()
         self.waiting = []
         self.close_open()
@@ -160,7 +160,8 @@ class Model:
         if loss and self.locked():
             self.events['loss'] += 1
         # A bit without dlv still counts toward the flywheel position after a loss of lock.
-        recover = loss and (self.locked() or (self.state == 'RECOVER' and not self.late))
+        recover = (loss and not settle
+                   and (self.locked() or (self.state == 'RECOVER' and not self.late)))
         self.break_stream()
         if recover:
             self.state = 'RECOVER'
@@ -207,7 +208,7 @@ class Model:
         epoch = bool(flags & EPOCH)
         user = flag_user(flags)
         if not flags & DLV:
-            self.stop(loss=True)
+            self.stop(loss=True, settle=bool(flags & SETTLE))
             self.lead = bool(flags & SETTLE)
             if epoch or self.epoch_pend:
                 self.switch_now()
@@ -767,6 +768,14 @@ def build(rng):
         s.frame(cfg1)
     s.control('S', (0, 1, False))
     s.control('Q', (0, 0))
+
+    # A settle pass after a stop voids the flywheel position, so lock comes back through the
+    # search even though the next marker lies at the old position.
+    s.control('S', None)
+    s.frame(cfg1, no_dlv=range(300, 500), flags_at={j: SETTLE for j in range(488, 500)})
+    for _ in range(4):
+        s.frame(cfg1)
+    s.control('S', (0, 0, False))
 
     # Shortest frame with the longest marker and a margin longer than the payload. The first
     # search after a settle pass takes the margin, so its noise lead raises nothing. After a
