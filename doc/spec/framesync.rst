@@ -437,7 +437,7 @@ Limits
 Verification
 ^^^^^^^^^^^^
 
-``make unit-framesync`` runs a bit-serial Python model (``gen.py``) over one stream of about 146,000
+``make unit-framesync`` runs a bit-serial Python model (``gen.py``) over one stream of about 212,000
 bits, sent with gaps of 2 to 6 clocks and in bursts at one bit per clock, and compares each beat, its
 TLAST and TUSER, and the counts of all event pulses. The stream covers all four forms, markers at exactly
 the tolerance and one bit beyond it for two tolerances, slips and a slip pair flagged by PARITY, check
@@ -449,8 +449,8 @@ raw beats with late flags on bits 256 and 257 after them and a close with raw be
 switches while locked (marker change and threshold change), in CHECK, at a gap with an epoch pending and
 from and to raw mode, an immediate load, close requests in mid-frame and with a frame held, ``i_clear``
 and hardware reset in mid-traffic. It ends with 120 frames of random marker errors, rotation changes,
-flags, ``dlv`` drops, gaps and configuration switches. Result: 14,372 beats and all event counts match.
-Seeds 1 to 20 of ``gen.py`` also pass (13,747 to 15,600 beats each). Injected faults in the saturation,
+flags, ``dlv`` drops, gaps and configuration switches. Result: 21,210 beats and all event counts match.
+Seeds 1 to 20 of ``gen.py`` also pass (20,915 to 22,469 beats each). Injected faults in the saturation,
 the tolerance compare, the lag count, the alternate-form parity, the thresholds, the slip flag, the
 switch rules, the stream-break count, the hold gate, the release on a switch to raw mode, the abort
 status, the close handshake, the boundary pulse and the loss event were each caught before the marker
@@ -491,7 +491,8 @@ The search limit was checked with ``make unit-framesync``. The model counts the 
 each search from the rules above, and the bench drives ``i_search_margin`` (96 bits in that stream),
 compares SKIP on every last beat and the count of ``o_skip_event`` pulses, and fails when the pulses
 run more than one ahead of the frames delivered with SKIP. The stream above contains directed
-sections for this, each after a stream break. They check that a marker starting exactly ``frame_len`` + margin bits after the break raises nothing
+sections for this, each after a stream break, and the bits of that break carry ``settle`` where a
+section tests the margin. They check that a marker starting exactly ``frame_len`` + margin bits after the break raises nothing
 and that one starting one bit later is flagged, and they cover a missed first marker after delivery
 starts, a marker missed after a loss of lock, a CHECK that fails at its first marker, SKIP kept across a
 ``dlv`` stop, SKIP dropped by a close, a larger margin that absorbs the same search, and a second
@@ -503,6 +504,20 @@ pulses ahead of the SKIP frames, and before a pending SKIP covered later searche
 same way. Injected faults in the limit compare (one bit late), in the count restart at a failed
 CHECK, in the pending flag and in the pulse while a SKIP is pending (in the bit of a marker and
 elsewhere) were each caught.
+
+The recovery at the flywheel position has its own directed sections. After three missed markers
+lose lock, the next marker comes one bit late, one bit early, in a 90-degree rotation, unchanged, and
+five bits late. A stop of delivery while locked is followed once by a whole marker at the position,
+once by a marker that the stop cuts, so that the next position is taken, and once by a stop that
+ends in a settle pass. ``gen.py`` stops unless the model counts the slips and recoveries that each
+section expects and puts SLIP on the first frame after it: a slip, a recovery and SLIP for the three
+moved markers, a recovery alone for the unchanged one and both plain stops, and neither for the shift
+of five bits and the settle pass. A model without the settle rule stops at that section. The margin
+rule is checked at the shortest frame with the longest marker (``frame_len`` 320, a 64-bit marker)
+and a margin of 260 bits. A settle pass and 570 bits of noise before the first marker raise nothing,
+and after a loss of lock with the flywheel position and the next marker both missed, one SKIP is
+counted and the frame found carries it. With the margin applied to every search the model counts none
+there and stops.
 
 Top-level runs with the search limit: ``clean_1m``, ``clean_4m``, ``clean_10m``, ``clean_90m``,
 ``dropout_markers_1m``, ``dropout_markers_10m``, ``backpressure_10m``,
