@@ -25,7 +25,6 @@ package bgm_est_pkg;
     logic valid;
     logic odd;  // second read of the butterfly
     logic src;  // bank read in this pass
-    logic first;  // pass 0 reads the collection buffer
     logic last;  // final pass streams out instead of writing back
     logic scale;
     logic [FFT_AW-1:0] addr0;

@@ -118,6 +118,8 @@ module bgm_fft
   logic [FFT_AW-1:0] index0;
   bgm_fft_meta_t meta0;
   bgm_fft_meta_t meta1_r;
+  logic first_pass;  // pass 0 reads the collection buffer
+  logic first_pass_r;
 
   assign bfly     = step_r[FFT_AW-1:1];
   assign low_mask = FFT_AW'((1 << pass_r) - 1);
@@ -127,13 +129,14 @@ module bgm_fft
     meta0.valid = (state_r == FFT_READ);
     meta0.odd   = step_r[0];
     meta0.src   = pass_r[0];
-    meta0.first = (pass_r == '0);
     meta0.last  = (pass_r == log2n_r - 1'b1);
     meta0.scale = (pass_r >= 4'(FFT_UNSCALED));
     meta0.addr0 = index0;
     meta0.addr1 = index0 | FFT_AW'(1 << pass_r);
     meta0.angle = TW_ANGLE_W'((FFT_AW'(bfly) & low_mask) << (FFT_LOG2_MAX - 1 - int'(pass_r)));
   end
+
+  assign first_pass = (pass_r == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -144,9 +147,10 @@ module bgm_fft
   end
 
   always_ff @(posedge i_clk) begin
-    {meta1_r.odd, meta1_r.src, meta1_r.first, meta1_r.last, meta1_r.scale} <= {
-      meta0.odd, meta0.src, meta0.first, meta0.last, meta0.scale
+    {meta1_r.odd, meta1_r.src, meta1_r.last, meta1_r.scale} <= {
+      meta0.odd, meta0.src, meta0.last, meta0.scale
     };
+    first_pass_r <= first_pass;
     meta1_r.addr0 <= meta0.addr0;
     meta1_r.addr1 <= meta0.addr1;
     meta1_r.angle <= meta0.angle;
@@ -162,13 +166,11 @@ module bgm_fft
   logic [FFT_AW-1:0] logical;
   logic [FFT_AW-1:0] physical;
   logic [FFT_AW-1:0] read_addr_r;
-  /* verilator lint_off UNUSEDSIGNAL */  // the first flag is used up in stage 1
   bgm_fft_meta_t meta2_r;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // The b operand is read first, so the butterfly can start its twiddle products a clock early.
   assign logical = meta1_r.odd ? meta1_r.addr0 : meta1_r.addr1;
-  assign physical = meta1_r.first ? ((reverse(
+  assign physical = first_pass_r ? ((reverse(
       logical
   ) >> (FFT_LOG2_MAX - int'(log2n_r))) + base_r) & size_mask : logical;
 
@@ -181,8 +183,8 @@ module bgm_fft
   end
 
   always_ff @(posedge i_clk) begin
-    {meta2_r.odd, meta2_r.src, meta2_r.first, meta2_r.last, meta2_r.scale} <= {
-      meta1_r.odd, meta1_r.src, meta1_r.first, meta1_r.last, meta1_r.scale
+    {meta2_r.odd, meta2_r.src, meta2_r.last, meta2_r.scale} <= {
+      meta1_r.odd, meta1_r.src, meta1_r.last, meta1_r.scale
     };
     meta2_r.addr0 <= meta1_r.addr0;
     meta2_r.addr1 <= meta1_r.addr1;
