@@ -45,9 +45,17 @@ module bgm_presence
   assign off_ratio = (i_cfg.pres_hyst > i_cfg.pres_thresh) ? '0 :
       i_cfg.pres_thresh - i_cfg.pres_hyst;
 
+  logic [15:0] latency_r;
+
   always_ff @(posedge i_clk) begin
-    o_latency <= 16'((2 << win_log2) + LATENCY_PAD);
+    if (!i_rst_n) begin
+      latency_r <= '0;
+    end else begin
+      latency_r <= 16'((2 << win_log2) + LATENCY_PAD);
+    end
   end
+
+  assign o_latency = latency_r;
 
   // IN-BAND SUM OF FOUR SAMPLES
   logic accept;
