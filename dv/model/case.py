@@ -31,18 +31,65 @@ def to_sample(seconds):
     return int(round(seconds * gmsk.F_CLK))
 
 
-def write_stimulus(path, case, segments, chan):
-    """One 32-bit big-endian word per clock: ovr at bit 24, I at 23:12, Q at 11:0."""
+def pack_words(i, q, ovr):
+    word = (ovr.astype(np.uint32) << 24) | ((i.astype(np.int32) & 0xFFF).astype(np.uint32) << 12) \
+        | (q.astype(np.int32) & 0xFFF).astype(np.uint32)
+    return word.astype(">u4").tobytes()
+
+
+def write_stimulus(folder, case, segments, chan):
+    """One 32-bit big-endian word per clock: ovr at bit 24, I at 23:12, Q at 11:0. A case with
+    triggered dropouts also gets the noise alone (noise.bin) and the noise at the input level
+    (level.bin), sample for sample beside the stimulus."""
     count = 0
     ovr_count = 0
-    with open(path, "wb") as out:
-        for _, i, q, ovr in scenario.samples(case, segments, chan):
-            word = (ovr.astype(np.uint32) << 24) | ((i.astype(np.int32) & 0xFFF).astype(np.uint32) << 12) \
-                | (q.astype(np.int32) & 0xFFF).astype(np.uint32)
-            out.write(word.astype(">u4").tobytes())
-            count += i.size
-            ovr_count += int(np.count_nonzero(ovr))
+    kinds = set(t["kind"] for t in case.get("triggers", []))
+    alone = bool(kinds & {"dropout", "noise"})
+    names = ["stim.bin"] + (["noise.bin", "level.bin"] if alone else [])
+    outs = [open(os.path.join(folder, name), "wb") for name in names]
+    for chunk in scenario.samples(case, segments, chan, alone=alone):
+        streams = chunk if alone else [chunk]
+        for out, (_, i, q, ovr) in zip(outs, streams):
+            out.write(pack_words(i, q, ovr))
+        _, i, _, ovr = streams[0]
+        count += i.size
+        ovr_count += int(np.count_nonzero(ovr))
+    for out in outs:
+        out.close()
     return count, ovr_count
+
+
+# TRIGGERED EVENTS
+TRIGGER_KINDS = ("dropout", "noise", "blank", "phase_jump", "freq_step")
+JUMP_TAIL_BITS = 64  # bits after a phase or frequency step that belong to its touched range
+
+
+def write_triggers(folder, case, segments):
+    """Events the bench starts from a controller state it reads over APB, in samples."""
+    seg = segments[0] if segments else None
+    bit = seg.bit_period * gmsk.F_CLK if seg else 0.0
+    lines = ["marker %d" % int(round(seg.marker_len * bit)) if seg else "marker 0",
+             "tail %d" % int(round(JUMP_TAIL_BITS * bit))]
+    for k, trig in enumerate(case.get("triggers", [])):
+        kind = trig["kind"]
+        if kind not in TRIGGER_KINDS:
+            raise ValueError("trigger %d: unknown kind %s" % (k, kind))
+        state = STATES[trig["state"]] if "state" in trig else -1
+        arg = {"phase_jump": trig.get("deg", 0.0), "freq_step": trig.get("hz", 0.0)}.get(kind, 0.0)
+        length = to_sample(trig["length_us"] * 1e-6) if kind in ("dropout", "noise", "blank") else 0
+        exp = trig.get("expect", {})
+        bound = lambda key: to_sample(exp[key] * 1e-6) if key in exp else -1
+        lines.append("trigger %s %d %d %d %d %d %d %d %d %d %d %d %d" % (
+            kind, state, trig.get("occurrence", 1), to_sample(trig.get("after_us", 0.0) * 1e-6),
+            max(1, to_sample(trig.get("poll_us", 1.0) * 1e-6)), length, int(round(arg * 1000)),
+            int(trig.get("stay", True)), int(exp.get("flag", True)), bound("loss_us"), bound("hold_us"),
+            bound("relock_us"), exp.get("good_after", 0)))
+        for name, us in exp.get("state_within", []):
+            lines.append("within %d %d %d 1" % (k, STATES[name], to_sample(us * 1e-6)))
+        for name, us in exp.get("no_state_within", []):
+            lines.append("within %d %d %d 0" % (k, STATES[name], to_sample(us * 1e-6)))
+    with open(os.path.join(folder, "triggers.txt"), "w") as out:
+        out.write("".join(line + "\n" for line in lines))
 
 
 def write_frames(folder, case, segments, chan, total):
@@ -119,7 +166,8 @@ def main(case_path, folder):
     if onset is not None and onset < warm_up:
         print("warning: onset at %.0f us falls in the presence warm-up of %.0f us" % (onset, warm_up))
     segments, chan = scenario.build(case)
-    total, ovr_count = write_stimulus(os.path.join(folder, "stim.bin"), case, segments, chan)
+    total, ovr_count = write_stimulus(folder, case, segments, chan)
+    write_triggers(folder, case, segments)
     rows = write_frames(folder, case, segments, chan, total)
     write_stream(folder, segments, total)
     scenario.write_event_checks(folder, case, segments, rows)
@@ -234,7 +282,8 @@ def main(case_path, folder):
     if "relock_within_us" in exp:
         for d in case.get("dropouts", []):
             end = d["at_us"] + d["length_us"]
-            checks.append(("relock", "%d %d" % (int(round(end * US)), int(round((end + exp["relock_within_us"]) * US)))))
+            checks.append(("relock", "%d %d %d" % (int(round(d["at_us"] * US)), int(round(end * US)),
+                                                   int(round((end + exp["relock_within_us"]) * US)))))
     if "recovery_within_us" in exp:
         for d in case.get("dropouts", []):
             end = d["at_us"] + d["length_us"]

@@ -104,16 +104,28 @@ class Channel:
             g[(t >= start) & (t < start + burst["length_us"] * 1e-6)] = 10.0 ** (burst["level_db"] / 20.0)
         return g
 
-    def apply(self, baseband, t, present):
-        """Received complex samples in LSB (float) for unit-amplitude baseband."""
+    def apply(self, baseband, t, present, alone=False):
+        """Received complex samples in LSB (float) for unit-amplitude baseband. With alone set, also
+        the same noise without the signal, and that noise raised to the input level of signal and
+        noise together, which the bench switches to for its own dropouts."""
         signal = self.amplitude * baseband * self.gain(t) * present * np.exp(1j * self.carrier_phase(t))
         noise = self.sigma / np.sqrt(2.0) * (self.rng.standard_normal(t.size) + 1j * self.rng.standard_normal(t.size))
+        level = noise * np.sqrt(1.0 + (self.amplitude / self.sigma) ** 2)
         noise *= self.noise_gain(t)
-        out = (signal + noise) * self.burst_gain(t) + self.dc
+        burst = self.burst_gain(t)
+        out = (signal + noise) * burst + self.dc
 
         # A down-converter that loses its antenna chain sends exact zeros, without noise or DC
-        out[self.blanked(t)] = 0.0
-        return out
+        blank = self.blanked(t)
+        out[blank] = 0.0
+        if not alone:
+            return out
+        parts = [out]
+        for x in (noise, level):
+            x = x * burst + self.dc
+            x[blank] = 0.0
+            parts.append(x)
+        return parts
 
 
 def quantize(x):

@@ -101,8 +101,9 @@ def place_on_markers(case, segments):
             event["at_us"] = marker_time(segments, *event["start_in_marker"]) * 1e6 + ramp
 
 
-def samples(case, segments, chan, chunk=channel.CHUNK):
-    """Yield (t, i, q, ovr) chunks of the stimulus at 360 MS/s."""
+def samples(case, segments, chan, chunk=channel.CHUNK, alone=False):
+    """Yield (t, i, q, ovr) chunks of the stimulus at 360 MS/s. With alone set, each chunk is a list
+    of three such tuples: the stimulus, the noise alone and the noise at the input level."""
     total = int(round(case["duration_us"] * 1e-6 * gmsk.F_CLK))
     for s0 in range(0, total, chunk):
         n = np.arange(s0, min(total, s0 + chunk))
@@ -114,9 +115,12 @@ def samples(case, segments, chan, chunk=channel.CHUNK):
             if np.any(win):
                 base[win] = seg.baseband(t[win])
                 present[win] = 1.0
-        x = chan.apply(base, t, present)
-        i, q, ovr = channel.quantize(x)
-        yield n, i, q, ovr
+        if alone:
+            yield [(n,) + channel.quantize(x) for x in chan.apply(base, t, present, alone=True)]
+        else:
+            x = chan.apply(base, t, present)
+            i, q, ovr = channel.quantize(x)
+            yield n, i, q, ovr
 
 
 # EVENT CHECKS
@@ -171,10 +175,11 @@ def write_event_checks(folder, case, segments, rows):
             lines.append("no_skip %d %d" % (inside[0], inside[-1]))
     if "recover_within_us" in spec:
         edges = sorted((d["at_us"], d["at_us"] + d["length_us"]) for d in case.get("dropouts", []))
-        for k, (_, back) in enumerate(edges):
+        for k, (lost, back) in enumerate(edges):
             until = edges[k + 1][0] if k + 1 < len(edges) else case["duration_us"]
-            lines.append("recover %d %d %d" % (to_sample(back * 1e-6), to_sample(until * 1e-6),
-                                               to_sample(spec["recover_within_us"] * 1e-6)))
+            lines.append("recover %d %d %d %d" % (to_sample(lost * 1e-6), to_sample(back * 1e-6),
+                                                  to_sample(until * 1e-6),
+                                                  to_sample(spec["recover_within_us"] * 1e-6)))
     if spec.get("strict_raw", False):
         lines.append("raw_strict 1")
     for name, at_us, bound_lock_us, bound_hold_us, bound_flag_us in spec.get("detect", []):

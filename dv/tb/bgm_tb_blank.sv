@@ -3,7 +3,8 @@
 class bgm_blank_board;
   localparam longint PLACE_BITS = longint'(FLAG_LAG) + 64;  // lag over which a beat must be placed
 
-  bgm_case tc;
+  bgm_case     tc;
+  bgm_injector inject;
   longint  start     [$];
   longint  stop      [$];
   longint  loss_bound[$];  // -1 when the blank is shorter than the loss-of-signal bound
@@ -60,8 +61,10 @@ class bgm_blank_board;
   endfunction
 
   // LOCK LOSS
+  // Counted from the clock at which the ring reads the first blanked sample
   function void check_loss(int i, bgm_status_poll poll);
     int prior = poll.last_before(start[i]);
+    longint hit = inject.trace.reach(start[i]);
     longint lost = -1;
     longint hold = -1;
     if (prior < 0 || !settled(poll, prior))
@@ -73,25 +76,32 @@ class bgm_blank_board;
         lost = poll.at[n];
       if (hold < 0 && poll.state(n) == ST_HOLD) hold = poll.at[n];
     end
-    $display("blank at sample %0d for %.1f us: lock loss %s, HOLD %s", start[i],
-             real'(stop[i] - start[i]) / 360.0, seen_text(lost, start[i]), seen_text(hold,
-                                                                                    start[i]));
+    $display("blank at sample %0d for %.1f us, read by the ring %.1f us later: lock loss %s, HOLD %s",
+             start[i], real'(stop[i] - start[i]) / 360.0, real'(hit - start[i]) / 360.0,
+             seen_text(lost, hit), seen_text(hold, hit));
     if (loss_bound[i] < 0) return;
-    if (lost < 0 || lost - start[i] > loss_bound[i])
+    if (hit < 0) tb_error($sformatf("blank at sample %0d: the ring never read it", start[i]));
+    if (hit < 0 || lost < 0 || lost - hit > loss_bound[i])
       tb_error($sformatf("blank at sample %0d: lock loss not seen within %.1f us", start[i],
                          real'(loss_bound[i]) / 360.0));
-    if (hold < 0 || hold - start[i] > loss_bound[i])
+    if (hit < 0 || hold < 0 || hold - hit > loss_bound[i])
       tb_error($sformatf("blank at sample %0d: HOLD not seen within %.1f us", start[i],
                          real'(loss_bound[i]) / 360.0));
   endfunction
 
   // RETURN
-  // First poll after the signal returns from which TRACK and all three locks hold up to the end
-  // of the stretch
-  function void check_return(int i, bgm_status_poll poll);
+  // First poll after the block relocks on a marker found after the return from which TRACK and all
+  // three locks hold up to the end of the stretch
+  function void check_return(int i, bgm_status_poll poll, bgm_scoreboard sb);
     longint found = -1;
+    longint fresh = inject.relock_at(poll, sb, start[i], stop[i], stretch_end(i));
+    if (fresh < 0) begin
+      tb_error($sformatf("blank ending at sample %0d: no TRACK with all locks on a marker found after it",
+                         stop[i]));
+      return;
+    end
     foreach (poll.at[n]) begin
-      if (poll.at[n] < stop[i] || poll.at[n] >= stretch_end(i)) continue;
+      if (poll.at[n] < fresh || poll.at[n] >= stretch_end(i)) continue;
       if (!settled(poll, n)) found = -1;
       else if (found < 0) found = poll.at[n];
     end
@@ -181,7 +191,7 @@ class bgm_blank_board;
     foreach (start[i]) begin
       longint upto;
       check_loss(i, poll);
-      check_return(i, poll);
+      check_return(i, poll, sb);
       upto = flag_end(i, poll);
       if (tc.raw) check_beats(i, upto, events);
       else check_frames(i, upto, sb);

@@ -7,6 +7,7 @@ class bgm_event_board;
   localparam int SHOWN = 8;  // detail lines per check
 
   bgm_case      tc;
+  bgm_injector  inject;
 
   // Checks from event_checks.txt
   int           must_flag  [$];
@@ -19,7 +20,8 @@ class bgm_event_board;
   longint       detect_lock[$];  // bounds in samples
   longint       detect_hold[$];
   longint       detect_flag[$];  // on the send time of the first flagged bit
-  longint       back_from  [$];  // signal return, end of the stretch, bound
+  longint       back_lost  [$];  // start of the dropout, signal return, end of the stretch, bound
+  longint       back_from  [$];
   longint       back_until [$];
   longint       back_bound [$];
   longint       read_at    [$];
@@ -77,7 +79,8 @@ class bgm_event_board;
           detect_flag.push_back(d);
         end
         "recover": begin
-          void'($fscanf(fd, "%d %d %d", a, b, c));
+          void'($fscanf(fd, "%d %d %d %d", d, a, b, c));
+          back_lost.push_back(d);
           back_from.push_back(a);
           back_until.push_back(b);
           back_bound.push_back(c);
@@ -349,12 +352,17 @@ class bgm_event_board;
   endfunction
 
   // RECOVERY
-  // First poll after the signal returns from which TRACK and all three locks hold up to the end of
-  // the stretch, which is the next event or the end of the run
-  function void check_recover(int i, bgm_status_poll poll);
+  // First poll after the block relocks on a marker found after the return from which TRACK and all
+  // three locks hold up to the end of the stretch, which is the next event or the end of the run
+  function void check_recover(int i, bgm_status_poll poll, bgm_scoreboard sb);
     longint found = -1;
+    longint fresh = inject.relock_at(poll, sb, back_lost[i], back_from[i], back_until[i]);
+    if (fresh < 0) begin
+      tb_error($sformatf("no TRACK with all locks on a marker found after sample %0d", back_from[i]));
+      return;
+    end
     foreach (poll.at[n]) begin
-      if (poll.at[n] < back_from[i] || poll.at[n] >= back_until[i]) continue;
+      if (poll.at[n] < fresh || poll.at[n] >= back_until[i]) continue;
       if (!poll.all_locks(n)) found = -1;
       else if (found < 0) found = poll.at[n];
     end
@@ -377,8 +385,12 @@ class bgm_event_board;
   endfunction
 
   // DETECTION TIMES
+  // Lock loss and HOLD count from the clock at which the ring reads the event's first sample, since
+  // during a drain the loops see it up to the replay lag after it was written. The flag bound
+  // counts from the send time.
   function void check_detect(int i, bgm_status_poll poll);
     longint at = detect_at[i];
+    longint hit = inject.trace.reach(at);
     longint lost = -1;
     longint hold = -1;
     longint flag = -1;
@@ -394,14 +406,15 @@ class bgm_event_board;
     if (pk_at[b] >= at && pk_flagged[b] && (flag < 0 || pk_at[b] < flag)) flag = pk_at[b];
     foreach (rb_at[b])
     if (rb_wrong[b] && rb_at[b] >= at && (flag < 0 || rb_at[b] < flag)) wrong_before++;
-    $display("detect %s at sample %0d: lock loss %s, HOLD %s, first flagged beat delivered %s",
-             detect_name[i], at, delay_text(lost, at, detect_lock[i]), delay_text(hold, at,
-                                                                                  detect_hold[i]),
+    $display("detect %s at sample %0d, read by the ring %.1f us later: lock loss %s, HOLD %s, first flagged beat delivered %s",
+             detect_name[i], at, real'(hit - at) / 360.0, delay_text(lost, hit, detect_lock[i]),
+             delay_text(hold, hit, detect_hold[i]),
              (flag < 0) ? "never" : $sformatf("after %.1f us", real'(flag - at) / 360.0));
-    if (lost < 0 || lost - at > detect_lock[i])
+    if (hit < 0) tb_error($sformatf("%s: the ring never read sample %0d", detect_name[i], at));
+    if (hit < 0 || lost < 0 || lost - hit > detect_lock[i])
       tb_error($sformatf("%s: lock loss not seen within %0d samples", detect_name[i], detect_lock[i]
                ));
-    if (hold < 0 || hold - at > detect_hold[i])
+    if (hit < 0 || hold < 0 || hold - hit > detect_hold[i])
       tb_error($sformatf("%s: HOLD not seen within %0d samples", detect_name[i], detect_hold[i]));
     check_first_flag(i, flag);
     if (wrong_before > 0)
@@ -482,7 +495,7 @@ class bgm_event_board;
   endfunction
 
   // VERDICTS
-  function void final_checks(bgm_status_poll poll);
+  function void final_checks(bgm_status_poll poll, bgm_scoreboard sb);
     foreach (poll.at[n]) begin
       if (poll.status[n][STATUS_TIM_LOCK]) begin
         $display("timing lock first seen at sample %0d", poll.at[n]);
@@ -529,7 +542,7 @@ class bgm_event_board;
                  ));
     end
     if (skip_from >= 0) check_no_skip();
-    foreach (back_from[i]) check_recover(i, poll);
+    foreach (back_from[i]) check_recover(i, poll, sb);
     foreach (detect_name[i]) check_detect(i, poll);
   endfunction
 endclass

@@ -31,9 +31,12 @@ interface bgm_tb_if (
   logic                      tlast;
   logic        [AXIS_UW-1:0] tuser;
 
-  // Clocking-block signals are reached through a virtual interface, which the unused-signal
-  // check does not follow.
+  // The probes and clocking-block signals are reached through a virtual interface, which the
+  // unused-signal check does not follow.
   /* verilator lint_off UNUSEDSIGNAL */
+  logic        [INDEX_W-1:0] ring_rd_index;  // verification probes of the ring
+  logic        [INDEX_W-1:0] ring_wr_index;
+
   clocking cb @(posedge clk);
     output smp_valid, smp_i, smp_q, smp_ovr;
     output psel, penable, pwrite, paddr, pwdata, pstrb, pprot;

@@ -245,10 +245,9 @@ package bgm_tb_pkg;
         chk.key = key;
         case (key)
           "counter", "status_low": void'($fscanf(fd, "%h %d %d", chk.arg0, chk.arg1, chk.arg2));
-          "relock", "good_after", "state_bound":
-          void'($fscanf(fd, "%d %d", chk.arg0, chk.arg1));
+          "good_after", "state_bound": void'($fscanf(fd, "%d %d", chk.arg0, chk.arg1));
           "status_final": void'($fscanf(fd, "%h %h", chk.arg0, chk.arg1));
-          "carrier", "recovery", "no_state", "state_seen", "good_between", "raw_between":
+          "carrier", "recovery", "relock", "no_state", "state_seen", "good_between", "raw_between":
           void'($fscanf(fd, "%d %d %d", chk.arg0, chk.arg1, chk.arg2));
           default: void'($fscanf(fd, "%d", chk.arg0));
         endcase
@@ -362,12 +361,15 @@ package bgm_tb_pkg;
     endtask
   endclass
 
+  typedef class bgm_injector;
+
   // SAMPLE DRIVER
   class bgm_smp_driver;
     virtual bgm_tb_if vif;
     longint           index;
     longint           total;
     int               fd;
+    bgm_injector      inject;
 
     function new(virtual bgm_tb_if tb_vif);
       vif   = tb_vif;
@@ -399,6 +401,7 @@ package bgm_tb_pkg;
         return;
       end
       if ($fread(word, fd) != 4) $fatal(1, "stim.bin ends at sample %0d", index);
+      if (inject != null) word = inject.apply(index, word);
       vif.cb.smp_valid <= 1'b1;
       vif.cb.smp_i <= word[23:12];
       vif.cb.smp_q <= word[11:0];
@@ -728,17 +731,10 @@ package bgm_tb_pkg;
       foreach (at[n]) if (at[n] < upto) found = n;
       return found;
     endfunction
-
-    function bit locked_between(longint from, longint upto);
-      foreach (at[n]) begin
-        if (at[n] >= from && at[n] <= upto && state(n) == ST_TRACK && status[n][STATUS_FRAME_LOCK])
-          return 1;
-      end
-      return 0;
-    endfunction
   endclass
 
   `include "bgm_tb_events.sv"
+  `include "bgm_tb_inject.sv"
   `include "bgm_tb_blank.sv"
 
   // SCOREBOARD
@@ -1054,6 +1050,8 @@ package bgm_tb_pkg;
     bgm_status_poll          poll;
     bgm_event_board          events;
     bgm_blank_board          blanks;
+    bgm_ring_trace           trace;
+    bgm_injector             inject;
     virtual bgm_tb_if        apb_vif;
     logic             [31:0] irq_seen;
     bit                      streaming;
@@ -1092,7 +1090,12 @@ package bgm_tb_pkg;
       poll = new;
       events = new(tc);
       sink.events = events;
+      trace = new;
+      inject = new(tc, trace);
+      smp.inject = inject;
+      events.inject = inject;
       blanks = new(tc);
+      blanks.inject = inject;
       irq_seen = '0;
       void'($urandom(tc.seed));
     endfunction
@@ -1147,6 +1150,8 @@ package bgm_tb_pkg;
     // Reset, then read ID in the first cycle after reset and check it
     task hw_reset(int cycles);
       logic [31:0] id;
+      logic [31:0] ctrl;
+      logic [31:0] irq;
       bit err;
       apb.lock.get();
       irq_enabled = 0;
@@ -1159,9 +1164,18 @@ package bgm_tb_pkg;
       reset_at = smp.index;
       repeat (cycles) @(apb_vif.cb);
       apb.transfer(0, REG_ID, '0, id, err, 1);
-      apb.lock.put();
       if (id !== BLOCK_ID || err)
         tb_error($sformatf("ID read in the first cycle after reset gave %08h", id));
+
+      // Registers back at their reset values, read in the cycles right after
+      apb.transfer(0, REG_CTRL, '0, ctrl, err, 0, 1);
+      if (ctrl !== '0 || err)
+        tb_error($sformatf("CTRL read right after a reset of %0d cycles gave %08h", cycles, ctrl));
+      apb.transfer(0, REG_IRQ_STATUS, '0, irq, err, 0, 1);
+      if (irq !== '0 || err)
+        tb_error($sformatf("IRQ_STATUS read right after a reset of %0d cycles gave %08h", cycles,
+                           irq));
+      apb.lock.put();
     endtask
 
     task program_startup();
@@ -1831,9 +1845,14 @@ package bgm_tb_pkg;
               tb_error($sformatf("frame %0d spans a fault but was delivered as good", chk.arg0));
           end
           "relock": begin
-            if (!poll.locked_between(chk.arg0, chk.arg1))
+            longint back = inject.relock_at(poll, sb, chk.arg0, chk.arg1, tc.samples);
+            if (back < 0 || back > chk.arg2)
               tb_error($sformatf(
-                       "no TRACK with frame lock between samples %0d and %0d", chk.arg0, chk.arg1));
+                       "no TRACK with all locks on a marker found after sample %0d by sample %0d%s",
+                       chk.arg1, chk.arg2, (back < 0) ? "" : $sformatf(" (at %0d)", back)));
+            else
+              $display("relock: TRACK with all locks on a new marker %.1f us after sample %0d",
+                       real'(back - chk.arg1) / 360.0, chk.arg1);
           end
           "counter": begin
             apb.read(12'(chk.arg0), value);
@@ -1858,7 +1877,8 @@ package bgm_tb_pkg;
           end
           "recovery": begin
             int prior = poll.last_before(chk.arg0);
-            longint back = poll.steady_lock_from(chk.arg1);
+            longint fresh = inject.relock_at(poll, sb, chk.arg0, chk.arg1, tc.samples);
+            longint back = (fresh < 0) ? -1 : poll.steady_lock_from(fresh);
             if (prior < 0 || !poll.all_locks(prior))
               tb_error($sformatf("no TRACK with all locks before the fault at sample %0d", chk.arg0));
             if (back < 0) tb_error($sformatf("locks and frame sync never returned after sample %0d",
@@ -1983,7 +2003,8 @@ package bgm_tb_pkg;
                  value,
                  sb.flagged_since_reset
                  ));
-      events.final_checks(poll);
+      events.final_checks(poll, sb);
+      inject.final_checks(poll, sb, events);
       blanks.final_checks(poll, events, sb);
       blanks.check_counters(apb, poll, irq_seen);
       check_skip_count();
@@ -2036,6 +2057,7 @@ package bgm_tb_pkg;
         run_lock_poll();
         run_actions();
         events.run(apb, smp);
+        inject.run(apb, smp, poll);
       join_none
       if (tc.random_mode) begin
         fork
@@ -2048,10 +2070,12 @@ package bgm_tb_pkg;
         @(apb_vif.cb);
         sink.step();
         smp.step(more);
+        trace.step(smp.index, longint'(apb_vif.ring_wr_index), longint'(apb_vif.ring_rd_index));
         if (!more) drain_left--;
       end while (drain_left > 0);
       apb_vif.cb.tready <= 1'b0;
       finished = 1;
+      inject.done = 1;
       final_checks();
       lock_poll_report();
       if (tc.random_mode) random_checks();

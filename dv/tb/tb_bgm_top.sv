@@ -42,6 +42,9 @@ module tb_bgm_top;
       .o_irq      (tb_if.irq)
   );
 
+  assign tb_if.ring_rd_index = dut.probe_ring_rd_index;
+  assign tb_if.ring_wr_index = dut.probe_ring_wr_index;
+
   // COVER POINTS
   bgm_tb_cover cover_points (
       .clk          (clk),
