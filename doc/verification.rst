@@ -80,6 +80,11 @@ Case folders
      - The checks the scoreboard applies to this case
    * - ``blank_checks.txt``
      - Start, end and checks of every blank (empty without one)
+   * - ``triggers.txt``
+     - Events placed by controller state and their checks (see below)
+   * - ``noise.bin``, ``level.bin``
+     - The noise of ``stim.bin`` without the signal, alone and raised to the input level, written only
+       for a case with a dropout or noise trigger
    * - ``bench.txt``
      - Sample count, backpressure percentage, seed, drain time, status poll interval and, when the case
        sets one, the lock-bit poll interval
@@ -100,8 +105,9 @@ classes and one interface with a clocking block, and it reads the case folder gi
 
 - The sample driver streams ``stim.bin`` into ``i_smp_*``, one sample per clock.
 - The APB driver performs setup and access phases and checks ``PSLVERR``. After every hardware reset
-  it presents a read of ``ID`` in the first cycle after reset, and after a soft reset it polls
-  ``STATUS.BUSY`` and reads ``ID`` right after it clears.
+  it presents a read of ``ID`` in the first cycle after reset and then reads ``CTRL`` and
+  ``IRQ_STATUS`` back to back, which must both read 0. After a soft reset it polls ``STATUS.BUSY``
+  and reads ``ID`` right after it clears.
 - The AXI4-Stream sink drives ``i_tready`` from ``$urandom`` with the case seed and a percentage,
   plus timed stalls, and collects beats into frames.
 - A status monitor polls ``STATUS`` and ``IRQ_STATUS`` every 5 µs and records the controller state,
@@ -187,12 +193,13 @@ end:
   the frame whose trailing marker it touches.
 - Every complete frame in a stretch must come out as a packet. Between two packets that match frames
   m1 and m2 there must be at least m2 − m1 − 1 packets that match nothing.
-- After each dropout, TRACK with carrier, timing and frame lock must return within the bound and hold
-  up to the next dropout or the end of the run.
+- After each dropout, TRACK with carrier, timing and frame lock must return on a marker found after
+  the return (see relock below) within the bound, and hold up to the next dropout or the end of the
+  run.
 - Timed reads must return the value given.
-- Detection times: from an event to the first poll that shows carrier or timing lock low, to the
-  first poll in HOLD and to the first flagged beat or packet. A poll every microsecond gives their
-  resolution.
+- Detection times: from the ring read of an event (see below) to the first poll that shows carrier
+  or timing lock low and to the first poll in HOLD, and from the event itself to the first flagged
+  beat or packet. A poll every microsecond gives their resolution.
 - The strict raw check places each run of unflagged beats on the transmitted bits in one of the four
   forms, carrying the bit position across flagged beats with a slip of up to 16 bits. A run of six or
   more beats may change form, a shorter one keeps the last. A beat of a run that does not fit is a
@@ -204,10 +211,11 @@ The blank bench (``dv/tb/bgm_tb_blank.sv``, also included in the package) reads
 
 - The poll before the blank shows TRACK with carrier, timing and frame lock.
 - A blank at least as long as the loss-of-signal bound of the timing section (``blank_loss_us``)
-  must show lock low and HOLD at a poll within the bound. A shorter blank need not end the lock.
+  must show lock low and HOLD at a poll within the bound of its ring read. A shorter blank need not
+  end the lock.
 - Locks and frame sync must return within the case's bound (``blank_return_us``) of the end of the
-  blank. The return is the first poll from which TRACK with carrier, timing and frame lock holds up
-  to the next blank or the end of the run.
+  blank. The return is the first poll at or after the relock from which TRACK with carrier, timing
+  and frame lock holds up to the next blank or the end of the run.
 - Every delivered bit sent from the start of the blank until lock returns must be flagged. Lock
   returns at the first poll after the blank that shows TRACK with carrier and timing lock. The bits
   sent up to the poll before it, less 16 bits for the path from the input to the ring read, were
@@ -220,6 +228,110 @@ The blank bench (``dv/tb/bgm_tb_blank.sv``, also included in the package) reads
   number of HOLD stretches seen in the polls. ``CNT_TIMEOUT`` must count a HOLD timeout for each
   blank that outlasts the bound plus ``TO_HOLD``. The matching ``IRQ_STATUS`` bits must have been
   seen.
+
+Events placed by controller state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An event that is aimed at a controller state cannot be placed by time, because any change to
+acquisition moves it out of that state. Such events are listed under ``triggers`` and started by the
+injector (``dv/tb/bgm_tb_inject.sv``). It reads ``STATUS`` over APB at its own interval, as software
+would, and starts the event a set time after the read that shows the state. The stimulus is rendered
+beforehand, so the injector acts on the streamed samples:
+
+- a dropout switches to the same noise without the signal (``noise.bin``),
+- a noise replacement switches to that noise raised to the input level of signal and noise together
+  (``level.bin``), so that the AGC sees no change,
+- a blank drives exact zeros,
+- a phase jump or a carrier step rotates every later sample, noise included, and rounds and clips
+  the result to 12 bits, setting the overrange flag where it clips.
+
+Both noise streams are drawn with the stimulus, sample for sample, and are written only for a case
+with a dropout or noise trigger. Triggers are armed one at a time in list order, each when the one
+before it has ended (or started, with ``anchor`` set to ``start``). A trigger that never fires fails
+the case. Time placement stays where the time itself is tested, for example a fade, a burst, a
+commit tied to a rendered rate change, or an event placed on a marker bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Key
+     - Meaning
+   * - ``kind``
+     - ``dropout``, ``noise``, ``blank``, ``phase_jump`` or ``freq_step``
+   * - ``state``
+     - State of ``STATUS.STATE`` that fires the trigger. Without it the delay counts from arming.
+   * - ``occurrence``
+     - Entry into the state that fires it, counted from arming (1). A poll that shows the state after
+       one that did not is an entry, and so is the first poll.
+   * - ``after_us``
+     - Delay from that poll to the first touched sample (0)
+   * - ``poll_us``
+     - ``STATUS`` read interval of the trigger (1)
+   * - ``stay``
+     - ``STATUS`` must still show the state at the first touched sample (true)
+   * - ``anchor``
+     - ``end`` or ``start`` of the trigger before, where this one is armed (``end``)
+   * - ``length_us``, ``deg``, ``hz``
+     - Length of a dropout, noise or blank, and the size of a phase or carrier step, which is kept to
+       the end of the run
+   * - ``expect``
+     - Checks measured from this trigger, in the table below
+
+The touched range runs from the first to the last touched sample, and for a phase or carrier step
+over the 64 bits after it. Every check below is measured from that range:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - ``expect`` key
+     - Check
+   * - ``flag``
+     - No frame whose samples, its trailing marker included, meet the range may come out good. It may
+       be flagged, or lost if the loss is reported. In raw mode no unflagged beat placed by the strict
+       raw check may hold a bit sent in the range. On by default.
+   * - ``loss_us``, ``hold_us``
+     - ``CAR_LOCK`` or ``TIM_LOCK`` low, and HOLD, read within the bound of the ring read of the
+       first touched sample
+   * - ``relock_us``
+     - Relock within the bound of the end of the range
+   * - ``good_after``, ``good_after_us``
+     - At least that many good frames whose first sample is sent that long or more after the end
+   * - ``state_within``, ``no_state_within``
+     - Lists of a state and a time. The state must (or must not) be read from the first touched
+       sample to that time after the end.
+
+Good frames outside the range are held to their bound as in every case, so they must be exact where
+``exact_bits`` is set. ``case.py`` writes the triggers to ``triggers.txt`` in samples.
+
+The ring read of an event is the clock at which ``probe_ring_rd_index`` first reaches the value that
+``probe_ring_wr_index`` held when the event's first sample was driven. The bench records both
+probes every 16 clocks. During the drain after the first lock the loops see a sample up to the replay
+lag after it was written, so every lock-loss bound (of a trigger, a blank or a detection time) counts
+from the ring read. Since the write index is taken as the sample enters the block, the ring read
+can come a few samples early, which only makes the bound stricter. The flag checks still count from
+the send time, so every bit sent over the fault must be flagged.
+
+A relock must rest on a marker found after the signal returns. The flywheel of the frame
+synchronizer can hold frame lock through a dropout, so one poll in TRACK with frame lock proves
+nothing. The relock is the first poll in TRACK with carrier, timing and frame lock that comes
+
+- after a poll that showed frame lock low once the fault reached the loops, and after the ring read
+  of the return, or
+- after the ring read of the leading marker of the first good frame sent after the return.
+
+In raw mode there is no frame lock, so carrier and timing lock stand in for it, and where they never
+fell the relock is the first poll in TRACK after the ring read of the return. The relock checks of
+time-placed dropouts (``relock_within_us``, ``recovery_within_us`` and ``recover_within_us``) and
+the return check of the blank bench use the same rule.
+
+The verify fallback case shows the form:
+
+.. code-block:: json
+
+   "triggers": [{"kind": "dropout", "state": "VERIFY", "after_us": 40, "length_us": 100,
+                 "expect": {"state_within": [["REACQUIRE", 100], ["TRACK", 2500]]}}]
 
 With ``+phase_dump=FILE`` the bench writes the ring read index and NCO phase of every sample that
 carries ``probe_nco_phase_valid``. The jitter target compares this phase with the true carrier phase of
@@ -578,6 +690,12 @@ Test plan
      - ``hw_reset_10m``
      - Partial frame dropped, ``ID`` read in the first cycle after reset, reacquisition and good frames
        after the reset, counters from zero
+   * - Hardware reset of one clock in mid-traffic, access in the first cycle after it
+     - ``hw_reset_one_cycle_10m``
+     - ``hw_reset_10m`` with ``i_rst_n`` low at exactly one clock edge. The ``ID`` read set up in the
+       first cycle after reset completes without ``PSLVERR``, ``CTRL`` and ``IRQ_STATUS`` read 0 in the
+       transfers right after it, and the block reacquires with good frames and counters from zero.
+       The interface asks for two cycles of reset, so this case goes beyond it.
    * - Soft reset in mid-frame under backpressure, access right after it
      - ``soft_reset_10m``
      - Open frame closed with TLAST and ABORT, ``BUSY`` clears, ``ID`` read at once, good frames after

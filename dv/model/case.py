@@ -79,11 +79,12 @@ def write_triggers(folder, case, segments):
         length = to_sample(trig["length_us"] * 1e-6) if kind in ("dropout", "noise", "blank") else 0
         exp = trig.get("expect", {})
         bound = lambda key: to_sample(exp[key] * 1e-6) if key in exp else -1
-        lines.append("trigger %s %d %d %d %d %d %d %d %d %d %d %d %d" % (
-            kind, state, trig.get("occurrence", 1), to_sample(trig.get("after_us", 0.0) * 1e-6),
+        anchor = {"end": 0, "start": 1}[trig.get("anchor", "end")]
+        lines.append("trigger %s %d %d %d %d %d %d %d %d %d %d %d %d %d %d" % (
+            kind, state, anchor, trig.get("occurrence", 1), to_sample(trig.get("after_us", 0.0) * 1e-6),
             max(1, to_sample(trig.get("poll_us", 1.0) * 1e-6)), length, int(round(arg * 1000)),
             int(trig.get("stay", True)), int(exp.get("flag", True)), bound("loss_us"), bound("hold_us"),
-            bound("relock_us"), exp.get("good_after", 0)))
+            bound("relock_us"), exp.get("good_after", 0), to_sample(exp.get("good_after_us", 0.0) * 1e-6)))
         for name, us in exp.get("state_within", []):
             lines.append("within %d %d %d 1" % (k, STATES[name], to_sample(us * 1e-6)))
         for name, us in exp.get("no_state_within", []):
@@ -324,7 +325,8 @@ def main(case_path, folder):
             checks.append(("good_between", "%d %d %d" % (int(round(at_us * US)), int(round(until_us * US)), count)))
     for name, (low, high) in exp.get("counters", {}).items():
         checks.append(("counter", "%03x %d %d" % (program.REG[name], low, high)))
-    if onset is not None and not case.get("freq_steps") and not case.get("rate_changes"):
+    stepped = any(t["kind"] == "freq_step" for t in case.get("triggers", []))
+    if onset is not None and not case.get("freq_steps") and not case.get("rate_changes") and not stepped:
         checks.append(("carrier", "%d %d %d" % (int(round(case.get("freq_hz", 0.0) * 1000)),
                                                int(round(case.get("ramp_hz_s", 0.0) * 1000)), int(case["rate_bps"]))))
     if "max_ber" in exp:

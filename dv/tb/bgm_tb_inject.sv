@@ -37,7 +37,8 @@ endclass
 
 class bgm_trigger;
   string  kind;
-  int     state;  // -1 to count the delay from the end of the trigger before
+  int     state;  // -1 to count the delay from where this trigger is armed
+  bit     from_start;  // armed at the first sample of the trigger before, not after its last
   int     occurrence;
   longint after;
   longint poll;
@@ -49,6 +50,7 @@ class bgm_trigger;
   longint hold_bound;
   longint relock_bound;
   int     good_after;
+  longint good_from;  // after the end of the range, where the good frames start to count
   int     within_state[$];
   longint within_bound[$];
   bit     within_must [$];
@@ -100,12 +102,14 @@ class bgm_injector;
           bgm_trigger t = new;
           int stay;
           int flag;
+          int anchor;
           longint arg;
           if ($fscanf(
                   fd,
-                  "%s %d %d %d %d %d %d %d %d %d %d %d %d",
+                  "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
                   t.kind,
                   t.state,
+                  anchor,
                   t.occurrence,
                   t.after,
                   t.poll,
@@ -116,9 +120,11 @@ class bgm_injector;
                   t.loss_bound,
                   t.hold_bound,
                   t.relock_bound,
-                  t.good_after
-              ) != 13)
+                  t.good_after,
+                  t.good_from
+              ) != 15)
             $fatal(1, "triggers.txt: short trigger line");
+          t.from_start = anchor != 0;
           t.arg  = real'(arg) / 1000.0;
           t.stay = stay != 0;
           t.flag = flag != 0;
@@ -196,7 +202,8 @@ class bgm_injector;
   endfunction
 
   // TRIGGER POLL
-  // Each trigger is armed when the one before it has ended and reads STATUS at its own interval
+  // Each trigger is armed when the one before it has ended, or has started where the trigger asks
+  // for it, and reads STATUS at its own interval
   task run(bgm_apb_driver apb, bgm_smp_driver smp, bgm_status_poll poll);
     longint armed = 0;
     foreach (trig[k]) begin
@@ -233,8 +240,12 @@ class bgm_injector;
         poll.add(smp.index, status);
         t.state_at_start = int'(status[STATUS_STATE_LSB+:3]);
       end
-      while (smp.index < t.stop) #((t.stop - smp.index) * CLOCK_PS);
-      armed = t.stop;
+      if (k + 1 < trig.size() && trig[k+1].from_start) begin
+        armed = t.start;
+      end else begin
+        while (smp.index < t.stop) #((t.stop - smp.index) * CLOCK_PS);
+        armed = t.stop;
+      end
     end
   endtask
 
@@ -330,7 +341,7 @@ class bgm_injector;
   function void final_checks(bgm_status_poll poll, bgm_scoreboard sb, bgm_event_board events);
     foreach (trig[k]) begin
       bgm_trigger t = trig[k];
-      longint stretch = (k + 1 < trig.size() && trig[k+1].start >= 0) ? trig[k+1].start : tc.samples;
+      longint stretch = tc.samples;
       longint hit;
       longint lost = -1;
       longint hold = -1;
@@ -340,6 +351,11 @@ class bgm_injector;
         tb_error($sformatf("trigger %0d (%s) never fired", k, t.name()));
         continue;
       end
+      // A later loss of signal ends the stretch, a phase or carrier step does not
+      for (int m = k + 1; m < trig.size(); m++)
+        if (trig[m].kind inside {"dropout", "noise", "blank"} && trig[m].start >= t.stop &&
+            trig[m].start < stretch)
+          stretch = trig[m].start;
       hit = trace.reach(t.start);
       $display("trigger %0d (%s): samples %0d to %0d, read by the ring at %0d", k, t.name(),
                t.start, t.stop, hit);
@@ -385,10 +401,10 @@ class bgm_injector;
                                real'(t.relock_bound) / 360.0));
         end
       end
-      foreach (sb.matched_good[j]) if (tc.frames[j].start >= t.stop) good++;
+      foreach (sb.matched_good[j]) if (tc.frames[j].start >= t.stop + t.good_from) good++;
       if (good < t.good_after)
         tb_error($sformatf("trigger %0d (%s): %0d good frames sent after sample %0d, expected %0d",
-                           k, t.name(), good, t.stop, t.good_after));
+                           k, t.name(), good, t.stop + t.good_from, t.good_after));
 
       // States around the event
       foreach (t.within_state[w]) begin
