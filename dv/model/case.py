@@ -189,6 +189,8 @@ def main(case_path, folder):
         events.append((int(round(b["at_us"] * US)), "blank %d" % int(round((b["at_us"] + b["length_us"]) * US))))
     for f in case.get("freq_steps", []):
         events.append((int(round(f["at_us"] * US)), "freq_step %d" % f["hz"]))
+    for s in case.get("bit_slips", []):
+        events.append((int(round(s["at_us"] * US)), "bit_slip %d" % s["bits"]))
     for r in case.get("rate_changes", []):
         events.append((int(round(r["at_us"] * US)), "rate_change %d" % r["rate_bps"]))
     with open(os.path.join(folder, "events.txt"), "w") as out:
@@ -220,6 +222,8 @@ def main(case_path, folder):
         flag_windows.append((d["at_us"], d["at_us"] + d["length_us"]))
     for j in case.get("phase_jumps", []) if exp.get("flag_jumps", False) else []:
         flag_windows.append((j["at_us"], j["at_us"]))
+    for s in case.get("bit_slips", []) if exp.get("flag_slips", False) else []:
+        flag_windows.append((s["at_us"], s["at_us"]))
     for b in case.get("bursts", []) if exp.get("flag_bursts", False) else []:
         flag_windows.append((b["at_us"], b["at_us"] + b["length_us"]))
     windows = [(int(round(start * US)), int(round(end * US)) + 1) for start, end in flag_windows]

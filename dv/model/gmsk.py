@@ -98,6 +98,13 @@ def make_frames(rng, marker, marker_len, frame_len, count, first=0):
     return stream, payload
 
 
+def slip(bits, k, step):
+    """The stream as a transmitter sends it when it drops bit k (step -1) or sends it twice (step +1)."""
+    if step < 0:
+        return np.delete(bits, k)
+    return np.insert(bits, k, bits[k])
+
+
 # MODULATOR
 
 def modulate(a, t, bit_period, t_first):

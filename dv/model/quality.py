@@ -98,5 +98,5 @@ def low_stretches(case, chan, t):
 def payload_times(seg, f):
     """Centres of the payload bits of frame f of a segment."""
     first = f * seg.frame_len - seg.start_bit + seg.marker_len
-    k = first + np.arange(seg.frame_len - seg.marker_len)
+    k = seg.tx_index(first + np.arange(seg.frame_len - seg.marker_len))
     return seg.t_first + k * seg.bit_period

@@ -15,7 +15,7 @@ class Segment:
     """One stretch of transmission at a fixed bit rate, with its frames."""
 
     def __init__(self, rate, onset, end, frame_len, marker, marker_len, first_frame, start_bit, rng,
-                 timing_offset=0.0, rate_ppm=0.0):
+                 timing_offset=0.0, rate_ppm=0.0, slips=()):
         self.rate = rate
         self.onset = onset
         self.end = end
@@ -27,13 +27,31 @@ class Segment:
         nbits = int(np.ceil((end - onset) / self.bit_period)) + 2 * gmsk.SPAN + 2
         count = (start_bit + nbits) // frame_len + 2
         stream, self.payload = gmsk.make_frames(rng, marker, marker_len, frame_len, count, first_frame)
-        self.bits = stream[start_bit:start_bit + nbits]
+        self.slips = []
+        bits = stream[start_bit:]
+        for at, step in sorted(slips):
+            bits = self._slip(bits, at, step)
+        self.bits = bits[:nbits]
         self.symbols = gmsk.bits_to_symbols(self.bits)
         self.precoded = gmsk.precode(self.symbols)
         self.start_bit = start_bit
         self.first_frame = first_frame
         # Frame f begins at stream bit f * frame_len, i.e. tx bit f * frame_len - start_bit
-        self.frame_start = np.array([self.bit_time(f * frame_len - start_bit) for f in range(count)])
+        self.frame_start = np.array([self.bit_time(self.tx_index(f * frame_len - start_bit))
+                                     for f in range(count)])
+
+    def _slip(self, bits, at, step):
+        """Delete (step -1) or repeat (step +1) the bit that the transmitter sends first at or after
+        time `at`, so every later bit goes out one bit period earlier or later."""
+        k = max(0, int(np.ceil((at - self.t_first) / self.bit_period)))
+        stream_bit = k - sum(s for _, s in self.slips)
+        self.slips.append((stream_bit, step))
+        return gmsk.slip(bits, k, step)
+
+    def tx_index(self, stream_bit):
+        """Tx bit index of stream bits (counted from start_bit), after the slips before them."""
+        index = np.asarray(stream_bit)
+        return index + sum(step * (index > at) for at, step in self.slips)
 
     def bit_time(self, k):
         """Start of tx bit k in seconds (its frequency pulse begins half a bit before its centre)."""
@@ -66,8 +84,10 @@ def build(case):
         for i, rate in enumerate(bit_rates):
             seg_frame_len, seg_marker, seg_marker_len = framings[i]
             start_bit = int(case.get("start_bit", rng.integers(1, seg_frame_len))) if i == 0 else 0
+            slips = [(s["at_us"] * 1e-6, s["bits"]) for s in case.get("bit_slips", [])
+                     if edges[i] <= s["at_us"] * 1e-6 < edges[i + 1]]
             seg = Segment(rate, edges[i], edges[i + 1], seg_frame_len, seg_marker, seg_marker_len, first,
-                          start_bit, rng, case.get("timing_offset", 0.0), case.get("rate_ppm", 0.0))
+                          start_bit, rng, case.get("timing_offset", 0.0), case.get("rate_ppm", 0.0), slips)
             segments.append(seg)
             first += len(seg.payload)
     place_on_markers(case, segments)
