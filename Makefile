@@ -196,9 +196,12 @@ $(TOP_TB): $(TOP_F) $(TOP_SRCS) $(TOP_TB_F) $(filter %.sv,$(shell cat $(TOP_TB_F
 TOP_DEP = $(if $(SUITE_RUN),| $(TOP_TB),$(TOP_TB))
 
 # A case that sets tim_lock_band is also judged on its strobe record after the bench: the strobe error
-# at the first timing lock must lie in the settled band of the timing section.
+# at the first timing lock must lie in the settled band of the timing section. With delivered_band,
+# every bit delivered without a flag must have been read inside that band.
 TIM_BAND = if grep -q '"tim_lock_band": *true' dv/tests/cases/$(1).json; then \
-  $(PYTHON) dv/model/targets.py band dv/tests/cases/$(1).json $(2); fi
+  $(PYTHON) dv/model/targets.py band dv/tests/cases/$(1).json $(2) || exit 1; fi; \
+  if grep -q '"delivered_band": *true' dv/tests/cases/$(1).json; then \
+  $(PYTHON) dv/model/targets.py delivered dv/tests/cases/$(1).json $(2); fi
 
 top-%: $(TOP_DEP)
 	$(PYTHON) dv/model/case.py dv/tests/cases/$*.json $(BUILD)/top/$*

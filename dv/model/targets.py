@@ -2,7 +2,7 @@
 """Seeded case sets for the measured targets, and their verdicts from the bench logs.
 
 Usage: targets.py write|judge acq|falselock|ber|jitter|recovery FOLDER [SET]
-       targets.py band CASE.json FOLDER
+       targets.py band|delivered CASE.json FOLDER
 """
 import json
 import os
@@ -214,16 +214,20 @@ def decimator_delay(d):
     return {1: 0.0, 2: 5.0, 4: 13.0}.get(d, 16.5 * d / 4 + 0.5)
 
 
-def strobe_error_bits(rec, case):
-    """Error of each recorded strobe instant against the nearest bit centre of the model, in bits.
-    Ring sample j holds the decimator output completed by input sample j*D + D - 1, and its
-    content lies the group delay before that."""
+def strobe_seconds(rec, case):
+    """Time of each recorded strobe instant on the input, in seconds. Ring sample j holds the
+    decimator output completed by input sample j*D + D - 1, and its content lies the group delay
+    before that."""
     d = program.rate_plan(case["rate_bps"])["d"]
+    ring = rec[:, 0] + rec[:, 1] * 2.0 ** 32 + rec[:, 2] / 2.0 ** 16
+    return (ring * d + d - 1 - decimator_delay(d)) / program.F_CLK
+
+
+def strobe_error_bits(rec, case):
+    """Error of each recorded strobe instant against the nearest bit centre of the model, in bits."""
     segments, _ = scenario.build(case)
     seg = segments[0]
-    ring = rec[:, 0] + rec[:, 1] * 2.0 ** 32 + rec[:, 2] / 2.0 ** 16
-    seconds = (ring * d + d - 1 - decimator_delay(d)) / program.F_CLK
-    bits = (seconds - seg.t_first) / seg.bit_period
+    bits = (strobe_seconds(rec, case) - seg.t_first) / seg.bit_period
     return bits - np.round(bits)
 
 
@@ -302,6 +306,127 @@ def judge_band(case_path, folder):
         error, "not measured" if settled is None else "%+.3f bit" % settled, TIM_LOCK_BAND_BITS,
         "pass" if good else "FAIL"))
     return good
+
+
+# DELIVERED BITS IN THE SETTLED BAND
+# Every bit delivered in TRACK under both locks must have been read inside the settled band. The
+# strobe record carries the timing lock level at each strobe but not whether the strobe was
+# delivered, so the passes are told apart by the reader's jumps: a rewind jumps back twice to one
+# target, and the strobes of the second pass are delivered until the reader reaches the live point
+# of the first jump. A strobe read live is delivered in TRACK when the status polls around its
+# write time show TRACK with both locks. Strobes in a replay are judged on their own timing lock,
+# because the polls then describe other samples.
+REWIND_JUMP = 64  # ring samples, far more than a strobe ever steps back within one pass
+LOWQ_REACH_BITS = 256  # the detector may flag the bits after a dropout for this long
+EDGE_BITS = 16  # bits at the onset and the end of the signal that are left unjudged
+FLAG_LAG = 256  # bits after a bit whose flags reach it (interface, output)
+BEAT_BITS = 8
+
+
+def status_polls(text):
+    """Sample, state and lock levels of every status change that the bench printed."""
+    rows = re.findall(r"^\[(\d+)\] STATUS (ST_\w+) presence \d carrier (\d) timing (\d)", text, re.M)
+    return [(int(at), state, int(car), int(tim)) for at, state, car, tim in rows]
+
+
+def tracked(polls, samples):
+    """Whether TRACK with carrier and timing lock held at each sample, by the last poll before it."""
+    at = np.array([p[0] for p in polls], dtype=np.int64)
+    good = np.array([p[1] == "ST_TRACK" and p[2] == 1 and p[3] == 1 for p in polls], dtype=bool)
+    last = np.searchsorted(at, samples, side="right") - 1
+    return np.where(last >= 0, good[np.maximum(last, 0)], False)
+
+
+def delivered_strobes(rec, case, polls):
+    """Strobes delivered in TRACK (replayed or live) and whether they may go out unflagged."""
+    d = program.rate_plan(case["rate_bps"])["d"]
+    index = rec[:, 0].astype(np.int64) + (rec[:, 1].astype(np.int64) << 32)
+    written = index * d + d - 1
+    replay = np.zeros(index.size, dtype=bool)
+    settle = np.zeros(index.size, dtype=bool)
+    jumps = np.nonzero(np.diff(index) < -REWIND_JUMP)[0]
+    k = 0
+    while k + 1 < jumps.size:
+        first, second = jumps[k], jumps[k + 1]
+        if abs(int(index[second + 1]) - int(index[first + 1])) > REWIND_JUMP:
+            k += 1
+            continue
+        live = written[first]
+        settle[first + 1:second + 1] = True
+        stop = second + 1 + int(np.argmax(written[second + 1:] >= live)) if np.any(written[second + 1:] >= live) \
+            else index.size
+        replay[second + 1:stop] = True
+        k += 2
+    margin = int(round(2e-6 * program.F_CLK))
+    live_ok = tracked(polls, written) & tracked(polls, written + margin) & ~settle & ~replay
+    delivered = np.nonzero(replay | live_ok)[0]
+
+    # A bit takes the flags raised on the FLAG_LAG bits delivered after it, in a raw beat as in a
+    # frame, so a bit is left unflagged only when the whole reach read under lock.
+    low = np.concatenate((rec[delivered, 3] == 0, np.zeros(FLAG_LAG + BEAT_BITS, dtype=bool)))
+    count = np.concatenate(([0], np.cumsum(low)))
+    reach = count[np.arange(delivered.size) + FLAG_LAG + BEAT_BITS] - count[:delivered.size]
+    unflagged = np.zeros(index.size, dtype=bool)
+    unflagged[delivered[reach == 0]] = True
+    return replay | live_ok, unflagged
+
+
+def on_signal(case, seconds):
+    """Strobes that fall on the signal, away from its edges and from dropouts and blanks."""
+    segments, _ = scenario.build(case)
+    seg = segments[0]
+    edge = EDGE_BITS * seg.bit_period
+    keep = (seconds >= seg.onset + edge) & (seconds < seg.end - edge)
+    for event in case.get("dropouts", []) + case.get("blanks", []) + case.get("fades", []):
+        start = event["at_us"] * 1e-6 - edge
+        end = (event["at_us"] + event["length_us"]) * 1e-6 + LOWQ_REACH_BITS * seg.bit_period
+        keep &= (seconds < start) | (seconds >= end)
+    return keep
+
+
+def judge_delivered(case_path, folder):
+    """Every bit delivered unflagged by the controller state and both locks must have been read in
+    the settled band."""
+    with open(case_path) as f:
+        case = json.load(f)
+    path = os.path.join(folder, TIM_RECORD)
+    log = os.path.join(folder, "run.log")
+    if not os.path.exists(path) or os.path.getsize(path) < 16 or not os.path.exists(log):
+        print("delivered bits in the band: no strobe record or run log: FAIL")
+        return False
+    rec = np.fromfile(path, dtype="<u4")
+    rec = rec[:rec.size - rec.size % 4].reshape(-1, 4)
+    polls = status_polls(open(log).read())
+    if not polls:
+        print("delivered bits in the band: no status poll in the run log: FAIL")
+        return False
+    delivered, unflagged = delivered_strobes(rec, case, polls)
+    seconds = strobe_seconds(rec.astype(np.float64), case)
+    judged = unflagged & on_signal(case, seconds)
+    if np.count_nonzero(judged) < TIM_SETTLED_STROBES:
+        print("delivered bits in the band: %d delivered bits under lock on the signal, fewer than %d: FAIL" % (
+            np.count_nonzero(judged), TIM_SETTLED_STROBES))
+        return False
+
+    # The band is centred on where the loop settles at the end of the run, as the timing section
+    # measures it against the strobe line of the same run. At D = 8 every strobe of a run, live or
+    # replayed, sits about a third of a bit from the model's bit centres, while the BER is that
+    # of the model, so an absolute band would fail every 10 Mbps case alike.
+    raw = strobe_error_bits(rec.astype(np.float64), case)
+    tail = raw[np.nonzero(judged)[0][-TIM_SETTLED_STROBES:]]
+    settled = float(np.angle(np.mean(np.exp(2j * np.pi * tail))) / (2.0 * np.pi))
+    error = raw - settled
+    error -= np.round(error)
+    outside = judged & (np.abs(error) > TIM_LOCK_BAND_BITS)
+    for n in np.nonzero(outside)[0][:10]:
+        print("strobe %d at %.2f us on the input, delivered under lock %+.3f bit off" % (
+            n, seconds[n] * 1e6, error[n]))
+    worst = float(np.max(np.abs(error[judged])))
+    print("delivered bits in the band: %d of %d delivered strobes judged, settled %+.3f bit from the model, "
+          "%d outside the %.3f bit band without a flag, worst %.3f bit: %s" % (
+              np.count_nonzero(judged), np.count_nonzero(delivered), settled, np.count_nonzero(outside),
+              TIM_LOCK_BAND_BITS, worst, "FAIL" if np.any(outside) else "pass"))
+    return not np.any(outside)
 
 
 def judge_ber(folder):
@@ -476,6 +601,8 @@ def judge(kind, folder, draw=0):
 if __name__ == "__main__":
     if sys.argv[1] == "band":
         sys.exit(0 if judge_band(sys.argv[2], sys.argv[3]) else 1)
+    if sys.argv[1] == "delivered":
+        sys.exit(0 if judge_delivered(sys.argv[2], sys.argv[3]) else 1)
     action, kind, folder = sys.argv[1:4]
     draw = int(sys.argv[4]) if len(sys.argv) > 4 else 0
     if action == "write":
