@@ -865,6 +865,74 @@ Test plan
        ``review_commit_verify_4m``: relock from the rescaled NCO without an estimate or a timeout,
        two good frames at the new rate, ``COMMIT_BUSY`` clear at the end and every timed state within
        its bound.
+   * - Relock in HOLD after a clean dropout
+     - ``hold_relock_1m``, ``hold_relock_4m``, ``hold_relock_10m``, ``hold_relock_90m``
+     - The links of ``dropout_markers_1m``, ``dropout_4m``, ``hold_phase_jump_10m`` and
+       ``dropout_second_90m`` with one 100 µs dropout in TRACK, checked to be seen in the 10 µs
+       before it. No REACQUIRE or ESTIMATE from the dropout to the end of the run, TRACK with frame
+       lock within 0.5 ms of its end, ``CNT_SLIP`` 0 at the end, frames over the dropout not good,
+       two good frames after it and every timed state within its bound.
+   * - Slip count over a clean dropout
+     - ``dropout_slip_count_10m``
+     - The link of ``hold_relock_10m`` with the same dropout, checking only that ``CNT_SLIP`` reads 0
+       at the end, besides the flags and good frames, so that a slip counted on the noise of the
+       dropout shows apart from the path the controller takes.
+   * - Transmitter slip inside a dropout
+     - ``hold_bit_slip_10m``, ``hold_bit_repeat_10m``, ``hold_rotation_10m``
+     - As ``hold_relock_10m``, with the transmitter dropping one bit, sending one bit twice or
+       rotating its carrier by 90° in the middle of the dropout. The change must be reported as a
+       slip (``CNT_SLIP`` 1 to 4 and ``IRQ_STATUS.SLIP``), the frames over the dropout and the slip
+       must not be good, and every frame lost after it must be reported.
+   * - Dropout while the replay drains
+     - ``drain_dropout_4m``, ``drain_dropout_state_4m``
+     - 4 Mbps, 10 dB, a 100 µs dropout that reaches the writer 26 µs after the first TRACK, while the
+       reader still drains the replay, so that the reader sees it later than the writer. No bit lost
+       from the first frame after the onset, frames over the dropout not good, relock in HOLD
+       (no REACQUIRE or ESTIMATE), TRACK with frame lock within 0.5 ms and ``CNT_SLIP`` 0. Once the
+       reader is live (HOLD came 34 µs into the dropout), no poll may show TRACK before the signal
+       returns, because lock returns to TRACK only with presence as the loops see it. The
+       ``_state`` case places the dropout 20 µs after the first poll in TRACK through the event
+       injector.
+   * - Two dropouts behind an output backlog at 90 Mbps
+     - ``backlog_dropouts_90m``
+     - 12 dB, ``TREADY`` low for 150 µs in TRACK, which leaves the reader 150 µs behind the writer for
+       the rest of the run (at D = 1 a backlog never drains), then two 100 µs dropouts 200 µs apart.
+       The reader therefore meets the second dropout while the writer is back on signal. Frames over
+       either dropout not good, no TRACK while the reader is inside a dropout (15 µs after it reaches
+       the reader to 5 µs before it ends there), no REACQUIRE or ESTIMATE, no ring overrun,
+       ``CNT_SLIP`` 0, TRACK with
+       frame lock within 0.65 ms of the end of each dropout at the writer (0.5 ms behind the backlog)
+       and two good frames after the second.
+   * - Rate change from 10 to 4 Mbps in TRACK and in HOLD
+     - ``rate_change_track_10m``, ``rate_change_hold_10m``
+     - The link of ``hold_relock_10m``, with the transmitter moving to 4 Mbps at a frame boundary. The
+       commit comes 18 µs before it in TRACK, or about 30 µs into HOLD during a 100 µs dropout that
+       ends at the boundary. D goes from 8 to 16 and the Farrow step from 1.125 to 1.406, so the held
+       timing rate must be rescaled. Relock without an estimate (no ESTIMATE after the commit and
+       ``CNT_EST_FAIL`` 0), two good frames at the new rate, ``COMMIT_BUSY`` clear at the end and
+       every timed state within its bound.
+   * - Search margin at the shortest frame and the longest marker
+     - ``search_margin_10m``
+     - ``FRAME_LEN`` 320 and a 64-bit marker, so the payload of 256 bits is shorter than the search
+       margin of 260 bits. A 102.5 µs dropout from bit 8 of one marker covers four markers, so
+       the flywheel loses frame lock at the third, and the search misses the fourth and finds the
+       fifth. Both frames lost after the loss must be reported by ``ABORT``, ``GAP`` or ``SKIP``,
+       frames over the dropout not good and three good frames after it.
+   * - Carrier lock held on noise past ``lowq``
+     - ``lowq_carrier_noise_10m``
+     - Raw mode, 12 dB. In TRACK ``CAR_LOCK_CFG`` is committed with window 10, on 32 and off 0, so
+       that carrier lock stays up for a few thousand bits of noise. The signal is then replaced by
+       noise of the same level for 1 ms, well past the 256 bits that ``lowq`` lasts. The strict raw
+       check over the whole run, the first flagged bit at or before the first bit of the noise, and
+       lock loss, HOLD and ``TIM_LOCK`` low within the six-window bound of the timing section.
+   * - Delivered bits in the settled band
+     - every raw blank case, ``blank_raw_1m_s842``, the four replay head cases
+     - After the bench, ``targets.py delivered`` reads the strobe record. Every strobe delivered in
+       TRACK on the signal, away from blanks, dropouts and fades and the 256 bits after them, whose
+       own timing lock and that of the 256 bits delivered after it were high, must lie within
+       ±0.125 bit of where the loop settles at the end of the run. ``blank_raw_1m_s842`` is
+       ``blank_raw_1m`` with seed 842, whose second rewind starts a delivery pass about 0.3 bit off
+       under the held timing lock.
    * - Frames passed over in a search
      - every framed case
      - Every missing frame reported by ``SKIP``, ``GAP`` or ``ABORT``, ``CNT_FRAME_SKIP`` at most one
