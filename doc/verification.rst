@@ -898,8 +898,9 @@ Test plan
      - 12 dB, ``TREADY`` low for 150 µs in TRACK, which leaves the reader 150 µs behind the writer for
        the rest of the run (at D = 1 a backlog never drains), then two 100 µs dropouts 200 µs apart.
        The reader therefore meets the second dropout while the writer is back on signal. Frames over
-       either dropout not good, no TRACK while the reader is inside a dropout (15 µs after it reaches
-       the reader to 5 µs before it ends there), no REACQUIRE or ESTIMATE, no ring overrun,
+       either dropout not good, no TRACK while the reader is inside a dropout (from 15 µs after it
+       reaches the reader to 5 µs before it ends there, for any backlog from 120 to 150 µs, since
+       the output FIFO takes part of the stall), no REACQUIRE or ESTIMATE, no ring overrun,
        ``CNT_SLIP`` 0, TRACK with
        frame lock within 0.65 ms of the end of each dropout at the writer (0.5 ms behind the backlog)
        and two good frames after the second.
