@@ -155,7 +155,6 @@ module bgm_top
   logic               loop_present_r;
   // The carrier, NCO and timing units do not take these yet.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic               lock_en;
   logic               nco_held_load;
   logic signed [FREQ_EXT_W-1:0] nco_held_freq;
   logic               tim_rate_load;
