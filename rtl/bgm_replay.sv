@@ -3,7 +3,8 @@ module bgm_replay
   import bgm_pkg::*;
   import bgm_replay_pkg::*;
 #(
-    parameter int DEPTH = RING_DEPTH
+    parameter int DEPTH    = RING_DEPTH,
+    parameter int LOCK_LAG = 128  // ring samples read before the level of a window arrives
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -13,6 +14,12 @@ module bgm_replay
     input  bgm_wcfg_t                   i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [       15:0] i_settle_len,
+    // Lock windows of up to 2^15 bits need no ratio bit below 2^-17
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic          [       31:0] i_farrow_ratio,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          [        3:0] i_lock_window,
+    input  logic                        i_cfg_load,
     input  logic                        i_wr_valid,
     input  bgm_ring_smp_t               i_wr_smp,
     output logic          [        1:0] o_rd_count,
@@ -24,6 +31,7 @@ module bgm_replay
     input  logic          [       15:0] i_mark_backdate,
     input  logic                        i_mark_clear,
     input  logic                        i_mark_oldest,
+    input  logic                        i_presence,
     input  logic                        i_rewind_req,
     input  logic                        i_deliver,
     input  logic                        i_track,
@@ -47,6 +55,8 @@ module bgm_replay
   localparam int LIFT_LIMIT = DEPTH / 2;  // longest settle pass kept above the floor
   localparam int LEVEL_LIMIT = DEPTH + (QUEUE_DEPTH + 2) * SAMPLES_PER_WORD;
   localparam int EPOCH_AGE_LIMIT = LEVEL_LIMIT + SAMPLES_PER_WORD;  // past any dropped range
+  localparam int RECORD_DEPTH = 4;  // presence transitions kept for a lagging reader
+  localparam int RECORD_COUNT_W = $clog2(RECORD_DEPTH + 1);
 
   localparam int RESTART_OFFSET = 1 + SLACK_WORDS - WORDS;
   localparam int FLOOR_OFFSET = MARGIN_WORDS - WORDS;
@@ -114,8 +124,25 @@ module bgm_replay
   logic [INDEX_W-1:0] ahead;
   logic [15:0] ahead_r;  // decision point past the first undelivered sample, saturated
   logic [15:0] extend;
-  logic [16:0] settle_sum;
+  logic [16:0] reach_sum;
+  logic [15:0] reach;
   logic [15:0] settle_req;
+  logic [15:0] lock_window_r;  // timing lock window in ring samples, saturated
+  logic [15:0] window_r;  // lock window plus its lag
+  logic [16:0] window_sum;
+  logic [18:0] ratio_r;  // FARROW_RATIO over 2^13
+  logic [18:0] window_shift;
+  logic [3:0] window_log2_r;
+  logic [INDEX_W-1:0] settle_end_r;  // decision point plus the window
+  logic [INDEX_W-1:0] tail;
+  logic [INDEX_W-1:0] tail_floor;
+  logic [INDEX_W-1:0] tail_target;
+  logic [15:0] tail_r;  // settle end past the clamped target, saturated
+  logic [15:0] tail_nxt;
+  logic [15:0] settle_min_r;  // settle length, at least one window
+  logic [15:0] settle_min_nxt;
+  logic [15:0] sized_len;
+  logic [15:0] tail_clip;
   logic [INDEX_W-1:0] target_r;
   logic [INDEX_W-1:0] target_nxt;
   logic [15:0] settle_len_r;
@@ -167,12 +194,34 @@ module bgm_replay
   logic [INDEX_W-1:0] floor_index;
   logic [WORD_INDEX_W-1:0] clamp_sum;
   logic [INDEX_W-1:0] backdated;
+  logic clipped;
   bgm_ring_slot_t slot0;
   bgm_ring_slot_t slot1;
   logic epoch_hit;
   logic epoch_taken;
   logic epoch_skip;
   logic settle_cut;
+  logic settle_state;
+
+  // PRESENCE RECORD STATE
+  logic presence_seen_r;  // level last recorded
+  logic presence_edge_r;
+  logic presence_edge_nxt;
+  logic [INDEX_W-1:0] presence_index_r;  // backdated index of that change
+  logic [RECORD_DEPTH-1:0][INDEX_W-1:0] record_r;
+  logic [RECORD_DEPTH-1:0][INDEX_W-1:0] record_nxt;
+  logic [RECORD_COUNT_W-1:0] record_count_r;
+  logic [RECORD_COUNT_W-1:0] record_count_nxt;
+  logic record_base_r;  // level below the oldest kept change
+  logic record_base_nxt;
+  logic [RECORD_DEPTH-1:0][INDEX_W-1:0] record_dist;
+  logic [RECORD_DEPTH-1:0] record_kept;
+  logic [RECORD_DEPTH-1:0] record_at0;
+  logic [RECORD_DEPTH-1:0] record_at1;
+  logic record_retire;
+  logic record_drop;
+  logic present0;
+  logic present1;
 
   // RING RAM
   bgm_spram #(
@@ -225,7 +274,8 @@ module bgm_replay
   // Writes take the port when due, at most once every four clocks. Reads fill the
   // remaining cycles.
   always_comb begin
-    hold_word = (state_r == RW_SETTLE) ? target_r[INDEX_W-1:2] : fetch_r;
+    settle_state = (state_r == RW_SIZE) || (state_r == RW_SETTLE);
+    hold_word = settle_state ? target_r[INDEX_W-1:2] : fetch_r;
     overrun = wpend_r && filled_r && !word_before(lap_r, hold_word);
 
     ram_we = wpend_r;
@@ -264,7 +314,7 @@ module bgm_replay
     end else if (settle && (count == 2'd2) && slot1.epoch) begin
       count = 2'd1;
     end
-    if (!i_credit || (state_r == RW_MERGE) || (state_r == RW_CLAMP)) begin
+    if (!i_credit || (state_r == RW_MERGE) || (state_r == RW_CLAMP) || (state_r == RW_SIZE)) begin
       count = 2'd0;
     end
 
@@ -290,6 +340,7 @@ module bgm_replay
     o_rd_smp0.flags.settle = settle;
     o_rd_smp0.flags.dlv = dlv;
     o_rd_smp0.flags.notrack = notrack;
+    o_rd_smp0.flags.present = present0;
 
     o_rd_smp1 = '0;
     o_rd_smp1.i = slot1.i;
@@ -299,6 +350,7 @@ module bgm_replay
     o_rd_smp1.flags.settle = settle;
     o_rd_smp1.flags.dlv = dlv;
     o_rd_smp1.flags.notrack = notrack;
+    o_rd_smp1.flags.present = present1;
 
     epoch_taken = ((take != 2'd0) && o_rd_smp0.flags.epoch) ||
         ((take == 2'd2) && o_rd_smp1.flags.epoch);
@@ -308,24 +360,26 @@ module bgm_replay
   always_comb begin
     oldest_index = filled_r ? {lap_r, 2'b00} : '0;
     floor_index  = clamp_near_r ? {clamp_r, 2'b00} : '0;
-    if ((wr_index_r[INDEX_W-1:16] == '0) && (wr_index_r[15:0] < i_mark_backdate)) begin
-      backdated = '0;
-    end else begin
-      backdated = wr_index_r - INDEX_W'(i_mark_backdate);
-    end
+    clipped = (wr_index_r[INDEX_W-1:16] == '0) && (wr_index_r[15:0] < i_mark_backdate);
+    backdated = clipped ? '0 : wr_index_r - INDEX_W'(i_mark_backdate);
 
-    // A settle pass from a presence mark that would end before the decision point runs on past
-    // it by the settle length, so that the loops settle on signal before pass 2 restarts from
-    // the mark. A target raised to the first undelivered sample shortens the extension by as
-    // much. A pass that already reaches the point is not lengthened, because the error of the
-    // held frequency and rate grows with the pass.
+    // SETTLE LENGTH
+    // The pass runs one lock window past the later of the target and the decision point. This
+    // bound, formed from the unclamped target, lifts the floor. The clamp can only shorten it.
     extend = (ahead_r < span_r) ? ahead_r : span_r;
-    settle_sum = 17'(i_settle_len) + 17'(extend);
-    if ((i_settle_len == '0) || (i_settle_len >= extend)) begin
+    reach_sum = 17'(window_r) + 17'(extend);
+    reach = reach_sum[16] ? '1 : reach_sum[15:0];
+    if ((i_settle_len == '0) || (i_settle_len >= reach)) begin
       settle_req = i_settle_len;
     end else begin
-      settle_req = settle_sum[16] ? '1 : settle_sum[15:0];
+      settle_req = reach;
     end
+
+    // Both targets are tried in parallel so that the clamp compare only steers the result
+    tail_floor = settle_end_r - floor_index;
+    tail_target = settle_end_r - target_r;
+    tail = tail_target;
+    sized_len = (tail_r > settle_min_r) ? tail_r : settle_min_r;
 
     state_nxt = state_r;
     mark_valid_nxt = mark_valid_r;
@@ -336,6 +390,8 @@ module bgm_replay
     settle_len_nxt = settle_len_r;
     settle_left_nxt = settle_left_r;
     lift_nxt = lift_r;
+    settle_min_nxt = settle_min_r;
+    tail_nxt = tail_r;
     lost_nxt = lost_r;
     skip_lost_nxt = skip_lost_r;
     clamp_lost = 1'b0;
@@ -354,6 +410,7 @@ module bgm_replay
             state_nxt = RW_MERGE;
             target_nxt = mark_r;
             settle_len_nxt = settle_req;
+            settle_min_nxt = (i_settle_len >= window_r) ? i_settle_len : window_r;
             if (32'(settle_req) > LIFT_LIMIT) begin
               lift_nxt = 16'(LIFT_LIMIT / SAMPLES_PER_WORD);
             end else begin
@@ -379,6 +436,7 @@ module bgm_replay
           jump = 1'b1;
           jump_index = clamp_lost ? floor_index : target_r;
           target_nxt = jump_index;
+          tail = clamp_lost ? tail_floor : tail_target;
           head_lost_nxt = lost_nxt;
           rewind_pend_nxt = 1'b1;
           if (settle_len_r == '0) begin
@@ -386,9 +444,20 @@ module bgm_replay
             done_nxt = 1'b1;
             state_nxt = RW_IDLE;
           end else begin
-            settle_left_nxt = settle_len_r;
-            state_nxt = RW_SETTLE;
+            state_nxt = RW_SIZE;
           end
+        end
+      end
+
+      // The queue is empty for a clock after the jump, which leaves time to size the pass
+      RW_SIZE: begin
+        settle_len_nxt = sized_len;
+        settle_left_nxt = sized_len;
+        if (overrun) begin
+          done_nxt  = 1'b1;
+          state_nxt = RW_IDLE;
+        end else begin
+          state_nxt = RW_SETTLE;
         end
       end
 
@@ -416,6 +485,17 @@ module bgm_replay
       gap_pend_nxt = 1'b1;
     end
 
+    if (tail[INDEX_W-1]) begin
+      tail_clip = '0;
+    end else if (tail[INDEX_W-2:16] != '0) begin
+      tail_clip = '1;
+    end else begin
+      tail_clip = tail[15:0];
+    end
+    if (state_r == RW_CLAMP) begin
+      tail_nxt = tail_clip;
+    end
+
     if (index_before(mark_r, oldest_index)) begin
       mark_nxt = oldest_index;
     end
@@ -426,7 +506,9 @@ module bgm_replay
     epoch_skip = (take != 2'd0) && epoch_taken && !settle && !dlv;
     skip_valid_nxt = skip_valid_r;
     skip_end_nxt = skip_end_r;
-    if (index_before(skip_end_r, oldest_index) || skip_lost_nxt) begin
+    // Only the rewind being formed uses up the valid bit. The lost flag of an earlier rewind is
+    // still held and must not clear a later stretch.
+    if (index_before(skip_end_r, oldest_index) || ((state_r == RW_MERGE) && skip_lost_nxt)) begin
       skip_valid_nxt = 1'b0;
     end
     if (epoch_skip) begin
@@ -439,11 +521,12 @@ module bgm_replay
       mark_valid_nxt = 1'b1;
       mark_nxt = index_later(oldest_index, undel_r);
       span_nxt = '0;
+      decision_nxt = mark_nxt;
     end
     if (i_mark_set) begin
       mark_valid_nxt = 1'b1;
       mark_nxt = backdated;
-      span_nxt = 16'(wr_index_r - backdated);
+      span_nxt = clipped ? wr_index_r[15:0] : i_mark_backdate;
       decision_nxt = wr_index_r;
     end
     if (i_mark_clear) begin
@@ -452,7 +535,9 @@ module bgm_replay
   end
 
   // DECISION POINT AHEAD OF THE FIRST UNDELIVERED SAMPLE
-  assign ahead = decision_r - undel_r;
+  // A new decision point is taken at once, so that a request in the next clock sizes the floor
+  // for it. A first undelivered sample one clock old can only make the lift longer.
+  assign ahead = (i_mark_set ? wr_index_r : decision_r) - undel_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -463,6 +548,40 @@ module bgm_replay
       ahead_r <= '1;
     end else begin
       ahead_r <= ahead[15:0];
+    end
+  end
+
+  // LOCK WINDOW
+  // A window of 2^window bits holds 2^window * FARROW_RATIO / 2^28 ring samples. The copy follows
+  // the timing unit's own, so it changes only as the reader takes an epoch sample.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_cfg_load || epoch_taken) begin
+      ratio_r <= i_farrow_ratio[31:13];
+      window_log2_r <= i_lock_window;
+    end
+  end
+
+  assign window_shift = ratio_r >> (4'd15 - window_log2_r);
+  // The lock level of a window reaches the ring some 40 clocks after its last sample is read, at
+  // up to two samples per clock, so the settle pass runs LOCK_LAG samples past its last window.
+  assign window_sum = 17'(lock_window_r) + 17'(LOCK_LAG);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lock_window_r <= '0;
+      window_r <= '0;
+    end else begin
+      lock_window_r <= (window_shift[18:16] != '0) ? '1 : window_shift[15:0];
+      window_r <= window_sum[16] ? '1 : window_sum[15:0];
+    end
+  end
+
+  // The end is frozen while a rewind is formed, so a mark taken meanwhile cannot move it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      settle_end_r <= '0;
+    end else if (state_r == RW_IDLE) begin
+      settle_end_r <= decision_r + INDEX_W'(window_r);
     end
   end
 
@@ -541,6 +660,66 @@ module bgm_replay
 
   assign epoch_pend_nxt = (epoch_pend_r && (take == 2'd0)) || epoch_hit;
 
+  // PRESENCE RECORD
+  // Each change of presence is kept at its backdated index until every sample the reader can
+  // still reach lies past it, which is once the reader has passed it and either the first
+  // undelivered sample or the oldest sample has as well. A sample is present when an odd number
+  // of kept changes lie at or before it, counted from the level below the oldest of them.
+  assign presence_edge_nxt = i_presence != presence_seen_r;
+
+  always_comb begin
+    for (int k = 0; k < RECORD_DEPTH; k++) begin
+      record_dist[k] = record_r[k] - rd_index_r;
+      record_kept[k] = RECORD_COUNT_W'(k) < record_count_r;
+      record_at0[k] = record_kept[k] && (record_dist[k][INDEX_W-1] || (record_dist[k] == '0));
+      record_at1[k] = record_kept[k] && (record_dist[k][INDEX_W-1] ||
+                                         (record_dist[k][INDEX_W-1:1] == '0));
+    end
+    present0 = record_base_r ^ (^record_at0);
+    present1 = record_base_r ^ (^record_at1);
+
+    // A full record drops its oldest change, which then applies from the read index on
+    record_retire = record_at0[0] && (!index_before(undel_r, record_r[0]) ||
+                                      !index_before(oldest_index, record_r[0]));
+    record_drop = presence_edge_r && (record_count_r == RECORD_COUNT_W'(RECORD_DEPTH)) &&
+        !record_retire;
+
+    record_nxt = record_r;
+    record_count_nxt = record_count_r;
+    record_base_nxt = record_base_r;
+    if (record_retire || record_drop) begin
+      for (int k = 0; k < RECORD_DEPTH - 1; k++) begin
+        record_nxt[k] = record_r[k+1];
+      end
+      record_count_nxt = record_count_nxt - RECORD_COUNT_W'(1);
+      record_base_nxt = !record_base_r;
+    end
+    if (presence_edge_r) begin
+      record_nxt[record_count_nxt[$clog2(RECORD_DEPTH)-1:0]] = presence_index_r;
+      record_count_nxt = record_count_nxt + RECORD_COUNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      presence_seen_r <= 1'b0;
+      presence_edge_r <= 1'b0;
+      presence_index_r <= '0;
+      record_count_r <= '0;
+      record_base_r <= 1'b0;
+    end else begin
+      presence_seen_r <= i_presence;
+      presence_edge_r <= presence_edge_nxt;
+      presence_index_r <= backdated;
+      record_count_r <= record_count_nxt;
+      record_base_r <= record_base_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    record_r <= record_nxt;
+  end
+
   // CONTROL REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -570,6 +749,8 @@ module bgm_replay
       settle_len_r <= '0;
       settle_left_r <= '0;
       lift_r <= '0;
+      settle_min_r <= '0;
+      tail_r <= '0;
       clamp_r <= '0;
       clamp_near_r <= 1'b0;
       lost_r <= 1'b0;
@@ -606,6 +787,8 @@ module bgm_replay
       settle_len_r <= settle_len_nxt;
       settle_left_r <= settle_left_nxt;
       lift_r <= lift_nxt;
+      settle_min_r <= settle_min_nxt;
+      tail_r <= tail_nxt;
       clamp_r <= clamp_nxt;
       clamp_near_r <= clamp_near_nxt;
       lost_r <= lost_nxt;
@@ -653,6 +836,8 @@ module bgm_replay
   logic [WORD_INDEX_W-1:0] wr_word;
   logic in_flight;
   logic rewinding;
+  logic [INDEX_W-1:0] settle_tail;
+  logic [INDEX_W-1:0] settle_stop;
 
   // Pass 2 runs from the pass-2 jump until the next jump of any kind
   always_ff @(posedge i_clk) begin
@@ -690,7 +875,9 @@ module bgm_replay
   assign rd_word = rd_index_r[INDEX_W-1:2];
   assign wr_word = wr_index_r[INDEX_W-1:2];
   assign in_flight = issue_r && !squash_r;
-  assign rewinding = (state_r == RW_CLAMP) || (state_r == RW_SETTLE);
+  assign rewinding = (state_r == RW_CLAMP) || settle_state;
+  assign settle_tail = settle_end_r - target_r;
+  assign settle_stop = target_r + INDEX_W'(settle_len_r);
 
   // PORT RULES
   a_take_le_count :
@@ -801,7 +988,7 @@ module bgm_replay
   ) - undel_r) <= MARK_MAX));
 
   a_settle_target_live :
-  assert property (@(posedge i_clk) !i_rst_n || (state_r != RW_SETTLE) ||
+  assert property (@(posedge i_clk) !i_rst_n || !settle_state ||
                    (((target_r - undel_r) <= MARK_MAX) &&
                     (!filled_r || ((target_r[INDEX_W-1:2] - lap_r) <= WORD_SPAN))));
 
@@ -814,6 +1001,34 @@ module bgm_replay
   assert property (@(posedge i_clk) !i_rst_n || (state_r != RW_CLAMP) ||
                    ((clamp_r == floor_r + WORD_INDEX_W'(lift_r)) &&
                     (clamp_near_r == (near_r || !clamp_r[WORD_INDEX_W-1]))));
+
+  a_size_tail :
+  assert property (@(posedge i_clk) !i_rst_n || (state_r != RW_SIZE) ||
+                   (settle_tail[INDEX_W-1] ? (tail_r == '0) :
+                    ((settle_tail[INDEX_W-2:16] != '0) ? (tail_r == '1) :
+                     (tail_r == settle_tail[15:0]))));
+
+  // The settle pass ends one lock window past the later of its target and the decision point
+  a_settle_reaches_end :
+  assert property (@(posedge i_clk) !i_rst_n || (state_r != RW_SETTLE) || (settle_len_r == '1) ||
+                   !index_before(settle_stop, settle_end_r));
+
+  a_settle_window :
+  assert property (@(posedge i_clk) !i_rst_n || (state_r != RW_SETTLE) ||
+                   (settle_len_r >= settle_min_r));
+
+  // No read of a rewind lands on a slot written since its target was set
+  a_rewind_slot_unwritten :
+  assert property (@(posedge i_clk) !i_rst_n || !(issue && (settle_state || pass2_r)) ||
+                   !filled_r || !word_before(fetch_r, lap_r));
+
+  a_target_in_ring :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   !(jump && !overrun && ((state_r == RW_CLAMP) || (state_r == RW_SETTLE))) ||
+                   !filled_r || !word_before(jump_index[INDEX_W-1:2], lap_r));
+
+  a_record_bound :
+  assert property (@(posedge i_clk) !i_rst_n || (32'(record_count_r) <= RECORD_DEPTH));
 
   a_lift_bound :
   assert property (@(posedge i_clk) !i_rst_n || (32'(lift_r) <= LIFT_LIMIT / SAMPLES_PER_WORD));

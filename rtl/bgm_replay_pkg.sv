@@ -18,11 +18,12 @@ package bgm_replay_pkg;
 
   localparam int WORD_W = $bits(bgm_ring_word_t);
 
-  typedef enum logic [1:0] {
-    RW_IDLE   = 2'd0,
-    RW_MERGE  = 2'd1,  // target from mark and first undelivered sample
-    RW_CLAMP  = 2'd2,  // clamp to the ring and jump
-    RW_SETTLE = 2'd3   // settle pass
+  typedef enum logic [2:0] {
+    RW_IDLE   = 3'd0,
+    RW_MERGE  = 3'd1,  // target from mark and first undelivered sample
+    RW_CLAMP  = 3'd2,  // clamp to the ring and jump
+    RW_SIZE   = 3'd3,  // settle length from the clamped target
+    RW_SETTLE = 3'd4   // settle pass
   } bgm_rewind_state_e;
 
   // Indices are compared modulo 2^INDEX_W, so a wrap of the counters is harmless while every

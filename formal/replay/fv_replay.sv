@@ -10,6 +10,10 @@ module fv_replay
     input logic                 i_clear,
     input bgm_wcfg_t            i_cfg,
     input logic          [15:0] i_settle_len,
+    input logic          [31:0] i_farrow_ratio,
+    input logic          [ 3:0] i_lock_window,
+    input logic                 i_cfg_load,
+    input logic                 i_presence,
     input logic                 i_wr_valid,
     input bgm_ring_smp_t        i_wr_smp,
     input logic          [ 1:0] i_rd_take,
@@ -37,13 +41,17 @@ module fv_replay
   logic [INDEX_W-1:0] wr_index;
 
   bgm_replay #(
-      .DEPTH(DEPTH)
+      .DEPTH   (DEPTH),
+      .LOCK_LAG(2)
   ) u_dut (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_clear        (i_clear),
       .i_cfg          (i_cfg),
       .i_settle_len   (i_settle_len),
+      .i_farrow_ratio (i_farrow_ratio),
+      .i_lock_window  (i_lock_window),
+      .i_cfg_load     (i_cfg_load),
       .i_wr_valid     (i_wr_valid),
       .i_wr_smp       (i_wr_smp),
       .o_rd_count     (rd_count),
@@ -55,6 +63,7 @@ module fv_replay
       .i_mark_backdate(i_mark_backdate),
       .i_mark_clear   (i_mark_clear),
       .i_mark_oldest  (i_mark_oldest),
+      .i_presence     (i_presence),
       .i_rewind_req   (i_rewind_req),
       .i_deliver      (i_deliver),
       .i_track        (i_track),

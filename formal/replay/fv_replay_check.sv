@@ -35,9 +35,13 @@ module fv_replay_check
   logic dlv_seen_r;
   logic stale_r;
   logic seen_overrun_r;
+  logic pass1_open_r;  // a settle pass has been read since its rewind jump
+  logic [INDEX_W-1:0] pass1_target_r;
+  logic pass2_start;
 
   assign active = i_rst_n && !i_clear;
   assign taking = active && (i_rd_take != 2'd0);
+  assign pass2_start = taking && i_rd_smp0.flags.rewind && !i_rd_smp0.flags.settle && pass1_open_r;
 
   // GHOST STATE
   always_ff @(posedge i_clk) begin
@@ -47,7 +51,15 @@ module fv_replay_check
       last_dlv_r <= '0;
       stale_r <= 1'b0;
       seen_overrun_r <= 1'b0;
+      pass1_open_r <= 1'b0;
+      pass1_target_r <= '0;
     end else begin
+      if (taking && i_rd_smp0.flags.rewind && i_rd_smp0.flags.settle) begin
+        pass1_open_r <= 1'b1;
+        pass1_target_r <= i_rd_index;
+      end else if (taking && (i_rd_smp0.flags.rewind || i_rd_smp0.flags.gap)) begin
+        pass1_open_r <= 1'b0;
+      end
       seen_overrun_r <= seen_overrun_r || i_overrun;
       if (taking) begin
         expect_r <= i_rd_index + INDEX_W'(i_rd_take);
@@ -97,6 +109,10 @@ module fv_replay_check
   assert property (@(posedge i_clk) !taking || (i_rd_index == expect_r) ||
                    i_rd_smp0.flags.gap || i_rd_smp0.flags.rewind);
 
+  // Both passes of a rewind start from one target
+  p_one_target :
+  assert property (@(posedge i_clk) !pass2_start || (i_rd_index == pass1_target_r));
+
   p_settle_not_delivered :
   assert property (@(posedge i_clk) !(taking && i_rd_smp0.flags.settle) || !i_rd_smp0.flags.dlv);
 
@@ -119,6 +135,8 @@ module fv_replay_check
   c_overrun_then_pass2 :
   cover property (@(posedge i_clk) taking && i_rd_smp0.flags.rewind && i_rd_smp0.flags.dlv &&
                   seen_overrun_r);
+  c_pass2_after_settle :
+  cover property (@(posedge i_clk) pass2_start);
   c_lock_lost_in_track :
   cover property (@(posedge i_clk) taking && i_rd_smp0.flags.dlv && i_track && !i_car_lock);
 `endif

@@ -22,13 +22,24 @@ module tb_replay_env
   localparam int M_IDLE = 0;
   localparam int M_MERGE = 1;
   localparam int M_CLAMP = 2;
-  localparam int M_SETTLE = 3;
+  localparam int M_SIZE = 3;
+  localparam int M_SETTLE = 4;
+
+  // The lock lag and the lock windows shrink with the ring, so that settle passes stay shorter
+  // than half of it
+  localparam longint LOCK_LAG = (DEPTH >= 4096) ? 128 : 8;
+  localparam int WINDOW_LO = (DEPTH >= 4096) ? 6 : 0;  // lock window, log2 of the bits
+  localparam int RECORD_DEPTH = 4;
 
   // DUT PORTS
   logic rst_n;
   logic clear;
   bgm_wcfg_t cfg;
   logic [15:0] settle_len;
+  logic [31:0] farrow_ratio;
+  logic [3:0] lock_window;
+  logic cfg_load;
+  logic presence;
   logic wr_valid;
   bgm_ring_smp_t wr_smp;
   logic [1:0] rd_count;
@@ -54,13 +65,17 @@ module tb_replay_env
   logic [INDEX_W-1:0] wr_index;
 
   bgm_replay #(
-      .DEPTH(DEPTH)
+      .DEPTH   (DEPTH),
+      .LOCK_LAG(int'(LOCK_LAG))
   ) u_dut (
       .i_clk          (i_clk),
       .i_rst_n        (rst_n),
       .i_clear        (clear),
       .i_cfg          (cfg),
       .i_settle_len   (settle_len),
+      .i_farrow_ratio (farrow_ratio),
+      .i_lock_window  (lock_window),
+      .i_cfg_load     (cfg_load),
       .i_wr_valid     (wr_valid),
       .i_wr_smp       (wr_smp),
       .o_rd_count     (rd_count),
@@ -72,6 +87,7 @@ module tb_replay_env
       .i_mark_backdate(mark_backdate),
       .i_mark_clear   (mark_clear),
       .i_mark_oldest  (mark_oldest),
+      .i_presence     (presence),
       .i_rewind_req   (rewind_req),
       .i_deliver      (deliver),
       .i_track        (track),
@@ -150,6 +166,18 @@ module tb_replay_env
   bit r_epoch;
   bit exp_done;
   bit exp_head_lost;
+  longint r_settle_min;  // settle length of at least one window
+  longint r_settle_end;  // decision point plus the window, frozen while a rewind is formed
+  longint r_tail;  // settle end past the clamped target, saturated
+  longint m_ratio;  // lock window configuration as the reader side holds it
+  int m_window_log2;
+  longint m_lock_window;
+  longint m_window;
+  bit m_seen;  // presence level last seen
+  bit m_edge;
+  longint m_edge_index;
+  longint m_record[$];  // kept presence changes, oldest first
+  bit m_base;  // presence below the oldest kept change
   longint last_epoch;  // stimulus side, restarts with the index
 
   // Inputs of the previous cycle, replayed into the model after the clock edge
@@ -169,6 +197,10 @@ module tb_replay_env
     bit replay_en;
     int dlog2;
     longint settle_len;
+    longint ratio;
+    int window_log2;
+    bit cfg_load;
+    bit presence;
   } cycle_in_t;
 
   cycle_in_t prev;
@@ -196,6 +228,13 @@ module tb_replay_env
   int n_settle_cut;  // settle passes ended before an epoch sample
   int n_skip_lost;  // rewinds from a mark before samples passed over at an epoch sample
   int n_extended;  // settle passes run on past a presence decision point
+  int n_window_end;  // settle passes sized from a target past the decision point
+  int n_clamp_shorter;  // clamped targets that shortened the settle pass
+  int n_record_drop;  // presence changes dropped from a full record
+  int n_record_retire;
+  longint n_present_taken;  // samples taken with present set
+  longint first_present;  // index of the first of them
+  int n_present_lag;  // rise and fall read back by a reader lagging by more than the backdate
   longint n_unlocked;  // samples presented in TRACK with a lock detector low
 
   task automatic fail(input string msg);
@@ -230,7 +269,27 @@ module tb_replay_env
     r_epoch = 0;
     exp_done = 0;
     exp_head_lost = 0;
+    r_settle_min = 0;
+    r_settle_end = 0;
+    r_tail = 0;
+    m_seen = 0;
+    m_edge = 0;
+    m_edge_index = 0;
+    m_record.delete();
+    m_base = 0;
     last_epoch = -LONG_DEPTH;
+  endfunction
+
+  function automatic longint saturate(input longint value);
+    return (value < 0) ? 0 : ((value > 65535) ? 65535 : value);
+  endfunction
+
+  // Presence of sample n as the record holds it
+  function automatic bit present_at(input longint n);
+    bit level;
+    level = m_base;
+    foreach (m_record[k]) if (m_record[k] <= n) level = !level;
+    return level;
   endfunction
 
   function automatic longint later(input longint a, input longint b);
@@ -264,6 +323,27 @@ module tb_replay_env
     longint ahead0;
     longint extend;
     longint undel_ring;
+    longint window0;
+    longint end_next;
+    longint oldest0;
+    bit config_take;
+    bit retire;
+
+    // Lock window copy: loaded in reset, on cfg_load and as an epoch sample is taken
+    config_take = (c.take > 0) && (store[20'(r_rd%STORE)][1] || r_epoch ||
+                                   ((c.take == 2) && store[20'((r_rd+1)%STORE)][1]));
+    window0 = m_window;
+    if (!c.rst_n) begin
+      m_window = 0;
+      m_lock_window = 0;
+    end else begin
+      m_window = (m_lock_window + LOCK_LAG > 65535) ? 65535 : m_lock_window + LOCK_LAG;
+      m_lock_window = saturate(m_ratio >> (15 - m_window_log2));
+    end
+    if (!c.rst_n || c.cfg_load || config_take) begin
+      m_ratio = c.ratio >> 13;
+      m_window_log2 = c.window_log2;
+    end
 
     exp_done = 0;
     exp_head_lost = 0;
@@ -283,9 +363,27 @@ module tb_replay_env
     skip_hit = 0;
     epoch_skip = 0;
     ahead0 = r_ahead;
+    end_next = (r_state == M_IDLE) ? r_decision + window0 : r_settle_end;
+    oldest0 = (commit0 >= WORDS) ? (commit0 - WORDS) * 4 : 0;
+
+    // Presence record: a change is kept at its backdated index until the reader has reached it
+    // and so has the first undelivered or the oldest sample, and a full record drops its oldest
+    // change
+    retire = (m_record.size() > 0) && (m_record[0] <= rd0) &&
+        ((m_record[0] <= undel0) || (m_record[0] <= oldest0));
+    if (retire || (m_edge && (m_record.size() == RECORD_DEPTH))) begin
+      void'(m_record.pop_front());
+      m_base = !m_base;
+      if (retire) n_record_retire++;
+      else n_record_drop++;
+    end
+    if (m_edge) m_record.push_back(m_edge_index);
+    m_edge = c.presence != m_seen;
+    m_seen = c.presence;
+    m_edge_index = (wr0 < c.backdate) ? 0 : wr0 - c.backdate;
+
     undel_ring = later(undel0, r_oldest);
-    r_ahead = (r_decision < undel_ring) ? 0 :
-        ((r_decision - undel_ring > 65535) ? 65535 : r_decision - undel_ring);
+    r_ahead = saturate((c.mark_set ? wr0 : r_decision) - undel_ring);
     r_oldest = (commit0 >= WORDS) ? (commit0 - WORDS) * 4 : 0;
 
     // Reads
@@ -318,7 +416,7 @@ module tb_replay_env
     may  = 0;
     if (r_pend && (commit0 >= WORDS)) begin
       lost_word = commit0 - WORDS;
-      if (r_state == M_SETTLE) begin
+      if ((r_state == M_SIZE) || (r_state == M_SETTLE)) begin
         must = (r_target / 4) <= lost_word;
         may  = must;
       end else begin
@@ -336,14 +434,12 @@ module tb_replay_env
           if (r_mark_valid && c.replay_en && (c.dlog2 != 0)) begin
             r_state = M_MERGE;
             r_target = r_mark;
-            // A settle pass from a presence mark that ends before the decision point runs on past it
+            // The floor is lifted by the pass that the unclamped target would need: one lock
+            // window past the later of the target and the decision point
             extend = (ahead0 < r_span) ? ahead0 : r_span;
-            if ((c.settle_len == 0) || (c.settle_len >= extend)) begin
-              r_settle_len = c.settle_len;
-            end else begin
-              r_settle_len = (c.settle_len + extend > 65535) ? 65535 : c.settle_len + extend;
-              n_extended++;
-            end
+            r_settle_len = (c.settle_len == 0) ? 0 :
+                later(c.settle_len, saturate(window0 + extend));
+            r_settle_min = later(c.settle_len, window0);
           end else begin
             exp_done = 1;
             n_no_rewind++;
@@ -370,6 +466,7 @@ module tb_replay_env
           exp_head_lost = r_lost;
           r_rd = r_target;
           r_rew = 1;
+          r_tail = saturate(r_settle_end - r_target);
           n_rewind++;
           if (r_settle_len == 0) begin
             r_gap = r_gap || r_lost;
@@ -377,9 +474,25 @@ module tb_replay_env
             r_state = M_IDLE;
             n_pass2++;
           end else begin
-            r_settle_left = r_settle_len;
-            r_state = M_SETTLE;
+            r_state = M_SIZE;
           end
+        end
+      end
+      // The pass ends one lock window past the later of the target and the decision point, and
+      // is never shorter than the settle length
+      M_SIZE: begin
+        if (overrun_seen) begin
+          exp_done = 1;
+          r_state  = M_IDLE;
+          n_abort++;
+        end else begin
+          if (r_tail > r_settle_min) n_extended++;
+          if (r_target >= r_decision) n_window_end++;
+          if (later(r_tail, r_settle_min) < r_settle_len) n_clamp_shorter++;
+          if (later(r_tail, r_settle_min) > r_settle_len) fail("settle pass longer than its floor lift");
+          r_settle_len  = later(r_tail, r_settle_min);
+          r_settle_left = r_settle_len;
+          r_state = M_SETTLE;
         end
       end
       // The DUT ends pass 1 early once an epoch sample is at the head of its queue. The model
@@ -436,6 +549,7 @@ module tb_replay_env
       r_mark_valid = 1;
       r_mark = later((commit0 >= WORDS) ? (commit0 - WORDS) * 4 : 0, undel0);
       r_span = 0;
+      r_decision = r_mark;
     end
     if (c.mark_set) begin
       r_mark_valid = 1;
@@ -444,6 +558,7 @@ module tb_replay_env
       r_decision = wr0;
     end
     if (c.mark_clear) r_mark_valid = 0;
+    r_settle_end = end_next;
 
     // Writer
     if (r_pend) r_commit++;
@@ -477,6 +592,7 @@ module tb_replay_env
     flags.settle = (r_state == M_SETTLE);
     flags.dlv = deliver && (r_state != M_SETTLE);
     flags.notrack = !track || !car_lock || !tim_lock;
+    flags.present = present_at(index);
     if (index >= r_wr) fail("sample presented before it was written");
     if (smp.i != RING_W'(index)) fail($sformatf("sample I %0d for index %0d", smp.i, index));
     if (smp.q != RING_W'(index >> RING_W)) fail($sformatf("sample Q for index %0d", index));
@@ -489,7 +605,8 @@ module tb_replay_env
     longint count;
     count = longint'(rd_count);
     if (count > 2) fail("count above two");
-    if ((!credit || (r_state == M_MERGE) || (r_state == M_CLAMP)) && (count != 0)) begin
+    if ((!credit || (r_state == M_MERGE) || (r_state == M_CLAMP) || (r_state == M_SIZE)) &&
+        (count != 0)) begin
       fail("samples presented while reading is held");
     end
     if ((r_state == M_SETTLE) && (count > r_settle_left)) fail("settle pass overran");
@@ -529,6 +646,10 @@ module tb_replay_env
   bit no_epochs;  // no random epoch samples
   int deliver_request;  // level applied in the next cycle, -1 for none
   int settle_force;  // settle length of the next cycle, -1 for random
+  int presence_flip_x10;
+  int presence_request;  // level applied in the next cycle, -1 for none
+  longint presence_wr;  // write index in the cycle of that level
+  int backdate_force;  // mark and presence backdate, -1 for random
 
   // ONE CLOCK OF STIMULUS
   task automatic drive_cycle(input bit allow_events);
@@ -565,6 +686,18 @@ module tb_replay_env
     else if (chance(50)) credit = rand_below(100) < credit_on_pct;
     mark_set = force_mark || (allow_events && chance(mark_pct_x10));
     mark_backdate = 16'(rand_below(4) == 0 ? rand_below(65536) : rand_below(DEPTH));
+    if (backdate_force >= 0) mark_backdate = 16'(backdate_force);
+    if (chance(presence_flip_x10)) presence = !presence;
+    if (presence_request >= 0) begin
+      presence = presence_request[0];
+      presence_wr = r_wr;
+    end
+    presence_request = -1;
+    cfg_load = chance(2);
+    if (chance(2)) begin
+      farrow_ratio = 32'h4000_0000 + 32'(rand_below(32'h4000_0000));
+      lock_window = 4'(WINDOW_LO + rand_below(4));
+    end
     mark_oldest = allow_events && chance(mark_pct_x10 / 4);
     mark_clear = allow_events && chance(mark_pct_x10 / 6);
     rewind_req = force_rewind || (allow_events && chance(rewind_pct_x10));
@@ -587,6 +720,11 @@ module tb_replay_env
     if (take_greedy) rd_take = rd_count;
     else if (rand_below(100) < take_max_pct) rd_take = rd_count;
     else rd_take = 2'(rand_below(int'(rd_count) + 1));
+    if ((rd_take != 0) && rd_smp0.flags.present) begin
+      if (n_present_taken == 0) first_present = r_rd;
+      n_present_taken++;
+    end
+    if ((rd_take == 2) && rd_smp1.flags.present) n_present_taken++;
     #1;
     check_presentation();
 
@@ -605,6 +743,10 @@ module tb_replay_env
     c.replay_en = cfg.replay_en;
     c.dlog2 = int'(cfg.dlog2);
     c.settle_len = longint'(settle_len);
+    c.ratio = longint'(farrow_ratio);
+    c.window_log2 = int'(lock_window);
+    c.cfg_load = cfg_load;
+    c.presence = presence;
     prev = c;
     have_prev = 1;
   endtask
@@ -622,11 +764,14 @@ module tb_replay_env
     rd_take = 2'd0;
     rewind_req = chance(500);
     mark_set = chance(500);
+    cfg_load = 1'b0;
     #2;
     c = prev;
     c.rst_n = rst_n;
     c.clear = clear;
     c.take = 0;
+    c.cfg_load = 1'b0;
+    c.presence = presence;
     prev = c;
     starve = 0;
     if (is_clear) n_clear++;
@@ -643,6 +788,10 @@ module tb_replay_env
     int passes;
     int raises;
     int cuts;
+    int drops;
+    int ends;
+    longint rise;
+    longint fall;
     starve = 0;
     hold_credit_low = 0;
     take_greedy = 0;
@@ -711,6 +860,7 @@ module tb_replay_env
         aborts = n_abort;
         lost = n_head_lost;
         passes = n_pass2;
+        ends = n_window_end;
         settle_force = (DEPTH >= 4096) ? 1600 : DEPTH / 2;
         force_rewind = 1;
         drive_cycle(1'b0);
@@ -719,14 +869,15 @@ module tb_replay_env
         deliver_request = 1;
         repeat (cycles) drive_cycle(1'b0);
         if ((n_head_lost != lost + 1) || (n_pass2 != passes + 1) || (n_abort != aborts) ||
-            (n_overrun != overruns)) begin
+            (n_overrun != overruns) || (n_window_end != ends + 1)) begin
           fail($sformatf(
-               "lost-head rewind at D = %0d: head lost %0d, pass 2 %0d, aborted %0d, overruns %0d",
+               "lost-head rewind at D = %0d: head lost %0d, pass 2 %0d, aborted %0d, overruns %0d, past the decision point %0d",
                spacing,
                n_head_lost - lost,
                n_pass2 - passes,
                n_abort - aborts,
-               n_overrun - overruns
+               n_overrun - overruns,
+               n_window_end - ends
                ));
         end
         n_lost_clean++;
@@ -776,6 +927,54 @@ module tb_replay_env
         end
       end
 
+      // Presence rise and fall read back by a reader that lags the writer by more than the
+      // backdate, then more changes than the record holds
+      6: begin
+        drive_reset(1'b1);
+        presence_flip_x10 = 0;
+        presence = 1'b0;
+        spacing = 1;
+        hold_credit_low = 1;
+        take_greedy = 1;
+        deliver_request = 1;
+        backdate_force = (DEPTH >= 4096) ? 1000 : 40;
+        backlog = (DEPTH >= 4096) ? 3200 : 160;
+        repeat (backdate_force + backlog / 4) drive_cycle(1'b0);
+        presence_request = 1;
+        drive_cycle(1'b0);
+        rise = presence_wr;
+        repeat (backlog / 2) drive_cycle(1'b0);
+        presence_request = 0;
+        drive_cycle(1'b0);
+        fall = presence_wr;
+        repeat (backlog / 4) drive_cycle(1'b0);
+        if (rd_index + backdate_force >= fall) fail("reader not behind the fall");
+        n_present_taken = 0;
+        hold_credit_low = 0;
+        credit_on_pct = 100;
+        credit = 1;
+        repeat (backlog * 2) drive_cycle(1'b0);
+        if ((n_present_taken != fall - rise) || (first_present != rise - backdate_force)) begin
+          fail($sformatf("present from %0d for %0d samples, expected from %0d for %0d",
+                         first_present, n_present_taken, rise - backdate_force, fall - rise));
+        end
+        n_present_lag++;
+
+        drops = n_record_drop;
+        hold_credit_low = 1;
+        repeat (backdate_force + backlog / 8) drive_cycle(1'b0);
+        for (int k = 0; k < RECORD_DEPTH + 2; k++) begin
+          presence_request = int'(!presence);
+          repeat (backlog / 8) drive_cycle(1'b0);
+        end
+        hold_credit_low = 0;
+        credit = 1;
+        repeat (backlog * 2) drive_cycle(1'b0);
+        if (n_record_drop != drops + 2) fail($sformatf("record drops %0d", n_record_drop - drops));
+        backdate_force = -1;
+        presence_flip_x10 = 2;
+      end
+
       // Two samples per clock draining a backlog at one written sample per clock
       default: begin
         drive_reset(1'b1);
@@ -810,6 +1009,17 @@ module tb_replay_env
     no_epochs = 0;
     deliver_request = -1;
     settle_force = -1;
+    backdate_force = -1;
+    presence_flip_x10 = 2;
+    presence_request = -1;
+    presence = 1'b0;
+    cfg_load = 1'b0;
+    farrow_ratio = 32'h4800_0000;
+    lock_window = 4'(WINDOW_LO + 2);
+    m_ratio = longint'(farrow_ratio) >> 13;
+    m_window_log2 = int'(lock_window);
+    m_lock_window = saturate(m_ratio >> (15 - m_window_log2));
+    m_window = saturate(m_lock_window + LOCK_LAG);
     rst_n = 1'b0;
     clear = 1'b0;
     cfg = '0;
@@ -833,7 +1043,7 @@ module tb_replay_env
     @(negedge i_clk);
 
     for (int p = 0; p < PHASES; p++) begin
-      run_phase((p < 6) ? p : int'(rand_below(6)));
+      run_phase((p < 7) ? p : int'(rand_below(7)));
     end
 
     $display("[replay %0d] overruns %0d, rewinds %0d, head lost %0d, no rewind %0d, aborted %0d",
@@ -847,9 +1057,16 @@ module tb_replay_env
              DEPTH, n_epoch_raise, n_settle_cut);
     $display("[replay %0d] heads lost to samples skipped at an epoch %0d", DEPTH, n_skip_lost);
     $display("[replay %0d] settle passes run on past the decision point %0d", DEPTH, n_extended);
+    $display("[replay %0d] settle passes from a target past the decision point %0d", DEPTH,
+             n_window_end);
+    $display("[replay %0d] settle passes shortened by the clamp %0d", DEPTH, n_clamp_shorter);
+    $display("[replay %0d] presence changes retired %0d, dropped from a full record %0d", DEPTH,
+             n_record_retire, n_record_drop);
     if ((n_overrun == 0) || (n_pass2 == 0) || (n_head_lost == 0) || (n_drain == 0) ||
         (n_take2 == 0) || (n_lost_clean == 0) || (n_unlocked == 0) || (n_epoch_raise == 0) ||
-        (n_settle_cut == 0) || (n_skip_lost == 0) || (n_extended == 0)) begin
+        (n_settle_cut == 0) || (n_skip_lost == 0) || (n_extended == 0) || (n_window_end == 0) ||
+        (n_clamp_shorter == 0) || (n_record_retire == 0) || (n_record_drop == 0) ||
+        (n_present_lag == 0)) begin
       fail("a required event was never reached");
     end
 
