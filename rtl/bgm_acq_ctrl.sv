@@ -172,10 +172,13 @@ module bgm_acq_ctrl
   // PRESENCE DECISION POINT
   // The write index when the ring takes the mark. A replay from the mark crosses noise before
   // the onset until the reader passes this point, so the loop integrators and both lock
-  // detectors are held there. A mark taken at the oldest sample has no decision point.
-  // The hold also lasts the whole settle pass, which the ring runs on past this point. The
-  // loops are still pulling in there, and a lock level dropped on that stretch would flag the
-  // delivery pass up to the decision point.
+  // detectors are held from the rewind target up to it, in both passes. Past it the detectors
+  // judge every sample, and the ring runs the settle pass one lock window further, so the levels
+  // that pass 2 starts with were measured on the signal it delivers. A mark taken at the oldest
+  // sample has no decision point.
+  // The hold is also raised in the first clock of a rewind, before any replayed sample is in
+  // flight. This restarts both lock windows, so the first level judged in the settle pass covers
+  // replayed samples only, also when the target lies past the decision point.
   // The point is dropped once the reader is live again in TRACK, so that the modulo compare is
   // never made against a point more than one replay old.
   // It is also dropped two ring lengths behind the writer. No rewind starts that far back, and a
@@ -186,10 +189,15 @@ module bgm_acq_ctrl
   logic [INDEX_W-1:0] decision_index_r;
   logic               decision_valid_r;
   logic               decision_old;
+  logic               rewind_busy_d_r;
+  logic               rewind_start;
+  logic               before_decision;
   logic               replay_hold_r;
 
   assign decision_old = (i_wr_index[INDEX_W-1:BLOCK_W] - decision_index_r[INDEX_W-1:BLOCK_W]) >
       (INDEX_W - BLOCK_W)'(1);
+  assign rewind_start = i_rewind_busy && !rewind_busy_d_r;
+  assign before_decision = signed'(i_rd_index - decision_index_r) < 0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || !i_enable) begin
@@ -209,10 +217,12 @@ module bgm_acq_ctrl
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      replay_hold_r <= 1'b0;
+      rewind_busy_d_r <= 1'b0;
+      replay_hold_r   <= 1'b0;
     end else begin
-      replay_hold_r <= state_r == ST_TRACK && !state_change && decision_valid_r && hold_off &&
-          (i_rewind_busy || signed'(i_rd_index - decision_index_r) < 0);
+      rewind_busy_d_r <= i_rewind_busy;
+      replay_hold_r   <= state_r == ST_TRACK && !state_change && decision_valid_r && hold_off &&
+          (rewind_start || before_decision);
     end
   end
 
