@@ -499,6 +499,9 @@ module bgm_replay
     if (index_before(mark_r, oldest_index)) begin
       mark_nxt = oldest_index;
     end
+    if (index_before(decision_r, oldest_index)) begin
+      decision_nxt = oldest_index;
+    end
 
     // SKIPPED SAMPLES
     // Samples passed over at an epoch sample are not replayed. A rewind from a mark before them
@@ -609,7 +612,7 @@ module bgm_replay
     push = issue_r && !squash_r && !jump;
     undel_nxt = undel_r;
 
-    // The first undelivered sample and the mark are raised to the oldest sample in the ring.
+    // The first undelivered sample, the mark and the decision point are raised to the oldest sample.
     // Left behind during a long run without delivery they would drift more than 2^39 from the
     // writer, and the modulo compares would then place them ahead of it.
     // An epoch sample taken outside the settle pass raises the first undelivered sample past it,
@@ -837,7 +840,6 @@ module bgm_replay
   logic in_flight;
   logic rewinding;
   logic [INDEX_W-1:0] settle_tail;
-  logic [INDEX_W-1:0] settle_stop;
 
   // Pass 2 runs from the pass-2 jump until the next jump of any kind
   always_ff @(posedge i_clk) begin
@@ -877,7 +879,7 @@ module bgm_replay
   assign in_flight = issue_r && !squash_r;
   assign rewinding = (state_r == RW_CLAMP) || settle_state;
   assign settle_tail = settle_end_r - target_r;
-  assign settle_stop = target_r + INDEX_W'(settle_len_r);
+
 
   // PORT RULES
   a_take_le_count :
@@ -1002,20 +1004,17 @@ module bgm_replay
                    ((clamp_r == floor_r + WORD_INDEX_W'(lift_r)) &&
                     (clamp_near_r == (near_r || !clamp_r[WORD_INDEX_W-1]))));
 
+  // With a_settle_window, the settle pass ends one lock window past the later of its target and
+  // the decision point
   a_size_tail :
-  assert property (@(posedge i_clk) !i_rst_n || (state_r != RW_SIZE) ||
+  assert property (@(posedge i_clk) !i_rst_n || !settle_state ||
                    (settle_tail[INDEX_W-1] ? (tail_r == '0) :
                     ((settle_tail[INDEX_W-2:16] != '0) ? (tail_r == '1) :
                      (tail_r == settle_tail[15:0]))));
 
-  // The settle pass ends one lock window past the later of its target and the decision point
-  a_settle_reaches_end :
-  assert property (@(posedge i_clk) !i_rst_n || (state_r != RW_SETTLE) || (settle_len_r == '1) ||
-                   !index_before(settle_stop, settle_end_r));
-
   a_settle_window :
   assert property (@(posedge i_clk) !i_rst_n || (state_r != RW_SETTLE) ||
-                   (settle_len_r >= settle_min_r));
+                   ((settle_len_r >= settle_min_r) && (settle_len_r >= tail_r)));
 
   // No read of a rewind lands on a slot written since its target was set
   a_rewind_slot_unwritten :
