@@ -173,15 +173,16 @@ loops for a whole replay. A mark at the oldest sample has no decision point and 
 
 ``o_replay_hold`` is registered. It is high in the cycle after one in which the controller stays in
 TRACK, the replay hold-off applies (see the transitions below), the decision point is valid, and
-either ``i_rewind_busy`` is high or ``i_rd_index`` lies before the point (compared modulo 2^40).
-The hold therefore covers the whole settle pass and the part of pass 2 that lies before the
-decision point, and ends as the reader passes it in pass 2. The ring runs a settle pass from such
-a mark that would end before the decision point on past it, so that the loops pull in on signal
-before pass 2 (see the replay section). The loops are still pulling in on that stretch, and a lock level that dropped
-there was kept through the hold of pass 2 and flagged every bit up to the decision point. Without the
-hold the loops crossed this stretch with the track gains and both integrators running. At 1 Mbps
-they lost the state reached in the live lock, and the lock detectors stayed low for hundreds of bits
-after the onset, which flagged those frames NOTRACK although their bits were right.
+either ``i_rd_index`` lies before the point (compared modulo 2^40) or ``i_rewind_busy`` has just
+risen. The hold therefore covers the stretch from the rewind target to the decision point in both
+passes, and ends as the reader passes the point, in pass 1 as in pass 2. A target at or past the
+point has no such stretch. The ring runs the settle pass one lock window past the later of the
+target and the point (see the replay section), so the lock levels that pass 2 carries over its
+hold and takes on after it were measured on the signal that it delivers.
+
+The cycle of hold after ``i_rewind_busy`` rises comes before any replayed sample is in flight. It
+restarts the window of both lock detectors, so that the first level decided in the settle pass
+covers replayed samples only, also when the target lies past the point.
 
 Transitions
 ^^^^^^^^^^^
@@ -526,9 +527,9 @@ Verification
 ``make unit-acq_ctrl`` compares the controller with a cycle model written from this section, on every
 output in every cycle. A directed walk covers each transition with its pulses, the exact verify-window
 and hold-timeout lengths, a loss of lock held off during a rewind and during the replay that follows
-it (up to one sample before the live index), a replay hold that lasts from a rewind to one
-sample before the presence decision point and ends at it, a hold through a settle pass that runs
-past the point, no hold in a second replay after the
+it (up to one sample before the live index), a replay hold in the first cycle of a rewind, none
+in a settle pass past the presence decision point, a hold from the rewind target to one sample
+before the point that ends at it, no hold in a second replay after the
 reader was live, a false lock from a 40 kHz estimate
 error at 10 Mbps, a rate epoch in TRACK and a periodic run with ramp preload, checked against
 Δ · NCO_SCALE · 5/3 / 2^P. The verify frequency check has its own directed cases:

@@ -170,6 +170,7 @@ module tb_acq_ctrl;
   logic        [INDEX_W-1:0] m_decision;  // write index at the last o_mark_set
   logic                      m_decision_valid;
   logic                      m_replay_hold;
+  logic                      m_busy_d;  // i_rewind_busy one cycle earlier
   int                        m_load_wait;  // cycles until a rate epoch may follow an estimate load
   logic                      m_epoch_held;
   int                        fallbacks = 0;
@@ -222,6 +223,7 @@ module tb_acq_ctrl;
     m_decision     = '0;
     m_decision_valid = 1'b0;
     m_replay_hold  = 1'b0;
+    m_busy_d       = 1'b0;
     m_load_wait    = 0;
     m_epoch_held   = 1'b0;
     m_gear         = 1'b0;
@@ -407,9 +409,11 @@ module tb_acq_ctrl;
     end
     changed = next != m_state;
 
-    // replay hold for the settle pass and until the reader passes the presence decision point
+    // replay hold in the first cycle of a rewind, and while the reader is before the presence
+    // decision point in either pass
     m_replay_hold = m_state == ST_TRACK && !changed && m_decision_valid && hold_off &&
-        (rewind_busy || $signed(rd_index - m_decision) < 0);
+        ((rewind_busy && !m_busy_d) || $signed(rd_index - m_decision) < 0);
+    m_busy_d = rewind_busy;
     if (clear || !enable) begin
       m_decision       = '0;
       m_decision_valid = 1'b0;
@@ -992,8 +996,10 @@ module tb_acq_ctrl;
     wait_state(ST_TRACK, 40);
     step();
     rewind_busy = 1'b1;
-    step(2);
-    if (!replay_hold) $fatal(1, "no replay hold in a settle pass past the decision point");
+    step();
+    if (!replay_hold) $fatal(1, "no replay hold in the first cycle of a rewind");
+    step();
+    if (replay_hold) $fatal(1, "replay hold in a settle pass past the decision point");
     rd_index = 40'd8000;
     step(2);
     if (!replay_hold) $fatal(1, "no replay hold in the rewind before the decision point");
