@@ -14,6 +14,9 @@ are C1 to C7. A row whose fix is built names it and the test that covers it. The
 fix proposed, and the README lists them as known issues. Rows L1 and L2 record later changes to the
 timing lock detector that came from measurements rather than from a review.
 
+A later change to the plan, in which HOLD relocks with running loops, was reviewed the same way.
+Rows 11 and 13 are the cases of that review that the controller answers.
+
 The rows after C7 did not come from a review. They record faults found by top-level runs, random
 draws and measurements, and the changes made for them: Q1 in the detector, L1 and L2 in the timing
 lock detector, FS1 to FS4 in the frame synchronizer, R1 to R5 in the replay ring, and A1 and A2 in
@@ -494,3 +497,29 @@ acquisition at 1 Mbps.
        and returned one window later, so frame 1 came out flagged NOTRACK and frames 2 to 4 good
        (3 required). ``make unit-timing`` runs delivery passes after a replay hold and needs a jump
        from a start beyond 0.4 bit and none within 0.2 bit.
+   * - 11
+     - HOLD judged presence at the writer and lock at the reader. At 90 Mbps with the reader 150 µs
+       behind after a consumer stall, dropouts at writer time 0 to 100 µs and 300 to 400 µs: HOLD is
+       entered with presence already high, the loops run on noise through the first dropout and then
+       freeze on good signal while presence is low for the second.
+     - medium
+     - Presence travels with the samples as a flag, backdated by its latency. HOLD freezes the loops,
+       returns to TRACK and restarts its timer on the flag as the loops see it (``i_present``). HOLD
+       returns to TRACK only with both locks and the flag high, and the timer restarts at most twice
+       per entry. Controller section, Hold.
+     - ``make unit-acq_ctrl`` (return on both locks with the flag only, two restarts and a third
+       rise ignored, HOLD length checked to the cycle), the HOLD bound of three timeouts in
+       ``make formal``, ``make top-dropout_hold_return_10m``
+   * - 13
+     - REACQUIRE after a rate change had no held state, and the timing rate was not rescaled. With a
+       10 to 4 Mbps commit in HOLD, a held Farrow step of 1.125 against the 1.406 that the new rate
+       needs leaves timing unlocked, REACQUIRE times out and a full estimate follows.
+     - low
+     - Every step from TRACK to HOLD or REACQUIRE takes the NCO frequency, ramp and timing rate as the
+       held state, and every step from HOLD to REACQUIRE loads it back, with the rescale one cycle
+       after the load on a rate epoch. The Farrow takes the new ratio and keeps its relative
+       correction. The NCO and timing inputs for the held load are not built yet (README). Controller
+       section, Held state.
+     - ``make unit-acq_ctrl`` (held words taken at HOLD entry and at a rate epoch in TRACK, loaded at
+       a hold timeout and before the rescale of an epoch in HOLD, verify reference at the held word),
+       ``make top-corner_rate_change_4m``, ``make top-hold_commit_rate_change_4m``

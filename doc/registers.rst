@@ -124,7 +124,7 @@ the Farrow) and are explained after the tables.
      - CAR_LOCK
      - RO
      - 0
-     - Carrier lock
+     - Carrier lock, 0 in IDLE, PRESENCE and ESTIMATE
    * -
      -
      - 5
@@ -968,7 +968,7 @@ Different readbacks, for example ``FREQ`` and ``RAMP``, are sampled in their own
      - TIME
      - RW
      - 0x12C
-     - Hold timeout, us
+     - Hold timeout, us, restarted by a present rise at most twice per HOLD
    * - 0x1D8
      - ``TO_REACQ``
      - 15:0

@@ -15,11 +15,12 @@ Timing conventions
 The state register changes at the end of the cycle in which the controller sees the condition, so the
 reaction time to any input is one cycle. Every pulse output is registered and high in the first cycle
 of the new state (or, for a pulse without a state change, in the cycle after the condition). Mode
-outputs are decoded from the state register.
+outputs are decoded from the state register, or registered from the next state, which gives the same
+timing.
 
 Time in a state is counted in microsecond ticks. A tick divider restarts at every state entry and
 produces a tick every ``TICK_DIV`` clocks (0 acts as 1). The state timer counts ticks from 0 at entry
-and saturates at 65,535. A timeout fires in the cycle in which the timer reaches the programmed value,
+and saturates at 65,535. In HOLD the divider and the timer also restart at a present rise (see Hold). A timeout fires in the cycle in which the timer reaches the programmed value,
 so a state with timeout T left by its timeout lasts exactly T · ``TICK_DIV`` + 1 cycles. The verify
 window is measured on the same timer.
 
@@ -28,7 +29,7 @@ States and outputs
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 10 10 10 10 10 10 10 14
+   :widths: 15 9 9 9 9 9 9 9 9 13
 
    * - State (code)
      - ``o_est_collect``
@@ -38,6 +39,7 @@ States and outputs
      - ``o_track``
      - ``o_freeze``
      - ``o_tim_freeze``
+     - ``o_lock_en``
      - Timeout
    * - IDLE (0)
      - 0
@@ -47,6 +49,7 @@ States and outputs
      - 0
      - 0
      - 1
+     - 0
      - none
    * - PRESENCE (1)
      - 1
@@ -56,15 +59,17 @@ States and outputs
      - 0
      - 0
      - 1
+     - 0
      - ``TO_PRESENCE``
    * - ESTIMATE (2)
-     - 0
+     - start
      - 0
      - 0
      - 0
      - 0
      - 0
      - 1
+     - 0
      - ``TO_ESTIMATE``
    * - PULLIN (3)
      - 0
@@ -74,6 +79,7 @@ States and outputs
      - 0
      - 0
      - 0
+     - 1
      - ``TO_PULLIN``
    * - VERIFY (4)
      - 0
@@ -83,6 +89,7 @@ States and outputs
      - 0
      - 0
      - 0
+     - 1
      - ``TO_VERIFY``
    * - TRACK (5)
      - 0
@@ -92,6 +99,7 @@ States and outputs
      - 1
      - 0
      - 0
+     - 1
      - none
    * - HOLD (6)
      - 0
@@ -101,7 +109,8 @@ States and outputs
      - 0
      - 1
      - 1
-     - ``TO_HOLD``
+     - 1
+     - ``TO_HOLD``, restarted
    * - REACQUIRE (7)
      - 0
      - 0
@@ -110,12 +119,25 @@ States and outputs
      - 0
      - 0
      - 0
+     - 1
      - ``TO_REACQ``
 
 ``o_state`` carries the state code and is read back in ``STATUS.STATE``.
 
-Every output except ``o_gear`` is decoded from the state register. ``o_gear`` is registered from
-the next state and ``i_car_lock``: it is high in VERIFY, TRACK and HOLD, and in PULLIN and
+``o_lock_en`` and ``o_est_collect`` are registered from the next state, and ``o_gear`` from the
+next state and ``i_car_lock``. Every other mode output is decoded from the state register.
+``o_lock_en`` goes to the carrier unit, which holds carrier lock at 0 while it is low, so
+``STATUS.CAR_LOCK`` reads 0 before PULLIN. The controller itself reads ``i_car_lock`` before PULLIN
+only for ``o_gear`` at the ESTIMATE to PULLIN step. With carrier lock held at 0 there, the first
+PULLIN cycle always has the pull-in gear. No state decision reads carrier lock before PULLIN.
+
+``o_est_collect`` is high in PRESENCE and in the first ESTIMATE cycle when ``o_est_start`` goes out
+there ("start" in the table). The estimator then takes its window ``EST_CFG.LEAD`` values before the
+start, that is before the presence decision, as the acquisition budget assumes (estimator section).
+When the estimator is still busy at the PRESENCE to ESTIMATE step, the start comes later with
+``o_est_collect`` low and the window starts at the pulse.
+
+``o_gear`` is high in VERIFY, TRACK and HOLD, and in PULLIN and
 REACQUIRE while ``i_car_lock`` is high ("lock" in the table). It selects the track gains of both
 loops and lets the timing unit move to its active-arm detector, while ``o_car_mode`` selects the
 per-bit Costas detector.
@@ -149,6 +171,68 @@ needed more than 1 ms to undo it. ``o_nco_est_load`` also zeroes the timing inte
 starts at the nominal rate. The carrier loop runs free before PULLIN, and the estimate load then sets
 its frequency. Holding the carrier as well would delay its phase lock to PULLIN, and the frequency
 transient of that late pull-in is still decaying in TRACK, where the excursion detector flags it.
+
+Hold
+^^^^
+
+HOLD bridges a loss of lock without a new acquisition. Its decisions use ``i_present``, the present
+flag of the last sample that the Farrow handed to the loops (``loop_present_r`` in ``bgm_top``). The
+flag is presence backdated by its decision latency and carried with the samples, because the reader
+can lag the writer after a rewind or under output backpressure. HOLD then judges presence and lock on
+the same samples.
+
+- ``o_freeze`` is high in HOLD. On samples whose present flag is low the loop updates, the arm-parity
+  decision and the slip detectors are frozen, the NCO coasts on frequency plus ramp and the Farrow on
+  its rate. On samples with the flag high the loops run with their track detectors and gains, so a
+  carrier that moved or stepped during a dropout can relock in HOLD.
+- HOLD returns to TRACK only with both locks and ``i_present`` high. A carrier lock set again by noise
+  therefore cannot take the controller back to TRACK.
+- A present rise (``i_present`` high after a cycle with it low) in a HOLD cycle without a state change
+  restarts the hold timer and its tick divider, at most twice per HOLD entry. A second dropout inside
+  HOLD thus gets a whole hold time after it ends, and HOLD still ends within three hold timeouts. A
+  rise in the cycle of the timeout does not restart it.
+- A hold timeout or a rate epoch goes to REACQUIRE, which starts from the held state.
+
+Held state
+^^^^^^^^^^
+
+The held state is the NCO frequency word with its fraction (``i_nco_freq`` and ``i_nco_freq_frac``),
+the NCO ramp word (``i_nco_ramp``) and the timing rate (``i_tim_rate``). It is taken in the cycle of
+every step from TRACK to HOLD or to REACQUIRE. Loops that run in HOLD on samples flagged present may
+follow a false presence, so every step from HOLD to REACQUIRE loads the held state back:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Output
+     - Meaning
+   * - ``o_nco_held_load``
+     - One-cycle pulse in the first REACQUIRE cycle after HOLD. The NCO writes its frequency word and
+       fraction from ``o_nco_held_freq``.
+   * - ``o_nco_held_freq``
+     - Held frequency word and fraction, 56 bits in units of 2^-24 frequency-word LSB.
+   * - ``o_nco_ramp_load``, ``o_nco_ramp``
+     - Pulsed with ``o_nco_held_load``, carrying the held ramp word on the path of the ramp preload. The
+       8 fraction bits below the ramp word are 0 after the load.
+   * - ``o_tim_rate_load``
+     - One-cycle pulse with ``o_nco_held_load`` after a hold timeout only. The timing unit sets its rate
+       integrator so that its rate output equals ``o_tim_rate``.
+   * - ``o_tim_rate``
+     - Held timing rate, the timing unit's ``o_rate`` (UQ2.30 input samples per output sample) at the
+       capture.
+
+After a rate epoch in HOLD, ``o_nco_rescale`` follows the held load by one cycle, so the NCO rescales
+the held words and not words moved in HOLD. The timing rate is not loaded then. The Farrow has taken
+the new ratio from the flagged sample before the controller sees the epoch at the NCO input, and it
+carries its relative rate correction across the epoch itself.
+
+The load restores the frequency of the HOLD entry and so undoes the ramp that the NCO coasted on in
+HOLD. At 3 kHz/s and three hold timeouts of 300 µs that is 2.7 Hz.
+
+A step from TRACK to REACQUIRE (rate epoch or false lock) takes the held state and loads nothing.
+After a rate epoch the NCO rescales its own words, which are the held ones, and after a false lock it
+loads the new estimate.
 
 Replay hold
 ^^^^^^^^^^^
@@ -290,15 +374,16 @@ assumed. When ``i_clear`` is high or ``i_enable`` is low the next state is IDLE,
    * - HOLD
      - rate epoch
      - REACQUIRE
-     - ``o_nco_rescale``, ``o_mark_clear``
+     - ``o_nco_held_load``, ``o_nco_ramp_load``, ``o_mark_clear``, then ``o_nco_rescale``
    * -
-     - lock
+     - lock and ``i_present``
      - TRACK
      -
    * -
      - timeout
      - REACQUIRE
-     - ``o_ev_timeout``, ``o_mark_clear``
+     - ``o_ev_timeout``, ``o_mark_clear``, ``o_nco_held_load``, ``o_nco_ramp_load``,
+       ``o_tim_rate_load``
    * - REACQUIRE
      - lock
      - VERIFY
@@ -343,6 +428,66 @@ Further rules:
 - When VERIFY reaches its window with the frequency check ready in the same cycle as its timeout, the
   window wins. When an estimate
   result meets the ESTIMATE timeout, the result wins.
+
+Lock loss while the reader lags
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The lock detectors judge the samples that the loops take, so the lock-loss bound (timing section)
+counts from the cycle in which the first affected sample reaches the loops, not from its arrival at
+``i_smp``. In live operation the two differ by a fixed latency. After a rewind the sample also waits in
+the ring until the reader has read the backlog ahead of it.
+
+The loops take at most one 4-sps sample per clock, which uses r = sps/4 ring samples, between 1 and
+2 at every D from 2 to 64. A sample written with a backlog of B samples ahead of it is therefore read
+B / (r · 360 MHz) later, and B is at most the ring of 65,536 samples. The largest drain lag is 182.0 µs
+at 4 samples per bit and 91.0 µs at 8, at every D, because the reader pace does not depend on D. The
+drain itself lasts longer, since the writer adds samples meanwhile:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 34 34
+
+   * - D
+     - Ring span
+     - Largest drain lag (4 to 8 sps)
+     - Full-ring drain (4 to 8 sps)
+   * - 2
+     - 364 µs
+     - 182.0 to 91.0 µs
+     - 364.1 to 121.4 µs
+   * - 4
+     - 728 µs
+     - 182.0 to 91.0 µs
+     - 242.7 to 104.0 µs
+   * - 8
+     - 1.46 ms
+     - 182.0 to 91.0 µs
+     - 208.1 to 97.1 µs
+   * - 16
+     - 2.91 ms
+     - 182.0 to 91.0 µs
+     - 194.2 to 94.0 µs
+   * - 32
+     - 5.83 ms
+     - 182.0 to 91.0 µs
+     - 187.9 to 92.5 µs
+   * - 64
+     - 11.65 ms
+     - 182.0 to 91.0 µs
+     - 184.9 to 91.7 µs
+
+Output backpressure slows the reader further. The lag then grows up to the ring span before the ring
+overruns, and at D = 1, where nothing drains, up to 182 µs.
+
+The hold-off of the rule above still applies, so a loss that reaches the loops during a replay is acted
+on when the reader reaches the live point, at most one full-ring drain later. The rule is kept because a
+replay without a presence decision point (a mark at the oldest sample after a blind retry) starts on
+whatever the ring holds, with the live lock levels and no replay hold. Presence never rose for such a
+mark, so the present flag can stay low on the signal too, and a HOLD entered there would freeze the
+loops on every sample and time out. Where a decision point applies, the replay hold already keeps both
+lock levels up to the point, and the hold-off only delays a real loss between the point and the live
+point. In ``raw_handover_dropout_track_29m`` that delay put HOLD 112 µs after the dropout against the
+53 µs of the bound.
 
 Verify fallback
 ^^^^^^^^^^^^^^^
@@ -390,13 +535,15 @@ any data is delivered. We keep a reference word R, in the same units as ``i_nco_
   load before then replaces the pending one.
 - On entry to REACQUIRE after an in-track false lock, R is the converted estimate that the NCO is
   loaded with.
-- On entry to REACQUIRE from HOLD by its timeout, R is ``i_nco_freq`` in the cycle of the decision.
+- On entry to REACQUIRE from HOLD by its timeout, R is the held frequency word.
 - On every rate epoch that pulses ``o_nco_rescale`` (in PULLIN, VERIFY, TRACK, HOLD or REACQUIRE),
-  R = (F · RATE_RATIO)[61:30], with F = ``i_nco_freq`` and ``i_rate_ratio`` taken in the cycle of the
-  decision. This is the rescale that the NCO applies to its own word, so R is the held frequency in
-  the units of the new rate. R is used from 48 cycles after the decision, because the NCO shows its
-  rescaled word 44 cycles after the decision (one cycle to ``o_nco_rescale`` and 43 in the NCO). The
-  NCO also scales its 24 fraction bits, so R can differ from the rescaled NCO word by up to 4 LSB.
+  R = (F · RATE_RATIO)[61:30], with ``i_rate_ratio`` taken in the cycle of the decision. F is the held
+  frequency word for an epoch in HOLD and ``i_nco_freq`` in that cycle otherwise. This is the rescale
+  that the NCO applies to its word, so R is the held frequency in the units of the new rate. R is
+  used from 48 cycles after the decision, because the NCO shows its rescaled word 44 cycles after
+  the decision (one cycle to ``o_nco_rescale`` and 43 in the NCO), or 45 cycles after an epoch in
+  HOLD. The NCO also scales its 24 fraction bits, so R can differ from the rescaled NCO word by up to
+  4 LSB.
 - A verify fallback keeps R, whether it is ready or still pending.
 - A clear or a disable drops the reference.
 
@@ -496,11 +643,14 @@ Bounds
 
    * - State
      - Bound
-   * - PRESENCE, ESTIMATE, PULLIN, VERIFY, HOLD, REACQUIRE
+   * - PRESENCE, ESTIMATE, PULLIN, VERIFY, REACQUIRE
      - Left within T · max(``TICK_DIV``, 1) + 1 cycles of entry, T the state's timeout. With the
        register widths this is at most 65,535 · 65,535 + 1 cycles, whatever the inputs and even if the
        registers change during the state. The frequency check does not change the VERIFY bound,
        because a VERIFY that waits for its compare is still left by its timeout.
+   * - HOLD
+     - Left within 3 · T · max(``TICK_DIV``, 1) + 1 cycles of entry, T = ``TO_HOLD``, because each of
+       the two restarts comes before the timeout would fire. At most 3 · 65,535 · 65,535 + 1 cycles.
    * - TRACK
      - Left in the cycle after lock is seen missing outside the replay hold-off, after a rate epoch, or
        after a false-lock decision.
@@ -512,10 +662,13 @@ Bounds
 
 Each bound is an assertion in the RTL, written as a clocked ``assert property`` of one expression over a
 cycles-in-state or cycles-in-group counter, so that both Verilator and the formal flow read it.
-``formal/acq_ctrl`` proves all of them, that ``o_replay_hold`` is high only in TRACK and that no
-rescale decision comes within 15 cycles of an ``o_nco_est_load``, with ``abc pdr`` (an unbounded proof) on the controller with
-3-bit timeouts and a 2-bit tick divider. There a timed state is left within 7 · 3 + 1 = 22 cycles and
-the group within 4 · 22 = 88 cycles, or 6 · 22 = 132 cycles after a rescale. Lowering the VERIFY
+``formal/acq_ctrl`` proves all of them, that ``o_replay_hold`` is high only in TRACK, that no
+rescale decision comes within 15 cycles of an ``o_nco_est_load``, that HOLD goes to TRACK only with
+both locks and ``i_present``, that the held load comes only in REACQUIRE and that ``o_lock_en``
+follows the state, with ``abc pdr`` (an unbounded proof) on the controller with 3-bit timeouts and a
+2-bit tick divider. There a timed state is left within 7 · 3 + 1 = 22 cycles, HOLD within
+3 · 21 + 1 = 64 cycles, and the group within 4 · 22 = 88 cycles, or 6 · 22 = 132 cycles after a
+rescale. Lowering the VERIFY
 bound or the group bound by one cycle made the proof fail, and so did a fallback that left its flag
 set. Both were checked on the single fallback flag, before a rescale allowed two. The proof is run by
 ``make formal FORMAL_SBY=formal/acq_ctrl/acq_ctrl.sby`` (17 assertions, 150 s on a loaded machine).
@@ -575,11 +728,35 @@ fails the bench.
 ``i_car_lock``. The random inputs toggle carrier lock in every state, and the bench fails unless the
 track gear is seen in PULLIN or REACQUIRE.
 
+HOLD and the held state have their own directed cases, in which the NCO and timing inputs move in
+HOLD as loops on a false presence would:
+
+- The held words equal those of the HOLD entry and do not move in HOLD. Both locks without
+  ``i_present``, and carrier lock alone with it, must leave the controller in HOLD, and both locks
+  with it return to TRACK.
+- A hold timeout pulses ``o_nco_held_load``, ``o_nco_ramp_load`` with the held ramp and
+  ``o_tim_rate_load`` with the held rate, for one cycle and without ``o_nco_rescale``. VERIFY then
+  fails with the NCO at the moved word (50,000,000 words away) and passes with it at the held word
+  plus ``FALSE_LOCK_THRESH``. The controller that took the reference from ``i_nco_freq`` at the
+  timeout fails the first.
+- Three present rises in HOLD, 21 cycles apart: HOLD must end exactly ``TO_HOLD`` · ``TICK_DIV`` + 2
+  cycles after the second, so the third restarts nothing. The controller with unlimited restarts
+  fails this case.
+- A rate epoch in HOLD pulses the held load without ``o_tim_rate_load``, then ``o_nco_rescale`` in
+  the next cycle, and VERIFY passes with the NCO at the rescaled held word plus the threshold.
+- A rate epoch in TRACK takes the held state and loads nothing.
+- ``o_est_collect`` is high with the ``o_est_start`` that ends PRESENCE and low after it, and low with
+  a start that a busy estimator delayed. The controller that dropped the collection at the end of
+  PRESENCE fails the directed walk.
+
+``o_lock_en`` is checked in every cycle against the model and against the state it reports.
+
 The bench fails on the controller without the verify check, and on the controller without the
 rescaled reference. Then 150,000 cycles of random inputs and 50,000 cycles of steady lock with
-periodic estimates run with resets in mid-traffic and a random ``RATE_RATIO``. The bench fails if any
-arc of the state table, any clear arc, a false lock, ten ramp preloads or ten verify fallbacks is
-missing.
+periodic estimates run with resets in mid-traffic and a random ``RATE_RATIO``, with the present flag
+toggled and the NCO and timing inputs moved at random. The bench fails if any arc of the state table,
+any clear arc, a false lock, ten ramp preloads, ten verify fallbacks, ten hold timer restarts or ten
+held loads is missing.
 
 The multiplier checks every product against the simulator's own 64-bit product in the bench runs.
 

@@ -132,10 +132,9 @@ written in or after the cycle of the pulse, and the unit collects the remaining 
 ``i_collect`` low (an in-track rerun) the lead is zero and a fresh window of N values is collected.
 Collection stops while the transform runs, because the FFT overwrites the buffer.
 
-The lead is meant to cover the presence latency, but it does not apply in an acquisition. The
-controller raises ``i_start`` in the cycle after ``i_collect`` falls, so the fill has already dropped
-to zero and the window starts at the pulse. A fix that kept the fill through that cycle made three
-top-level cases fail and was taken out (design review, row A1).
+The lead covers the presence latency. The controller keeps ``i_collect`` high through the cycle of
+the ``i_start`` that ends PRESENCE, so the window of an acquisition begins ``est_lead`` values before
+the presence decision and overlaps it.
 
 FFT
 ^^^

@@ -596,14 +596,17 @@ Lock-loss timing
 
 We bound the time from a loss to three events, at the default and documented configuration
 (``TIM_LOCK_CFG`` window 8, on 192, off 128, ``CAR_LOCK_CFG`` window 6, on 32, off 16, ``TO_HOLD``
-300 µs, detector defaults). Times count from the first input sample of the loss at ``i_smp``, and a
-timing window is 256 bits. The events are observed as follows:
+300 µs, detector defaults). Times count from the cycle in which the first sample of the loss reaches
+the loops, and a timing window is 256 bits. In live operation that cycle follows the sample's arrival
+at ``i_smp`` by the fixed latency of the front end and the ring. While the reader drains a backlog or
+is held back by output backpressure, the sample also waits in the ring, up to 182 µs during a drain
+(controller section, Lock loss while the reader lags). The events are observed as follows:
 
 - Lock-loss event: ``CNT_LOCK_LOSS`` counts and ``IRQ_STATUS.LOCK_LOSS`` is set, in the same clock as
   ``STATUS.STATE`` goes from TRACK (5) to HOLD (6).
 - HOLD entry: the same clock. The controller leaves TRACK one clock after the first of carrier lock
   and ``probe_tim_lock`` falls, except while the reader replays after a rewind, when it waits for
-  the live point.
+  the live point (controller section).
 - First flagged bit: the first delivered bit after the loss whose flags hold ``lowq`` or
   ``notrack`` (the LOWQ or NOTRACK bit of its frame status, and in raw mode of its beat).
 
