@@ -918,8 +918,9 @@ module bgm_acq_ctrl
   // At most four timed states pass between entering the PULLIN, VERIFY and REACQUIRE chain and
   // leaving it. A rescale restarts the chain, and since it allows two fallbacks the bound is then
   // six states.
-  localparam int CHAIN_W = STAY_W + 2;
-  localparam logic [CHAIN_W-1:0] CHAIN_BOUND = {TIMED_BOUND, 2'b11};  // 4 * (TIMED_BOUND + 1) - 1
+  localparam int CHAIN_W = TO_W + TICK_W + 3;
+  localparam logic [CHAIN_W-1:0] CHAIN_BOUND =
+      CHAIN_W'(TIMED_BOUND) * CHAIN_W'(4) + CHAIN_W'(3);  // 4 * (TIMED_BOUND + 1) - 1
   localparam logic [CHAIN_W-1:0] EPOCH_CHAIN_BOUND =
       CHAIN_W'(TIMED_BOUND) * CHAIN_W'(6) + CHAIN_W'(5);  // 6 * (TIMED_BOUND + 1) - 1
 
