@@ -347,12 +347,16 @@ acquisition at 1 Mbps.
        in that cycle. ESTIMATE therefore lasts a full collection plus the FFT (1.77 ms at 2,048 points
        and 1 Mbps), and ``loop_residual_1m`` reaches TRACK too late for its third good frame.
      - medium
-     - Not fixed. A fix that kept the fill through the start cycle was built. It shortened ESTIMATE
-       by 110 µs and made ``loop_residual_1m`` pass, but ``doppler_1m``,
-       ``review_reacquire_dropout_4m`` and ``review_commit_pullin_4m`` then failed (no TRACK, no
-       frame delivered, and VERIFY before the commit that the case places in PULLIN), and
-       ``make top-acq`` fell from 16 to 15 of 16. It was taken out again.
-     - ``make top-loop_residual_1m`` and ``make top-acq_pullin_1m`` (both listed as failing)
+     - The controller keeps ``o_est_collect`` high through the cycle of the start that ends PRESENCE,
+       so the window begins ``EST_CFG.LEAD`` values before the presence decision. ESTIMATE of
+       ``acq_pullin_1m`` now lasts 1,661 µs instead of about 1,770 µs, and TRACK comes 2.39 ms after
+       the onset. An earlier fix that kept the fill in the estimator made ``doppler_1m``,
+       ``review_reacquire_dropout_4m`` and ``review_commit_pullin_4m`` fail. With this one the last
+       two pass, while the first estimate of ``doppler_1m`` is judged invalid and TRACK comes late
+       after the restart. Controller and estimator sections.
+     - ``make unit-acq_ctrl`` (collection with the start that ends PRESENCE, none with a delayed
+       start), ``make top-acq_pullin_1m``, ``make top-loop_residual_1m`` and ``make top-doppler_1m``
+       (all three failing)
    * - A2
      - ``loop_late_onset_1m`` and ``corner_quarter_rate_1m`` passed or failed with one step of the DC
        corner, and each ran on its own seed only.

@@ -670,8 +670,9 @@ follows the state, with ``abc pdr`` (an unbounded proof) on the controller with 
 3 · 21 + 1 = 64 cycles, and the group within 4 · 22 = 88 cycles, or 6 · 22 = 132 cycles after a
 rescale. Lowering the VERIFY
 bound or the group bound by one cycle made the proof fail, and so did a fallback that left its flag
-set. Both were checked on the single fallback flag, before a rescale allowed two. The proof is run by
-``make formal FORMAL_SBY=formal/acq_ctrl/acq_ctrl.sby`` (17 assertions, 150 s on a loaded machine).
+set. Both were checked on the single fallback flag, before a rescale allowed two. Lowering the HOLD
+bound by one cycle made the proof fail at step 108. The proof is run by
+``make formal FORMAL_SBY=formal/acq_ctrl/acq_ctrl.sby`` (23 assertions, 458 s on a loaded machine).
 
 Verification
 ^^^^^^^^^^^^
@@ -768,10 +769,11 @@ The multiplier checks every product against the simulator's own 64-bit product i
      - Result
      - Target
    * - Cycle model, directed walk and random inputs
-     - passed, with 274 false locks, 17 ramp preloads, 525 verify fallbacks and 901 cycles of
-       track gear in PULLIN or REACQUIRE
+     - passed, with 229 false locks, 32 ramp preloads, 584 verify fallbacks, 947 cycles of
+       track gear in PULLIN or REACQUIRE, 48 hold timer restarts and 94 held loads
      - ``make unit-acq_ctrl``
-   * - Bounds, group bound, multiplier ownership, replay hold, the rescale after a load and the ramp load, 17 assertions
+   * - Bounds, group bound, multiplier ownership, replay hold, the rescale after a load, the ramp
+       load, the HOLD return, the held load and the lock enable, 23 assertions
      - proved, unbounded
      - ``make formal``
    * - Acquisition at 4 Mbps and 5 dB, 16 seeds
@@ -792,6 +794,13 @@ The multiplier checks every product against the simulator's own 64-bit product i
 
 Known limits:
 
+- The NCO and timing units have no inputs for ``o_nco_held_load``, ``o_nco_held_freq``,
+  ``o_tim_rate_load`` and ``o_tim_rate`` yet, so only the ramp word is loaded back.
+- After a rate epoch in HOLD the timing rate is the one the Farrow carried across the epoch, which
+  includes any correction made on a false presence in HOLD.
+- A signal that was acquired through the blind retry, without a presence rise, can keep the present
+  flag low. Its HOLD then freezes the loops on every sample and cannot return to TRACK, so every loss
+  of lock goes through REACQUIRE.
 - The conversion uses the pending ``NCO_SCALE``. Between a commit that changes it and the epoch reaching
   the Farrow, an in-track estimate is converted with the new scale. In normal use the scale changes only
   with the bit rate, which also changes ``FARROW_RATIO`` or ``DLOG2``, and the rate epoch then sends the

@@ -205,7 +205,8 @@ Data integrity
   same input level replaces the signal for 0.3 to 3 ms, HOLD came within 116 µs at 1 Mbps, 16 µs
   at 10 Mbps and 2 µs at 90 Mbps, and no unflagged wrong bit or beat came out. In `los_level_3ms_10m` the
   controller went back from HOLD to TRACK 27 µs into the noise for about 6 µs, on a carrier lock
-  set again by the noise while timing lock was still held. The frames over it were flagged.
+  set again by the noise while timing lock was still held. The frames over it were flagged. HOLD now
+  returns to TRACK only with the present flag high as well (controller section).
 - In the slow fades of `fade_slow_10m` and `fade_slow_90m`, frames whose residual Eb/N0 falls from
   9 to 4 dB come out good with wrong bits, within the channel bound. The worst is frame 27 of
   `fade_slow_90m`, with 65 wrong bits in 8,160 at 5.9 to 4.2 dB. The detector section allows this,
@@ -234,10 +235,14 @@ Missed targets and checks
   reached TRACK in time but lost frame 1, reported by SKIP on frame 2, and seed 15 reached TRACK
   2.70 ms after the onset with a timing error of 0.131 bit at the first lock. The RTL of commit
   c66cc9c gave the same logs.
-- 1 Mbps pull-in: `acq_pullin_1m` reaches TRACK 2.88 ms after the onset against 2.5 ms,
+- 1 Mbps pull-in: `acq_pullin_1m` reaches TRACK 2.39 ms after the onset, within 2.5 ms, but loses
+  frame 1 (reported by SKIP),
   `loop_residual_1m` gets only 2 of 3 good frames in its run, and `corner_quarter_rate_1m` reaches
   TRACK 3.78 ms after the onset through a reacquisition. `make top-margins` passes only 1 of its
-  16 runs. The programmed estimate lead never applies (design review A1). The staged loop handover adds one
+  16 runs. The programmed estimate lead now applies (design review A1) and shortens ESTIMATE by about
+  110 µs, but `doppler_1m` then fails: its first estimate, which starts shortly after the onset at
+  30 dB, is judged invalid, and the estimate restarted at once brings TRACK 2.46 ms after the onset
+  against the 2 ms of the case. The staged loop handover adds one
   256-bit timing window to PULLIN, which costs 256 µs at 1 Mbps. Timing lock is judged only every
   256 bits, and carrier lock and arm parity take fixed bit counts, which cost four times as long at
   1 Mbps as at 4 Mbps. A confirming window of 128 bits on the active-arm detector took 128 µs off
@@ -252,8 +257,8 @@ Missed targets and checks
   path. A second dropout 20 µs after the first, while still in HOLD, ends the same way, because
   `TO_HOLD` counts from the first HOLD entry.
 - Lock loss right after TRACK is entered: a loss is not acted on until the reader passes the write
-  index of the VERIFY to TRACK step (controller section), while the lock-loss bound of the timing
-  section names no such exception. In `raw_handover_dropout_track_29m` HOLD came 112 µs after a
+  index of the VERIFY to TRACK step, up to one full-ring drain after the loss reaches the loops
+  (controller section, Lock loss while the reader lags). In `raw_handover_dropout_track_29m` HOLD came 112 µs after a
   dropout that began 10 µs into TRACK, against the six windows (53 µs) of the bound. The bits were
   flagged.
 - Layout (`make pnr`): 23 of the 31 layout units pass (see `syn/README.rst`). `bgm_c0_sum`,
@@ -282,6 +287,12 @@ Failing cases (`dv/known_issues.txt`)
 - `raw_handover_dropout_track_29m`: the late HOLD right after TRACK is entered, above.
 
 Weaknesses found by review, probes and reading
+
+- The held state is not loaded yet. The controller takes the NCO words and the timing rate at every
+  step from TRACK to HOLD or REACQUIRE and pulses `o_nco_held_load` and `o_tim_rate_load` at a step
+  from HOLD to REACQUIRE, but the NCO and timing units have no inputs for them. Only the ramp word
+  is loaded back, on the path of the ramp preload. A REACQUIRE after loops that followed a false
+  presence in HOLD therefore starts from the moved words (design review row 13).
 
 - A read of every RTL file found these, none of which fails a test or a timing check. They were not
   changed, because the sign-off runs of this RTL were under way.
