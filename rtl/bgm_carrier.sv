@@ -157,7 +157,7 @@ module bgm_carrier
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) judged_err_r <= 1'b0;
-    else judged_err_r <= judged && !i_clear;
+    else judged_err_r <= judged;
   end
 
   assign verdict_pop = judged_err_r && err_valid;
