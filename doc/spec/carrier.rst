@@ -315,11 +315,15 @@ verdict of the lock detector (L/2^window < 256, see Lock detector). On an absent
 - the excursion references (E, D, a, b and n) are left as they are. The verdict compares the held D
   as usual.
 
+Assertions check that the parity statistic and the excursion references do not move on an absent
+sample.
+
 The first correction on a present sample after an absent one restarts the excursion references, as
 mode 0 does. The loop then relocks from wherever the carrier went, and the warm-up rules of Phase
-excursion handle its transient. A reference that had run on through the relock would keep the
-frequency change in its slope for several τ. In the 4 Mbit/s run of the unit test (5 kHz of carrier
-movement in a 100 µs dropout) the relock is flagged over 130 bits and nothing after.
+excursion handle its transient. A reference kept through the return holds the frequency change in
+its slope for several τ. In the 4 Mbit/s run of the unit test (5 kHz of carrier movement in a 100 µs
+dropout) the relock is flagged over 130 bits and nothing after. The model that keeps the references
+flags 1,419 bits, 944 of them in the last 1,200 bits of the run, with the deviation reaching 180°.
 
 ``flags.present`` travels with the samples, so the rule acts on the presence of the sample the loop
 works on, however far the reader lags the writer. Q covers a signal that is gone while the flag is
@@ -745,6 +749,14 @@ bit-true NumPy model in ``carrier_model.py``, written from this section.
   and a random table, each mirrored about tap 10. The model filters with all 21 taps, so the fold is
   checked against the direct form. Random idle gaps between samples. The three
   configurations use random gains, so about 2,700 samples carry the excursion flag.
+  ``flags.present`` is low on a dropout inside a HOLD stretch and on six random stretches. The
+  generator fails unless the model makes corrections on present samples in HOLD and none on absent
+  ones there.
+* The lock stretch also holds ``i_lock_en`` low over the first 400 bits of its signal part, where
+  the contrast passes the on level on most strobes. The generator fails unless lock stays low there
+  and is set within four strobes of the enable. It ends with 600 bits in HOLD of a present signal at
+  1 % of the level, below the floor. The generator fails unless the last 300 bits have non-zero
+  detector outputs and no correction.
 * Closed loop: a second instance runs behind a behavioural NCO that takes ``o_corr`` with each of its
   samples, while the model keeps a K-deep FIFO. On every
   sample of every run the NCO phase and the C0 flags match the closed-loop model exactly. The runs are
@@ -801,6 +813,20 @@ bit-true NumPy model in ``carrier_model.py``, written from this section.
        without a parity change or without lock at the end, and the generator fails unless lock is
        declared before bit 400 and held. With the earlier M/4 rule and 32-bit average the model first
        locked at bit 445 and dropped lock later.
+   * - HOLD over a 100 µs dropout of noise alone (``flags.present`` low) at 10 Mbit/s, carrier
+       unchanged
+     - 16,800
+     - B_L·T = 0.005, track gains, HOLD from the dropout on
+     - every correction from an absent sample is zero (4,000 checked by the bench), no excursion or
+       parity flag, lock at the end, loop frequency within 200 Hz and the phase error within 30° over
+       the last 1,200 bits (16 Hz and 2.8°)
+   * - the same at 4 Mbit/s with the carrier moving by 5 kHz over the dropout
+     - 14,400
+     - the same
+     - corrections from absent samples zero (1,600), relock in HOLD to 4,987 Hz and 5.1°, lock at the
+       end, no excursion flag over the last 1,200 bits (130 bits flagged at the relock). With the loop
+       stopped for all of HOLD the model ends unlocked, and without the restart on the return it
+       flags 944 bits over the last 1,200.
    * - 10 dB, residuals of 500 Hz, 1 kHz and −1 kHz at 1 Mbit/s, three runs from reset
      - 4,000 each
      - pull-in gains for K_D = 7,240 in mode 0 throughout

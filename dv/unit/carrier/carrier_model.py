@@ -42,8 +42,9 @@ class Excursion:
     """Loop-driven phase against its slow reference, with the lag FIFO and the hold count. The
     ramp word counts as part of the NCO's prediction."""
 
-    def __init__(self, restart=True):
+    def __init__(self, restart=True, resume=True):
         self.restart = restart  # False gives the detector without the warm-up restart
+        self.resume_restart = resume  # False keeps the references through a return in HOLD
         self.clear()
 
     def clear(self):
@@ -75,7 +76,7 @@ class Excursion:
         # references alone, and the first one on signal again restarts them.
         if self.restart and self.young[0]:
             track = False
-        if self.resume:
+        if self.resume and self.resume_restart:
             track = False
         self.resume = absent
         young = False

@@ -669,7 +669,7 @@ HOLD_SETTLE_BITS = 800  # relocked from here on
 HOLD_FREQ_TOL = 200  # Hz
 
 
-def hold_run(rng, cfg, rate, move, hold_all=False, run_in_dropout=False):
+def hold_run(rng, cfg, rate, move, hold_all=False, run_in_dropout=False, resume=True):
     """Track, then HOLD over a 100 us dropout of noise alone, in which the carrier moves by move
     Hz, and HOLD on after it. Returns the run and its stimulus."""
     drop_bits = int(HOLD_DROP_SECONDS * rate)
@@ -695,7 +695,7 @@ def hold_run(rng, cfg, rate, move, hold_all=False, run_in_dropout=False):
         freeze[drop.start:] = 1
     corrs, locks = [], []
     phases, out_flags, nco, devs = lm.run_closed(cfg, xi, xq, flags, locks=locks, freeze=freeze,
-                                                 corrs=corrs)
+                                                 corrs=corrs, resume=resume)
     err = np.angle(np.exp(1j * (channel - 2 * np.pi * phases / 2 ** 32)))
     err = np.angle(np.exp(4j * err)) / 4
     return dict(xi=xi, xq=xq, flags=flags, freeze=freeze, phases=phases, out_flags=out_flags,
@@ -747,6 +747,14 @@ def hold_loops(out, rng, cfg_loop):
             held = hold_run(rng, cfg, rate, move, hold_all=True)
             print(f"{name}: with the loop stopped for all of HOLD, lock {held['locks'][-1]} at the end")
             assert not held["locks"][-1], "the moved carrier does not test the relock"
+
+            # References kept through the return hold the relock in their slope.
+            rng.bit_generator.state = state
+            kept = hold_run(rng, cfg, rate, move, resume=False)
+            kept_late = flagged_bits(kept["out_flags"], kept["settled"], kept["bits"])
+            print(f"{name}: without the restart on the return, {kept_late} bits flagged after the "
+                  f"relock has settled")
+            assert kept_late > 0, "the relock does not test the restart on the return"
 
 
 if __name__ == "__main__":

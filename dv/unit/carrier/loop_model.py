@@ -38,18 +38,18 @@ def derotate(xi, xq, phase):
 
 
 def run_closed(cfg, xi, xq, flags, mode=None, gear=None, locks=None, restart=True, freeze=None,
-               corrs=None):
+               corrs=None, resume=True):
     """Returns the NCO phase used for each sample, the model's C0 flags, the NCO and the
     excursion deviation after each sample. mode and gear default to track and freeze to 0. A
     list passed as locks collects the lock level after every strobe, and one passed as corrs
     the correction of every sample. restart=False leaves out the excursion detector's warm-up
-    restart."""
+    restart, and resume=False its restart on the return of the signal in HOLD."""
     n_smp = len(xi)
     mode = np.ones(n_smp, int) if mode is None else mode
     gear = np.ones(n_smp, int) if gear is None else gear
     freeze = np.zeros(n_smp, int) if freeze is None else freeze
     car = cm.Carrier(cfg)
-    car.exc = cm.Excursion(restart)
+    car.exc = cm.Excursion(restart, resume)
     nco = Nco()
     phases = np.zeros(n_smp, np.int64)
     out_flags = np.zeros(n_smp, np.int64)
