@@ -282,15 +282,18 @@ module bgm_timing
   // mid-bit, so the line sampled at the strobes, r[n] times (-1)^k, is strong near the centre and
   // the line sampled at mid-bit, r[n-2] times (-1)^k, is strong near the half-bit point. Each is
   // summed coherently over eight bits and the magnitudes of 8 such sums form a block. A block
-  // whose mid-bit sum exceeds 1.25 times its strobe sum moves the strobe half a bit earlier.
+  // whose mid-bit sum exceeds 1.25 times its strobe sum starts a jump towards the centre.
   // On the GMSK C0 output the ratio of the two sums is 0.62 at the stable zero and 1.67 at the
-  // unstable one.
+  // unstable one. The two sums go as cos and sin of pi times the strobe error, so the sign of
+  // their product gives the direction of the jump, and a ratio above 2 a longer jump.
   localparam int LINE_BITS = 8;  // bits per coherent sum
   localparam int LINE_GROUPS = 8;  // coherent sums per decision
   localparam int LINE_W = 16 + $clog2(LINE_BITS) + 1;
   localparam int MAG_W = LINE_W + 1;
   localparam int BLOCK_W = MAG_W + $clog2(LINE_GROUPS) + 1;
   localparam logic signed [31:0] JUMP_STEP = 32'sd1 <<< 27;  // an eighth of an input sample
+  localparam int CROSS_SHIFT = 8;  // line sums cut to 12 bits for the sign of their product
+  localparam int CROSS_W = 2 * (LINE_W - CROSS_SHIFT) + $clog2(LINE_GROUPS) + 1;
 
   logic signed [15:0] mid_re_r[2];
   logic signed [15:0] mid_im_r[2];
@@ -315,6 +318,12 @@ module bgm_timing
   logic [MAG_W-1:0] group_off_r;
   logic [$clog2(LINE_GROUPS)-1:0] groups_r;
   logic [BLOCK_W-1:0] block_on_r;
+  logic signed [2*(LINE_W-CROSS_SHIFT)-1:0] cross_re_r;
+  logic signed [2*(LINE_W-CROSS_SHIFT)-1:0] cross_im_r;
+  logic signed [CROSS_W-1:0] block_cross_r;
+  logic late_r;  // strobe after the bit centre
+  logic far;  // mid-bit sum above twice the strobe sum
+  logic [BLOCK_W:0] far_level_r;
   logic [BLOCK_W-1:0] block_off_r;
   logic block_done_r;
   logic escape_judge_r;
@@ -450,33 +459,49 @@ module bgm_timing
     end
   end
 
+  logic signed [LINE_W-CROSS_SHIFT-1:0] on_re_top;
+  logic signed [LINE_W-CROSS_SHIFT-1:0] on_im_top;
+  logic signed [LINE_W-CROSS_SHIFT-1:0] off_re_top;
+  logic signed [LINE_W-CROSS_SHIFT-1:0] off_im_top;
+
+  assign on_re_top  = line_on_re_r[LINE_W-1:CROSS_SHIFT];
+  assign on_im_top  = line_on_im_r[LINE_W-1:CROSS_SHIFT];
+  assign off_re_top = line_off_re_r[LINE_W-1:CROSS_SHIFT];
+  assign off_im_top = line_off_im_r[LINE_W-1:CROSS_SHIFT];
+
   always_ff @(posedge i_clk) begin
     if (group_end_r) begin
       group_on_r  <= MAG_W'(magnitude(line_on_re_r)) + MAG_W'(magnitude(line_on_im_r));
       group_off_r <= MAG_W'(magnitude(line_off_re_r)) + MAG_W'(magnitude(line_off_im_r));
+      cross_re_r  <= on_re_top * off_re_top;
+      cross_im_r  <= on_im_top * off_im_top;
     end
   end
 
   // Block sums
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || !escape_on || block_done_r) begin
-      block_on_r   <= '0;
-      block_off_r  <= '0;
-      groups_r     <= '0;
-      block_done_r <= 1'b0;
+      block_on_r    <= '0;
+      block_off_r   <= '0;
+      block_cross_r <= '0;
+      groups_r      <= '0;
+      block_done_r  <= 1'b0;
     end else if (group_add_r) begin
-      block_on_r   <= block_on_r + BLOCK_W'(group_on_r);
-      block_off_r  <= block_off_r + BLOCK_W'(group_off_r);
-      groups_r     <= groups_r + 1'b1;
-      block_done_r <= groups_r == '1;
+      block_on_r    <= block_on_r + BLOCK_W'(group_on_r);
+      block_off_r   <= block_off_r + BLOCK_W'(group_off_r);
+      block_cross_r <= block_cross_r + CROSS_W'(cross_re_r) + CROSS_W'(cross_im_r);
+      groups_r      <= groups_r + 1'b1;
+      block_done_r  <= groups_r == '1;
     end
   end
 
   // Decision
   always_ff @(posedge i_clk) begin
     if (block_done_r) begin
-      on_level_r <= (BLOCK_W + 1)'(block_on_r) + (BLOCK_W + 1)'(block_on_r >> 2);
-      off_sum_r  <= block_off_r;
+      on_level_r  <= (BLOCK_W + 1)'(block_on_r) + (BLOCK_W + 1)'(block_on_r >> 2);
+      far_level_r <= (BLOCK_W + 1)'(block_on_r) << 1;
+      off_sum_r   <= block_off_r;
+      late_r      <= block_cross_r > 0;
     end
   end
 
@@ -489,23 +514,31 @@ module bgm_timing
   end
 
   assign over = (BLOCK_W + 1)'(off_sum_r) > on_level_r;
+  assign far = (BLOCK_W + 1)'(off_sum_r) > far_level_r;
   assign jump_start = escape_judge_r && escape_on && over && (pull_in_check || replay_first_r);
 
-  // Half-bit jump
+  // Jump of 7/16 bit (7/4 ratio) above twice the strobe sum, else of 5/16 bit (5/4 ratio)
+  logic jump_early_r;
+  logic [33:0] ratio_quarter;
+
+  assign ratio_quarter = 34'(ratio_r >> 2);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || track_start || i_freeze) begin
-      jump_left_r <= '0;
-      jump_r      <= '0;
+      jump_left_r  <= '0;
+      jump_r       <= '0;
+      jump_early_r <= 1'b0;
     end else if (jump_start) begin
-      jump_left_r <= {1'b0, ratio_r, 1'b0};
-      jump_r      <= '0;
+      jump_left_r  <= far ? {1'b0, ratio_r, 1'b0} - ratio_quarter : 34'(ratio_r) + ratio_quarter;
+      jump_r       <= '0;
+      jump_early_r <= late_r;
     end else if (issue) begin
       if (jump_left_r > 34'(JUMP_STEP)) begin
         jump_left_r <= jump_left_r - 34'(JUMP_STEP);
-        jump_r      <= -JUMP_STEP;
+        jump_r      <= jump_early_r ? -JUMP_STEP : JUMP_STEP;
       end else begin
         jump_left_r <= '0;
-        jump_r      <= -32'(jump_left_r);
+        jump_r      <= jump_early_r ? -32'(jump_left_r) : 32'(jump_left_r);
       end
     end
   end
@@ -593,7 +626,7 @@ module bgm_timing
   else $error("half-bit jump outside the pull-in and replay checks");
 
   a_jump_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) jump_r <= 0 && jump_r >= -JUMP_STEP);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) jump_r <= JUMP_STEP && jump_r >= -JUMP_STEP);
 
   a_hold_coast :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

@@ -325,14 +325,31 @@ module tb_timing;
   end
 
   // HANG-UP ESCAPE
-  // A jump must never start from a strobe that the bench measures near the bit centre.
+  // A jump must never start from a strobe that the bench measures near the bit centre, and must
+  // leave it within 0.15 bit of the centre. A jump of the right length in the wrong direction
+  // fails the second rule on the replay case that starts 0.36 bit early.
+  localparam int JUMP_SETTLE = 12;  // strobes from a jump start to its judgement
+  int jump_from = -1;
+  real jump_before;
+
   always @(posedge clk) begin
     if (rst_n && !clear && dut.jump_start) begin
       jumps++;
-      if (track_positions && strobe_err.size() > 0 && fabs(strobe_err[$]) < 0.2) begin
-        jumps_near_centre++;
-        $display("half-bit jump with the strobe %.3f bit from the centre", strobe_err[$]);
+      if (track_positions && strobe_err.size() > 0) begin
+        jump_from   = strobe_err.size();
+        jump_before = strobe_err[$];
+        if (fabs(strobe_err[$]) < 0.2) begin
+          jumps_near_centre++;
+          $display("escape jump with the strobe %.3f bit from the centre", strobe_err[$]);
+        end
       end
+    end
+    if (jump_from >= 0 && strobe_err.size() > jump_from + JUMP_SETTLE) begin
+      $display("escape jump: strobe %.3f bit before, %.3f bit after", jump_before,
+               strobe_err[jump_from+JUMP_SETTLE]);
+      if (fabs(strobe_err[jump_from+JUMP_SETTLE]) >= 0.15)
+        $fatal(1, "escape jump left the strobe away from the centre");
+      jump_from = -1;
     end
   end
 
@@ -996,9 +1013,9 @@ module tb_timing;
     foreach (REPLAY_MARKS[k]) begin
       jumps_before = jumps;
       loop_case("loop_replay", REPLAY_MARKS[k], 1008, 1'b0, 1000);
-      $display("replay hold: %0d half-bit jumps", jumps - jumps_before);
+      $display("replay hold: %0d escape jumps", jumps - jumps_before);
       if (fabs(settle_start) > 0.4 && jumps == jumps_before)
-        $fatal(1, "no half-bit jump on a delivery pass that starts %.3f bit off", settle_start);
+        $fatal(1, "no escape jump on a delivery pass that starts %.3f bit off", settle_start);
     end
 
     // Ring at the AGC target through the default C0 taps, the level of the full receiver
@@ -1009,9 +1026,9 @@ module tb_timing;
     $display("loop corrections: %0d checked against the reference, %0d of them nonzero", corr_checked,
              corr_nonzero);
     if (corr_nonzero < 1000) $fatal(1, "too few nonzero corrections checked");
-    $display("half-bit jumps: %0d, %0d of them from within 0.2 bit of the centre", jumps,
+    $display("escape jumps: %0d, %0d of them from within 0.2 bit of the centre", jumps,
              jumps_near_centre);
-    if (jumps_near_centre != 0) $fatal(1, "half-bit jump from a strobe near the bit centre");
+    if (jumps_near_centre != 0) $fatal(1, "escape jump from a strobe near the bit centre");
     $display("TEST PASSED");
     $finish;
   end
