@@ -45,7 +45,10 @@ Ports
        VERIFY, TRACK and HOLD, and in PULLIN and REACQUIRE while carrier lock holds.
    * - ``i_freeze``
      - in
-     - integrator held (IDLE, PRESENCE, ESTIMATE and HOLD)
+     - integrator held (IDLE, PRESENCE, ESTIMATE and HOLD), except on samples with signal in HOLD
+   * - ``i_hold``
+     - in
+     - controller in HOLD (see Hold). It is only high with ``i_freeze``.
    * - ``i_replay_hold``
      - in
      - integrator held and lock level kept, while a replay is before the presence decision point
@@ -108,7 +111,8 @@ Loop corrections
 
 Every C0 sample pushes one 19-bit entry into a FIFO: the detector error e (16 bits), the strobe flag,
 the detector in use (``i_gear`` when the sample reached the detector) and a hold flag (``i_freeze``,
-``i_replay_hold`` or ``flags.settle``). Every output pops one entry. The gains are applied after the FIFO in a pipeline of
+``i_replay_hold`` or ``flags.settle``, with the exception for HOLD given under Hold). Every output
+pops one entry. The gains are applied after the FIFO in a pipeline of
 four stages, which moves only when an output is made, so the FIFO is primed with K − 4 zero entries
 for a total delay of K = TIM_LOOP_DELAY = 64 outputs at any output spacing. The correction from C0
 sample n is used when output n + K is made. Its proportional part p moves output n + K + 1 and its
@@ -183,9 +187,10 @@ handover at the first carrier lock let it start 0.49 bit off in ``make top-doppl
 strobe had rested at the half-bit point through ESTIMATE, and VERIFY then came 979 µs after the
 start of PULLIN.
 
-The fresh window costs up to one window (256 bits) before timing lock, which is 256 µs at 1 Mbps.
-With it, a pull-in that starts near the half-bit point can no longer afford to wait for the
-square-law loop to leave it (see Hang-up escape).
+Both the window that starts the handover and the fresh window are half windows (see First lock),
+so the handover costs 128 bits (128 µs at 1 Mbps) before timing lock. Even so, a pull-in that
+starts near the half-bit point cannot afford to wait for the square-law loop to leave it (see
+Hang-up escape).
 
 The three products of a bit (the active-arm term and the two parts of the square-law term) are made
 by one multiplier one, three and four clocks after the strobe sample enters. Strobes are at least
@@ -211,10 +216,20 @@ Eight such pairs form a block of 64 bits, summed as abs(Re S) + abs(Im S). The c
 the same for both sums, so the test needs no carrier lock. On the C0 output of the unit test's
 NumPy replica the ratio of the mid-bit block sum to the strobe block sum is 0.62 at the stable zero,
 1.0 a quarter bit from it and 1.67 at the unstable zero. A block whose mid-bit sum exceeds 1.25
-times its strobe sum starts a jump, which moves the strobe half a bit (2·FARROW_RATIO input samples)
-earlier. The jump is added to the correction p of successive outputs in steps of 2^27 (an eighth of
-an input sample), within the ±2^29 limit of p, so that the Farrow never takes more than three
-samples for one output. The loop integrator is not changed.
+times its strobe sum starts a jump towards the bit centre.
+
+With τ the strobe error in bits, S_on goes as cos(πτ) and S_off as sin(πτ), with the same phase, so
+Re{S_off·conj(S_on)} has the sign of τ. The unit sums it over the block, on the line sums cut to
+their top 12 bits, and moves the strobe earlier when the sum is positive and later otherwise. A
+block over the ratio has its strobe at least 0.29 bit off. Where the mid-bit sum also exceeds
+twice the strobe sum (0.35 bit or more) the jump is 7/16 bit (1.75·FARROW_RATIO input samples),
+otherwise 5/16 bit (1.25·FARROW_RATIO), which leaves the strobe within about 0.09 bit of the
+centre. The jump used to be half a bit, always earlier. From 0.3 bit off that left the strobe
+0.2 bit off on the other side, and in ``top-acq_pullin_1m`` the pull-in loop then needed three
+more half windows (384 µs) to pass the phase test. The jump is added to the correction p of
+successive outputs in steps of 2^27 (an eighth of an input sample), within the ±2^29 limit of p,
+so that the Farrow never takes more than three samples for one output. The loop integrator is not
+changed.
 
 The check runs only while the loop uses the square-law detector, ``i_freeze`` and
 ``i_replay_hold`` are low, the lock detector does not hold lock and no jump is in progress.
@@ -574,7 +589,7 @@ window ends, so ``o_lock`` keeps its level. The first window after the hold star
 sample that enters ``i_c0`` after it.
 
 Every decision judges a full window. After a reset or ``i_clear`` the first window ends at the
-2^window-th strobe. A hold and a change of the window length both empty the sums, restart the count
+2^window-th strobe (2^(window − 1) before the first lock, see First lock). A hold and a change of the window length both empty the sums, restart the count
 and drop the memory of the last window without a decision, so the next decision again judges
 2^window bits taken after them. Before the restart on a change was added, a count already past a
 shorter window never ended it, and lock kept its level until the 16-bit count wrapped.
@@ -590,6 +605,46 @@ No input without the two lines can set or hold timing lock:
 
 On such an input lock falls at the end of the second window that lies wholly inside it, which ends
 at most three windows after the input starts to reach ``i_c0``.
+
+First lock
+""""""""""
+
+From the time ``i_gear`` rises (or from reset or ``i_clear`` while it is high) until ``o_lock`` is
+first set, the detector judges half windows of 2^(window − 1) bits, and sets lock when
+m ≥ on and λ > ``STRENGTH_HOLD`` (3). This covers the square-law window that starts the handover and
+the first window on the active-arm detector. Once ``o_lock`` is set the window returns to its full
+length, which restarts it as a change of the window length does, and the decisions are those
+given above. When ``i_gear`` falls the half windows apply again. A HOLD therefore relocks on full
+windows. The window register is not changed, and ``TIM_LOCK_CFG.WINDOW`` keeps its lower limit of 8.
+
+On noise, λ has the same law at any window, so a half window sets lock as often as a full window
+would at the hold strength. On a signal, λ of a half window is half that of a full one, so a set
+level of 3 there asks as much of the lines as 6 does over a full window. ``o_lock`` needs two half
+windows in a row to pass, one before and one after the handover, and the second on the
+active-arm loop. The active-arm loop is slow and smooth, so 128 bits measure its strobe well enough.
+
+.. list-table:: Half windows of 128 bits, NumPy replica (``make unit-timing_lock`` prints these)
+   :header-rows: 1
+
+   * - input
+     - half window sets lock
+   * - noise alone, one window
+     - 1.15e-2
+   * - noise alone, two in a row (``o_lock`` set)
+     - 1.3e-4
+   * - 5 dB, 4 samples per bit at the Farrow input
+     - 0.872
+   * - 5 dB, 5.6 samples per bit (1 and 4 Mbps)
+     - 0.781
+   * - 5 dB, 8 samples per bit
+     - 0.623
+
+Two passing half windows in a row on noise (1.3e-4 per pair, about 2.6e-4 per 256 bits) are
+rarer than one passing full window before this change (5.6e-4 per 256 bits), which was then enough
+to start the handover. A false lock of the controller also needs carrier lock. On a signal at
+5.6 samples per bit a half window fails one time in five, against one in twenty for a full window,
+but it costs half as much, so the expected time to a passing window falls from about 275 to
+about 165 bits.
 
 Lock-loss timing
 """"""""""""""""
@@ -704,13 +759,43 @@ its first output on the mark itself. A larger negative net correction is clamped
 outputs may then use a sample from before the rewind. This needs a settle-pass timing error of about a
 bit and has not been seen in simulation.
 
+Hold
+^^^^
+
+In HOLD (``i_hold`` high) the unit acts on the ``present`` flag of each C0 sample, which the ring
+sets where the signal was present and which travels with the sample like the other flags:
+
+- On a sample without signal the entry is pushed as a plain sample (strobe flag clear), so it moves
+  neither the position nor the integrator, and the Farrow coasts on its rate. The lock detector
+  treats the sample as held (``i_hold`` of ``bgm_timing_lock``): the window restarts, no decision is
+  made and ``o_lock`` keeps its level.
+- On a sample with signal the hold flag is clear, and the loop runs from where it is with the
+  detector and gains of its gear (the active-arm detector and track gains after a TRACK). The lock
+  detector judges full windows as in TRACK.
+
+So the timing relocks in HOLD after a dropout. The first decision after a stretch without signal
+judges a full window of samples with signal. The hang-up escape stays off in HOLD. In IDLE,
+PRESENCE and ESTIMATE ``i_freeze`` holds the integrator whatever the flag.
+
 Configuration
 ^^^^^^^^^^^^^
 
 The unit keeps ``farrow_ratio``, the four timing gains and ``tim_lock``. The copy is loaded during reset,
 on ``i_cfg_load`` and when a sample with ``flags.epoch`` is taken. A new ratio applies to steps
-computed from the next clock on. The integrator ν is kept across a load, and the controller handles a
-rate change.
+computed from the next clock on.
+
+A load that changes the ratio keeps the relative rate correction ν/ratio, which is what the loop
+learned about the signal (code Doppler and clock error in ppm). A second integrator sums the same
+integral corrections formed at a ratio of 1.0 (the Δν formula with ratio = 2^14), and three clocks
+after the load ν is set to that relative rate times the new ratio:
+
+   ν ← sat24(ν_rel / 2^8) · ratio16 / 2^6
+
+with ratio16 the top 16 bits of the new FARROW_RATIO and sat24 a saturation to 24 bits (±0.78 % of
+the ratio). Integral corrections made during those three clocks are dropped. A load that keeps the
+ratio leaves ν alone, and ``i_rate_reset`` and the handover zero both integrators. After a rate change
+committed in TRACK or in HOLD, the loop therefore starts REACQUIRE at the learned rate offset. Kept in
+input samples instead, the offset would be wrong by the ratio of the two Farrow ratios.
 
 Latency
 ^^^^^^^
@@ -752,8 +837,20 @@ fails. The bench's C0 model saturates to 16 bits like the filter.
 Four more loop runs use the track bandwidth of the receiver (B_L·T = 0.001) and drive
 ``i_replay_hold`` over the first 1,000 reads of both passes, with zeros up to 100 reads before its
 end, as before an onset. Their settle passes are only 8 reads longer than the hold, so the
-delivery pass starts where the settle pass started. The bench requires a half-bit jump on the
-pass that starts beyond 0.4 bit off and none within 0.2 bit of the centre.
+delivery pass starts where the settle pass started. The bench requires an escape jump on the
+pass that starts beyond 0.4 bit off and none within 0.2 bit of the centre, and every jump must
+leave the strobe within 0.15 bit of the centre twelve strobes after it starts.
+
+A last loop run covers HOLD and a rate change. After the handover the unit is put in HOLD with
+signal present for 2,000 reads, where the loop must keep correcting and the rate must move. Then
+5,000 reads are flagged without signal, the last 4,500 of them zeros (more than three lock
+windows). From 150 reads into that stretch every output must come with zero corrections, the rate
+must not move, consecutive strobes must lie exactly four steps of the rate apart, and ``o_lock``
+must keep its level. A detector that ran on the zeros would drop lock within three windows. With
+signal back in HOLD the loop must correct again, and the mean strobe error 1,000 reads after the
+stretch must stay within 0.06 bit with lock still set. Last, HOLD is left with the integrator held,
+and an epoch loads a ratio 1.25 times larger. The rate offset relative to the ratio must be the
+same before and after within 1e-7. Kept in input samples, it would change by a fifth (4e-5).
 
 Two further checks stand apart from the loop:
 
@@ -830,18 +927,30 @@ Two further checks stand apart from the loop:
    * - rate after an ``i_rate_reset`` pulse
      - FARROW_RATIO
      - FARROW_RATIO
+   * - HOLD with signal present: outputs corrected, of all
+     - at least 100
+     - 331 of 1,391, rate moved by 6,524 LSB
+   * - HOLD without signal: outputs corrected, strobe spacing against four steps, lock changes
+     - 0, 1e-6 sample, 0
+     - 0 of 4,173, 0, 0
+   * - HOLD with signal back: outputs corrected, mean strobe error, lock
+     - at least 100, 0.06 bit, set
+     - 507 of 2,217, −0.0016 bit, set
+   * - rate offset relative to the ratio across an epoch from ratio 1.15 to 1.4375
+     - 1e-7
+     - 1.988e-4 before and after
    * - delivery pass after settle passes starting 0.04 to 0.48 bit off, all four counter leads:
        mean of the first 40 strobe errors
      - 0.06 bit
      - 0.015 bit worst
    * - replay check: both passes under a replay hold of 1,000 reads (zeros up to 100 reads before
        its end), track loop at B_L·T = 0.001, delivery passes starting −0.48, −0.05, +0.17 and
-       −0.18 bit off: half-bit jumps
+       −0.18 bit off: escape jumps
      - one, from the start beyond 0.4 bit
-     - one
+     - one, from −0.361 to +0.081 bit
    * - the same, mean and worst of 40 strobe errors from 1,000 reads after the hold
      - 0.15 and 0.25 bit
-     - 0.128 bit mean worst (after the jump)
+     - 0.081 bit mean worst (after the jump)
 
 The strobe error in track fell from 0.02 bit rms with the square-law detector to 0.001 bit, because
 the active-arm detector has no pattern noise at its zero on a clean signal. Reset and ``i_clear`` are
@@ -868,6 +977,8 @@ lines that fail the phase test, on which lock must fall. It passes with the end 
 segments as expected, no set on noise and no fall in the burst. A copy of the RTL that drops on one
 weak window and one that holds on the phase test alone both made the bench fail, and the RTL
 without the restart on a window change fails the window check (its window count assertion fires).
+Last, lines after a clear must set lock at the end of the first window, after 16 strobes at window 4
+and after 8 with ``i_short`` (17 and 9 strobes counted with the decision latency).
 
 Receiver results
 """"""""""""""""
