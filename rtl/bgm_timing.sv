@@ -341,16 +341,19 @@ module bgm_timing
   // Only the square-law loop can hang, and only while it runs.
   // A rewind needs a check as well. Its settle pass starts at a bit phase left by the jump of
   // the reader, and at 1 Mbps only about 100 bits of that pass follow the presence decision
-  // point, far too few for the track loop to leave the half-bit point. So the delivery pass is
-  // checked once the replay hold has ended, whatever the loop and lock, and a jump there keeps
-  // the lock level. At 5 dB one block exceeds the ratio at a centred strobe in 1 to 4 % of
-  // cases, so the replay jump needs two blocks in a row, and the check ends after them.
+  // point, far too few for the track loop to leave the half-bit point. So each pass is checked
+  // once its replay hold has ended, whatever the loop and lock, and a jump there keeps the lock
+  // level. A jump in the settle pass is carried into the start of the delivery pass, whose first
+  // bits then need no jump. At 5 dB one block exceeds the ratio at a centred strobe in 1 to 4 %
+  // of cases, so the replay jump needs two blocks in a row, and the check ends after them or at
+  // the end of the settle pass.
   logic replay_check_r;
   logic replay_first_r;  // the first replay block was over the ratio
   logic replay_hold_r;
   logic settle_r;  // the latest C0 sample belongs to a settle pass
   logic pull_in_check;
   logic replay_judge;
+  logic settle_end;
   logic over;
 
   always_ff @(posedge i_clk) begin
@@ -365,10 +368,11 @@ module bgm_timing
     end
   end
 
-  assign replay_judge = escape_judge_r && replay_check_r && !settle_r && !pull_in_check;
+  assign replay_judge = escape_judge_r && replay_check_r && !pull_in_check;
+  assign settle_end   = settle_r && i_c0_valid && !i_c0.flags.settle;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear || i_freeze) begin
+    if (!i_rst_n || i_clear || i_freeze || settle_end) begin
       replay_check_r <= 1'b0;
       replay_first_r <= 1'b0;
     end else if (replay_hold_r && !i_replay_hold) begin
@@ -381,8 +385,8 @@ module bgm_timing
   end
 
   assign pull_in_check = !track_r && !lock_raw;
-  assign escape_on = (pull_in_check || (replay_check_r && !settle_r)) && !i_freeze &&
-      !i_replay_hold && jump_left_r == '0;
+  assign escape_on = (pull_in_check || replay_check_r) && !i_freeze && !i_replay_hold &&
+      jump_left_r == '0;
   assign escape_take = sq_valid && sq_strobe && escape_on && escape_fill_r == 2'd2;
 
   always_ff @(posedge i_clk) begin

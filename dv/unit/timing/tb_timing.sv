@@ -331,10 +331,12 @@ module tb_timing;
   localparam int JUMP_SETTLE = 12;  // strobes from a jump start to its judgement
   int jump_from = -1;
   real jump_before;
+  int settle_jumps = 0;
 
   always @(posedge clk) begin
     if (rst_n && !clear && dut.jump_start) begin
       jumps++;
+      if (dut.settle_r) settle_jumps++;
       if (track_positions && strobe_err.size() > 0) begin
         jump_from   = strobe_err.size();
         jump_before = strobe_err[$];
@@ -1016,6 +1018,27 @@ module tb_timing;
       $display("replay hold: %0d escape jumps", jumps - jumps_before);
       if (fabs(settle_start) > 0.4 && jumps == jumps_before)
         $fatal(1, "no escape jump on a delivery pass that starts %.3f bit off", settle_start);
+    end
+
+    // A settle pass that runs on 800 reads past its hold, as at 1 Mbps, must take the jump there
+    // and hand the delivery pass a centred strobe from its first bit after the hold.
+    begin
+      real sum;
+      int count;
+      settle_jumps = 0;
+      loop_case("loop_replay", REPLAY_MARKS[0], 1800, 1'b0, 1000);
+      sum   = 0.0;
+      count = 0;
+      foreach (strobe_err[k]) begin
+        if (strobe_src[k] >= 16000 + 1800 + 1000 && strobe_src[k] < 16000 + 1800 + 1200) begin
+          sum += fabs(strobe_err[k]);
+          count++;
+        end
+      end
+      $display("long settle pass: %0d escape jumps in it, delivery strobes %.3f bit off on average after the hold",
+               settle_jumps, sum / count);
+      if (settle_jumps != 1) $fatal(1, "no escape jump in a long settle pass");
+      if (sum / count > 0.1) $fatal(1, "delivery pass starts off centre after a long settle pass");
     end
 
     // Ring at the AGC target through the default C0 taps, the level of the full receiver
