@@ -242,11 +242,15 @@ the reader's jump leaves, which bears no relation to the bits at the target, and
 ``SETTLE_LEN`` (about 100 bits) of it follows the presence decision point. The track loop needs
 about 600 bits to leave the half-bit point. In ``top-clean_1m`` the delivery pass started 0.43 bit
 off, timing lock fell on the first window after the decision point and returned 512 bits later,
-and frames 1 and 2 came out flagged NOTRACK. So when ``i_replay_hold`` falls, the unit arms a
-replay check, which judges blocks on the delivery pass (samples without ``flags.settle``) whatever
-the detector and lock level. Because the replay check can act on a locked loop, its jump needs two
-blocks in a row over the ratio, and the check ends with the second block or with the first one
-under it. A replay jump leaves the lock detector as it is, and the window that spans it is
+and frames 1 and 2 came out flagged NOTRACK. So each time ``i_replay_hold`` falls, the unit arms a
+replay check, which judges blocks on the pass then read whatever the detector and lock level.
+Because the replay check can act on a locked loop, its jump needs two blocks in a row over the
+ratio, and the check ends with the second block, with the first one under it, or with the last
+sample of a settle pass. A jump in the settle pass is part of its net correction, so the delivery
+pass starts from the corrected strobe, and its own check then finds the strobe centred. In
+``top-acq_pullin_1m`` the settle pass ran about 140 bits past its hold, and without this check the
+delivery pass started 0.25 bit off, so the marker of frame 1, 31 bits after the onset, was
+missed. A replay jump leaves the lock detector as it is, and the window that spans it is
 judged as usual. In ``top-clean_1m`` that window still failed the phase test, so lock returned one
 window later and frame 1 came out flagged NOTRACK, while frames 2 to 4 were good. A mark at the
 oldest sample has no replay hold and gets no replay check.
@@ -834,12 +838,14 @@ target and the default C0 taps, the level of the full receiver. A square-law det
 later stretch is played 2.5 times louder, and a detector without either rule moves the rate there and
 fails. The bench's C0 model saturates to 16 bits like the filter.
 
-Four more loop runs use the track bandwidth of the receiver (B_L·T = 0.001) and drive
+Five more loop runs use the track bandwidth of the receiver (B_L·T = 0.001) and drive
 ``i_replay_hold`` over the first 1,000 reads of both passes, with zeros up to 100 reads before its
-end, as before an onset. Their settle passes are only 8 reads longer than the hold, so the
-delivery pass starts where the settle pass started. The bench requires an escape jump on the
+end, as before an onset. In four of them the settle pass is only 8 reads longer than the hold, so
+the delivery pass starts where the settle pass started. The bench requires an escape jump on the
 pass that starts beyond 0.4 bit off and none within 0.2 bit of the centre, and every jump must
-leave the strobe within 0.15 bit of the centre twelve strobes after it starts.
+leave the strobe within 0.15 bit of the centre twelve strobes after it starts. In the fifth the
+settle pass runs 800 reads past its hold. It must jump once in the settle pass, and the delivery
+strobes over the 200 reads after the hold must lie within 0.1 bit of the centre on average.
 
 A last loop run covers HOLD and a rate change. After the handover the unit is put in HOLD with
 signal present for 2,000 reads, where the loop must keep correcting and the rate must move. Then
@@ -948,6 +954,10 @@ Two further checks stand apart from the loop:
        −0.18 bit off: escape jumps
      - one, from the start beyond 0.4 bit
      - one, from −0.361 to +0.081 bit
+   * - settle pass 800 reads past its hold, starting −0.48 bit off: jumps in the settle pass, mean
+       error of the delivery strobes over 200 reads after the hold
+     - one, 0.1 bit
+     - one (−0.382 to +0.060 bit), 0.056 bit
    * - the same, mean and worst of 40 strobe errors from 1,000 reads after the hold
      - 0.15 and 0.25 bit
      - 0.081 bit mean worst (after the jump)
