@@ -591,7 +591,9 @@ module bgm_timing
 
   assign lock_clear = i_clear || track_start || (jump_end && !track_r);
   assign lock_hold  = i_replay_hold || (i_hold && !sq_present);
-  assign o_lock     = lock_raw && track_r;
+  // The gear term keeps lock low from the first clock of IDLE, PRESENCE and ESTIMATE, one clock
+  // before track_r falls.
+  assign o_lock     = lock_raw && track_r && i_gear;
 
   bgm_timing_lock u_lock (
       .i_clk   (i_clk),
@@ -617,7 +619,7 @@ module bgm_timing
   else $error("timing loop has more than TIM_LOOP_DELAY samples in flight");
 
   a_lock_track_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_gear |=> !o_lock)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_gear |-> !o_lock)
   else $error("timing lock outside the track detector");
 
   a_fresh_window :
