@@ -57,7 +57,9 @@ Ports
      - integrator set to zero, so the rate returns to FARROW_RATIO (pulse with each estimate load)
    * - ``o_lock``
      - out
-     - timing lock level, set only while the loop runs on the active-arm detector
+     - timing lock level, set only while the loop runs on the active-arm detector and ``i_gear`` is
+       high. The controller keeps ``i_gear`` low in IDLE, PRESENCE and ESTIMATE, so
+       ``STATUS.TIM_LOCK`` reads 0 in every state before PULLIN.
    * - ``o_rate``
      - out
      - FARROW_RATIO plus the loop integrator, UQ2.30 input samples per output sample
