@@ -249,10 +249,11 @@ replay check, which judges blocks on the pass then read whatever the detector an
 Because the replay check can act on a locked loop, its jump needs two blocks in a row over the
 ratio, and the check ends with the second block, with the first one under it, or with the last
 sample of a settle pass. A jump in the settle pass is part of its net correction, so the delivery
-pass starts from the corrected strobe, and its own check then finds the strobe centred. In
-``top-acq_pullin_1m`` the settle pass ran about 140 bits past its hold, and without this check the
-delivery pass started 0.25 bit off, so the marker of frame 1, 31 bits after the onset, was
-missed. A replay jump leaves the lock detector as it is, and the window that spans it is
+pass starts from the corrected strobe, and its own check then finds the strobe centred. The check
+needs two blocks (128 bits) after the hold. In ``top-acq_pullin_1m`` the settle pass ended about
+40 bits after its hold and started 0.38 bit off, mostly on noise before the onset, so the delivery
+pass started 0.25 bit off and the marker of frame 1, 31 bits after the onset and still under the
+hold, was missed. A replay jump leaves the lock detector as it is, and the window that spans it is
 judged as usual. In ``top-clean_1m`` that window still failed the phase test, so lock returned one
 window later and frame 1 came out flagged NOTRACK, while frames 2 to 4 were good. A mark at the
 oldest sample has no replay hold and gets no replay check.
