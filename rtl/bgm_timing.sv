@@ -284,15 +284,18 @@ module bgm_timing
   // mid-bit, so the line sampled at the strobes, r[n] times (-1)^k, is strong near the centre and
   // the line sampled at mid-bit, r[n-2] times (-1)^k, is strong near the half-bit point. Each is
   // summed coherently over eight bits and the magnitudes of 8 such sums form a block. A block
-  // whose mid-bit sum exceeds 1.25 times its strobe sum moves the strobe half a bit earlier.
+  // whose mid-bit sum exceeds 1.25 times its strobe sum starts a jump towards the centre.
   // On the GMSK C0 output the ratio of the two sums is 0.62 at the stable zero and 1.67 at the
-  // unstable one.
+  // unstable one. The two sums go as cos and sin of pi times the strobe error, so the sign of
+  // their product gives the direction of the jump, and a ratio above 2 a longer jump.
   localparam int LINE_BITS = 8;  // bits per coherent sum
   localparam int LINE_GROUPS = 8;  // coherent sums per decision
   localparam int LINE_W = 16 + $clog2(LINE_BITS) + 1;
   localparam int MAG_W = LINE_W + 1;
   localparam int BLOCK_W = MAG_W + $clog2(LINE_GROUPS) + 1;
   localparam logic signed [31:0] JUMP_STEP = 32'sd1 <<< 27;  // an eighth of an input sample
+  localparam int CROSS_SHIFT = 8;  // line sums cut to 12 bits for the sign of their product
+  localparam int CROSS_W = 2 * (LINE_W - CROSS_SHIFT) + $clog2(LINE_GROUPS) + 1;
 
   logic signed [15:0] mid_re_r[2];
   logic signed [15:0] mid_im_r[2];
@@ -317,6 +320,12 @@ module bgm_timing
   logic [MAG_W-1:0] group_off_r;
   logic [$clog2(LINE_GROUPS)-1:0] groups_r;
   logic [BLOCK_W-1:0] block_on_r;
+  logic signed [2*(LINE_W-CROSS_SHIFT)-1:0] cross_re_r;
+  logic signed [2*(LINE_W-CROSS_SHIFT)-1:0] cross_im_r;
+  logic signed [CROSS_W-1:0] block_cross_r;
+  logic late_r;  // strobe after the bit centre
+  logic far;  // mid-bit sum above twice the strobe sum
+  logic [BLOCK_W:0] far_level_r;
   logic [BLOCK_W-1:0] block_off_r;
   logic block_done_r;
   logic escape_judge_r;
@@ -334,16 +343,19 @@ module bgm_timing
   // Only the square-law loop can hang, and only while it runs.
   // A rewind needs a check as well. Its settle pass starts at a bit phase left by the jump of
   // the reader, and at 1 Mbps only about 100 bits of that pass follow the presence decision
-  // point, far too few for the track loop to leave the half-bit point. So the delivery pass is
-  // checked once the replay hold has ended, whatever the loop and lock, and a jump there keeps
-  // the lock level. At 5 dB one block exceeds the ratio at a centred strobe in 1 to 4 % of
-  // cases, so the replay jump needs two blocks in a row, and the check ends after them.
+  // point, far too few for the track loop to leave the half-bit point. So each pass is checked
+  // once its replay hold has ended, whatever the loop and lock, and a jump there keeps the lock
+  // level. A jump in the settle pass is carried into the start of the delivery pass, whose first
+  // bits then need no jump. At 5 dB one block exceeds the ratio at a centred strobe in 1 to 4 %
+  // of cases, so the replay jump needs two blocks in a row, and the check ends after them or at
+  // the end of the settle pass.
   logic replay_check_r;
   logic replay_first_r;  // the first replay block was over the ratio
   logic replay_hold_r;
   logic settle_r;  // the latest C0 sample belongs to a settle pass
   logic pull_in_check;
   logic replay_judge;
+  logic settle_end;
   logic over;
 
   always_ff @(posedge i_clk) begin
@@ -358,10 +370,11 @@ module bgm_timing
     end
   end
 
-  assign replay_judge = escape_judge_r && replay_check_r && !settle_r && !pull_in_check;
+  assign replay_judge = escape_judge_r && replay_check_r && !pull_in_check;
+  assign settle_end   = settle_r && i_c0_valid && !i_c0.flags.settle;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear || i_freeze) begin
+    if (!i_rst_n || i_clear || i_freeze || settle_end) begin
       replay_check_r <= 1'b0;
       replay_first_r <= 1'b0;
     end else if (replay_hold_r && !i_replay_hold) begin
@@ -374,8 +387,8 @@ module bgm_timing
   end
 
   assign pull_in_check = !track_r && !lock_raw;
-  assign escape_on = (pull_in_check || (replay_check_r && !settle_r)) && !i_freeze &&
-      !i_replay_hold && jump_left_r == '0;
+  assign escape_on = (pull_in_check || replay_check_r) && !i_freeze && !i_replay_hold &&
+      jump_left_r == '0;
   assign escape_take = sq_valid && sq_strobe && escape_on && escape_fill_r == 2'd2;
 
   always_ff @(posedge i_clk) begin
@@ -452,33 +465,49 @@ module bgm_timing
     end
   end
 
+  logic signed [LINE_W-CROSS_SHIFT-1:0] on_re_top;
+  logic signed [LINE_W-CROSS_SHIFT-1:0] on_im_top;
+  logic signed [LINE_W-CROSS_SHIFT-1:0] off_re_top;
+  logic signed [LINE_W-CROSS_SHIFT-1:0] off_im_top;
+
+  assign on_re_top  = line_on_re_r[LINE_W-1:CROSS_SHIFT];
+  assign on_im_top  = line_on_im_r[LINE_W-1:CROSS_SHIFT];
+  assign off_re_top = line_off_re_r[LINE_W-1:CROSS_SHIFT];
+  assign off_im_top = line_off_im_r[LINE_W-1:CROSS_SHIFT];
+
   always_ff @(posedge i_clk) begin
     if (group_end_r) begin
       group_on_r  <= MAG_W'(magnitude(line_on_re_r)) + MAG_W'(magnitude(line_on_im_r));
       group_off_r <= MAG_W'(magnitude(line_off_re_r)) + MAG_W'(magnitude(line_off_im_r));
+      cross_re_r  <= on_re_top * off_re_top;
+      cross_im_r  <= on_im_top * off_im_top;
     end
   end
 
   // Block sums
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || !escape_on || block_done_r) begin
-      block_on_r   <= '0;
-      block_off_r  <= '0;
-      groups_r     <= '0;
-      block_done_r <= 1'b0;
+      block_on_r    <= '0;
+      block_off_r   <= '0;
+      block_cross_r <= '0;
+      groups_r      <= '0;
+      block_done_r  <= 1'b0;
     end else if (group_add_r) begin
-      block_on_r   <= block_on_r + BLOCK_W'(group_on_r);
-      block_off_r  <= block_off_r + BLOCK_W'(group_off_r);
-      groups_r     <= groups_r + 1'b1;
-      block_done_r <= groups_r == '1;
+      block_on_r    <= block_on_r + BLOCK_W'(group_on_r);
+      block_off_r   <= block_off_r + BLOCK_W'(group_off_r);
+      block_cross_r <= block_cross_r + CROSS_W'(cross_re_r) + CROSS_W'(cross_im_r);
+      groups_r      <= groups_r + 1'b1;
+      block_done_r  <= groups_r == '1;
     end
   end
 
   // Decision
   always_ff @(posedge i_clk) begin
     if (block_done_r) begin
-      on_level_r <= (BLOCK_W + 1)'(block_on_r) + (BLOCK_W + 1)'(block_on_r >> 2);
-      off_sum_r  <= block_off_r;
+      on_level_r  <= (BLOCK_W + 1)'(block_on_r) + (BLOCK_W + 1)'(block_on_r >> 2);
+      far_level_r <= (BLOCK_W + 1)'(block_on_r) << 1;
+      off_sum_r   <= block_off_r;
+      late_r      <= block_cross_r > 0;
     end
   end
 
@@ -491,23 +520,31 @@ module bgm_timing
   end
 
   assign over = (BLOCK_W + 1)'(off_sum_r) > on_level_r;
+  assign far = (BLOCK_W + 1)'(off_sum_r) > far_level_r;
   assign jump_start = escape_judge_r && escape_on && over && (pull_in_check || replay_first_r);
 
-  // Half-bit jump
+  // Jump of 7/16 bit (7/4 ratio) above twice the strobe sum, else of 5/16 bit (5/4 ratio)
+  logic jump_early_r;
+  logic [33:0] ratio_quarter;
+
+  assign ratio_quarter = 34'(ratio_r >> 2);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || track_start || i_freeze) begin
-      jump_left_r <= '0;
-      jump_r      <= '0;
+      jump_left_r  <= '0;
+      jump_r       <= '0;
+      jump_early_r <= 1'b0;
     end else if (jump_start) begin
-      jump_left_r <= {1'b0, ratio_r, 1'b0};
-      jump_r      <= '0;
+      jump_left_r  <= far ? {1'b0, ratio_r, 1'b0} - ratio_quarter : 34'(ratio_r) + ratio_quarter;
+      jump_r       <= '0;
+      jump_early_r <= late_r;
     end else if (issue) begin
       if (jump_left_r > 34'(JUMP_STEP)) begin
         jump_left_r <= jump_left_r - 34'(JUMP_STEP);
-        jump_r      <= -JUMP_STEP;
+        jump_r      <= jump_early_r ? -JUMP_STEP : JUMP_STEP;
       end else begin
         jump_left_r <= '0;
-        jump_r      <= -32'(jump_left_r);
+        jump_r      <= jump_early_r ? -32'(jump_left_r) : 32'(jump_left_r);
       end
     end
   end
@@ -556,7 +593,9 @@ module bgm_timing
 
   assign lock_clear = i_clear || track_start || (jump_end && !track_r);
   assign lock_hold  = i_replay_hold || (i_hold && !sq_present);
-  assign o_lock     = lock_raw && track_r;
+  // The gear term keeps lock low from the first clock of IDLE, PRESENCE and ESTIMATE, one clock
+  // before track_r falls.
+  assign o_lock     = lock_raw && track_r && i_gear;
 
   bgm_timing_lock u_lock (
       .i_clk   (i_clk),
@@ -582,7 +621,7 @@ module bgm_timing
   else $error("timing loop has more than TIM_LOOP_DELAY samples in flight");
 
   a_lock_track_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_gear |=> !o_lock)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_gear |-> !o_lock)
   else $error("timing lock outside the track detector");
 
   a_fresh_window :
@@ -595,7 +634,7 @@ module bgm_timing
   else $error("half-bit jump outside the pull-in and replay checks");
 
   a_jump_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) jump_r <= 0 && jump_r >= -JUMP_STEP);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) jump_r <= JUMP_STEP && jump_r >= -JUMP_STEP);
 
   a_hold_coast :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
