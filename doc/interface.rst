@@ -317,6 +317,13 @@ distance from the onset to that frame's marker exceed the margin, since the limi
 search from a clean start. After a loss of frame lock the first frame lost is reported by ABORT on the
 frame before it and every later one by SKIP.
 
+After a loss of frame lock, ``STATUS.FRAME_LOCK`` returns, with ``IRQ_STATUS.FRAME_LOCK``, on a single
+marker that ends within one bit of the position where the next marker is due, in any rotation.
+Otherwise it returns only after a new search has found ``CHECK_COUNT`` + 1 markers. The position is
+counted through a stop of delivery, but a lock that rewinds the replay voids it, which is the usual
+case after REACQUIRE. A return one bit off the position or in a new rotation counts in ``CNT_SLIP``,
+sets ``IRQ_STATUS.SLIP`` and puts SLIP on the first frame after it.
+
 Interrupt
 ---------
 
