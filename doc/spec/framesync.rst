@@ -528,3 +528,43 @@ SKIP and ``CNT_FRAME_SKIP`` reads 1. In ``acq_pullin_1m`` the first marker found
 delivery began, against a limit of 512 + 32 + 260 = 804. All three runs still fail, because the
 scoreboard does not yet accept SKIP as the report of a lost frame, and ``acq_pullin_1m`` also fails on
 its pull-in time. The full ``make top-recovery`` target has not been run.
+
+Top-level runs with the recovery at the flywheel position and the margin after a settle pass:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - case
+     - result
+     - notes
+   * - ``clean_10m``, ``clean_90m``, ``backpressure_10m``, ``dropout_4m``, ``dropout_markers_1m``,
+       ``dropout_markers_10m``, ``corner_phase_jump_10m``, ``loop_late_onset_1m``, ``blank_raw_10m``,
+       ``los_level_raw_1ms_10m``
+     - pass
+     - Frame lock holds through every dropout of these cases, so none of them enters RECOVER.
+       ``CNT_SLIP`` reads 1 in ``dropout_markers_10m`` and ``corner_phase_jump_10m``.
+   * - ``dropout_hold_return_10m``
+     - pass
+     - The stop of delivery at REACQUIRE enters RECOVER, and with no presence rise in REACQUIRE the
+       stream is not rewound. Frame lock returns on the marker at the flywheel position 79 us after
+       TRACK, without a slip, where a search took 489 us before.
+   * - ``acq_pullin_1m``
+     - fails
+     - as before. Frame 2, the first delivered, carries SKIP from the first search after the settle
+       pass, and TRACK comes late.
+   * - ``los_level_300us_10m``
+     - fails
+     - as before. The presence rise in REACQUIRE sets a fresh mark and the lock rewinds, so the settle
+       pass voids the position, and frame lock comes from a search 525 us after the signal returns.
+   * - ``hold_freq_step_10m``
+     - fails
+     - Frame lock now returns at 2,430 us through RECOVER, in rotation 0 after rotation 3, so
+       ``CNT_SLIP`` counts it and the frame after it goes out with SLIP and no bit error. The run ends
+       before a second frame, so the case sees no good frame after the step.
+   * - ``dropout_freq_return_4m``
+     - fails
+     - Frame lock now returns at 2,522 us through RECOVER with one slip, 32 us after the bound of the
+       case, and the run ends before a good frame.
+
+The other top-level cases have not been run on this change.
