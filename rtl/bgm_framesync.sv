@@ -1,4 +1,4 @@
-// Frame synchronizer: marker search and tracking, rotation correction and frame packing.
+// Frame synchronizer: marker search, lock, flywheel and recovery, and the search length.
 module bgm_framesync
   import bgm_pkg::*;
 (
@@ -26,13 +26,8 @@ module bgm_framesync
     output logic             o_skip_event
 );
 
-  localparam int QUEUE_DEPTH = 32;
-  localparam int RAW_WAIT_BEATS = FLAG_LAG / BITS_PER_BEAT;
-  localparam int RAW_W = $clog2(RAW_WAIT_BEATS + 1);
   localparam int POS_W = 16;
   localparam int FILL_W = 7;  // saturates at 64 bits
-  localparam int LAG_W = $clog2(FLAG_LAG + 1);
-  localparam int NIBBLE_W = $clog2(BITS_PER_BEAT);
   localparam int AGE_W = 7;  // saturates at 64 bits, the longest marker
   localparam int FAULT_FLAGS = USER_NOTRACK - USER_OVR + 1;
   localparam int SEARCH_W = 18;
@@ -80,63 +75,44 @@ module bgm_framesync
   );
 
   // FRAME STATE
-  sync_state_e                state_r;
-  logic        [         1:0] rotation_r;
-  logic        [   POS_W-1:0] pos_r;  // bits since the last marker end
-  logic        [         3:0] hits_r;
-  logic        [         3:0] misses_r;
-  logic        [  FILL_W-1:0] fill_r;  // bits since the last stream break
-  logic                       epoch_pend_r;
-  logic                       open_r;
-  logic        [NIBBLE_W-1:0] nibble_r;
-  logic        [ AXIS_DW-1:0] pack_r;
-  logic        [ AXIS_UW-1:0] user_r;  // flags of the open frame, or of the raw beat
-  logic                       hold_r;
-  logic                       checked_r;
-  logic        [   LAG_W-1:0] lag_r;
-  logic        [ AXIS_UW-1:0] hold_user_r;
-  logic                       closed_r;
-  logic        [   RAW_W-1:0] raw_waiting_r;  // raw beats queued for their late flags
-  logic                       late_r;  // next bit is the late end of a recovery window
+  sync_state_e               state_r;
+  logic        [        1:0] rotation_r;
+  logic        [  POS_W-1:0] pos_r;  // bits since the last marker end
+  logic        [        3:0] hits_r;
+  logic        [        3:0] misses_r;
+  logic        [ FILL_W-1:0] fill_r;  // bits since the last stream break
+  logic                      epoch_pend_r;
+  logic                      late_r;  // next bit is the late end of a recovery window
 
-  sync_state_e                state_nxt;
-  logic        [         1:0] rotation_nxt;
-  logic        [   POS_W-1:0] pos_nxt;
-  logic        [         3:0] hits_nxt;
-  logic        [         3:0] misses_nxt;
-  logic        [  FILL_W-1:0] fill_nxt;
-  logic                       epoch_pend_nxt;
-  logic                       open_nxt;
-  logic        [NIBBLE_W-1:0] nibble_nxt;
-  logic        [ AXIS_DW-1:0] pack_nxt;
-  logic        [ AXIS_UW-1:0] user_nxt;
-  logic                       hold_nxt;
-  logic                       checked_nxt;
-  logic        [   LAG_W-1:0] lag_nxt;
-  logic        [ AXIS_UW-1:0] hold_user_nxt;
-  logic                       closed_nxt;
-  logic        [   RAW_W-1:0] raw_waiting_nxt;
-  logic                       late_nxt;
+  sync_state_e               state_nxt;
+  logic        [        1:0] rotation_nxt;
+  logic        [  POS_W-1:0] pos_nxt;
+  logic        [        3:0] hits_nxt;
+  logic        [        3:0] misses_nxt;
+  logic        [ FILL_W-1:0] fill_nxt;
+  logic                      epoch_pend_nxt;
+  logic                      late_nxt;
 
   // EVENTS
-  logic                       boundary_nxt;
-  logic                       fcfg_done_nxt;
-  logic                       slip_nxt;
-  logic                       lock_event_nxt;
-  logic                       loss_event_nxt;
-  logic                       skip_event_nxt;
+  logic                      boundary_nxt;
+  logic                      fcfg_done_nxt;
+  logic                      slip_nxt;
+  logic                      lock_event_nxt;
+  logic                      loss_event_nxt;
+  logic                      skip_event_nxt;
 
-  // QUEUE REQUESTS
-  logic                       push;
-  bgm_beat_t                  push_beat;
-  logic                       push_hold;
-  logic                       release_hold;
-  logic        [ AXIS_UW-1:0] release_user;
-  logic                       queue_empty;
-  logic                       push_raw;
-  logic                       raw_release;
-  logic                       raw_flush;
-  logic        [ AXIS_UW-1:0] raw_flags;
+  // FRAME COMMANDS
+  logic                      frame_switch;
+  logic                      frame_bit;
+  logic                      raw_bit;  // taken before a boundary switch can change the mode
+  logic                      frame_start;
+  logic        [AXIS_UW-1:0] start_user;
+  logic                      check_hit;
+  logic                      check_slip;
+  logic                      check_leave;
+  logic                      check_false;
+  logic                      held_skip;  // held frame unchecked, with SKIP
+  logic                      frame_open;
 
   // HELPERS
   // Only the fault flags reach the frame status, so the other flag bits go unused here.
@@ -153,19 +129,6 @@ module bgm_framesync
     return user;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic logic [AXIS_UW-1:0] rot_user(input logic [1:0] rotation);
-    logic [AXIS_UW-1:0] user;
-    user                  = '0;
-    user[USER_ROT_LSB+:2] = rotation;
-    return user;
-  endfunction
-
-  function automatic logic [SOFT_W-1:0] negate_sat(input logic [SOFT_W-1:0] value);
-    logic [SOFT_W-1:0] most_negative;
-    most_negative = {1'b1, {(SOFT_W - 1) {1'b0}}};
-    return (value == most_negative) ? ~most_negative : -value;
-  endfunction
 
   function automatic logic [AXIS_UW-1:0] one_hot(input int position);
     return AXIS_UW'(1) << position;
@@ -205,14 +168,8 @@ module bgm_framesync
   logic                              late_switch;
   logic                              payload;
   logic                              check;
-  logic                              invert;
-  logic [     SOFT_W-1:0]            soft_in;
-  logic [     SOFT_W-1:0]            soft_out;
   logic [    AXIS_UW-1:0]            bit_user;
   logic [    AXIS_UW-1:0]            marker_user;  // flags on the marker that ends with this bit
-  logic                              hold_started;
-  logic                              gap_pend_r;  // gap outside any frame, for the next frame
-  logic                              gap_pend_nxt;
   logic                              recovering;
   logic                              marker_whole;  // every marker bit arrived since the break
   logic                              in_window;
@@ -251,17 +208,7 @@ module bgm_framesync
     misses_nxt       = misses_r;
     fill_nxt         = fill_r;
     epoch_pend_nxt   = epoch_pend_r;
-    open_nxt         = open_r;
-    nibble_nxt       = nibble_r;
-    pack_nxt         = pack_r;
-    user_nxt         = user_r;
-    hold_nxt         = hold_r;
-    checked_nxt      = checked_r;
-    lag_nxt          = lag_r;
-    hold_user_nxt    = hold_user_r;
-    raw_waiting_nxt  = raw_waiting_r;
     late_nxt         = late_r;
-    gap_pend_nxt     = gap_pend_r;
     skip_pend_nxt    = skip_pend_r;
 
     boundary_nxt     = 1'b0;
@@ -273,25 +220,19 @@ module bgm_framesync
     search_restart   = 1'b0;
     lead_end         = 1'b0;
 
-    push             = 1'b0;
-    push_beat        = '0;
-    push_hold        = 1'b0;
-    release_hold     = 1'b0;
-    release_user     = '0;
-    push_raw         = 1'b0;
-    raw_release      = 1'b0;
-    raw_flush        = 1'b0;
-    raw_flags        = '0;
-    hold_started     = 1'b0;
+    frame_switch     = 1'b0;
+    frame_start      = 1'b0;
+    start_user       = '0;
+    check_hit        = 1'b0;
+    check_slip       = 1'b0;
+    check_leave      = 1'b0;
+    check_false      = 1'b0;
 
     locked           = (state_r == SYNC_LOCK) || (state_r == SYNC_FLYWHEEL);
     take             = corr_valid && !i_close_req;
     bit_user         = flag_user(corr_bit.flags);
     payload          = 1'b0;
     check            = 1'b0;
-    invert           = 1'b0;
-    soft_in          = corr_bit.soft_value;
-    soft_out         = soft_in;
     pos_next         = (pos_r == check_pos_r) ? '0 : pos_r + POS_W'(1);
     recovering       = 1'b0;
     marker_whole     = 1'b0;
@@ -299,25 +240,10 @@ module bgm_framesync
     moved            = 1'b0;
 
     // STREAM STOP
-    // A close request, or a bit that may not be delivered, ends the stream. Anything open is
-    // closed at once and the held frame goes out with what is known.
+    // A close request, or a bit that may not be delivered, ends the stream. The frame side
+    // closes anything open at once and lets the held frame go with what is known.
     stop             = i_close_req || (take && !corr_bit.flags.dlv);
     if (stop) begin
-      if (open_r) begin
-        push = 1'b1;
-        push_beat.data = pack_r;
-        push_beat.last = 1'b1;
-        push_beat.user = user_r | one_hot(USER_ABORT) |
-            (cfg_r.raw_mode ? one_hot(USER_RAW) : rot_user(rotation_r));
-        open_nxt = 1'b0;
-      end
-      if (hold_r) begin
-        release_hold = 1'b1;
-        release_user = hold_user_r | one_hot(USER_ABORT);
-        hold_nxt     = 1'b0;
-      end
-      raw_flush       = raw_waiting_r != '0;
-      raw_waiting_nxt = '0;
       if (locked && !i_close_req) begin
         loss_event_nxt = 1'b1;
       end
@@ -332,11 +258,8 @@ module bgm_framesync
       end else begin
         state_nxt = SYNC_SEARCH;
       end
-      late_nxt   = 1'b0;
-      fill_nxt   = '0;
-      nibble_nxt = '0;
-      pack_nxt   = '0;
-      user_nxt   = '0;
+      late_nxt = 1'b0;
+      fill_nxt = '0;
     end
 
     // IMMEDIATE CONFIGURATION SWITCH
@@ -351,33 +274,9 @@ module bgm_framesync
       fcfg_done_nxt    = 1'b1;
       epoch_pend_nxt   = 1'b0;
       if (!pend_raw_keep) begin
-        if (open_nxt) begin
-          push = 1'b1;
-          push_beat.data = pack_r;
-          push_beat.last = 1'b1;
-          push_beat.user = user_r | one_hot(USER_ABORT) |
-              (cfg_r.raw_mode ? one_hot(USER_RAW) : rot_user(rotation_r));
-          open_nxt = 1'b0;
-        end
-        if (hold_nxt && !checked_r) begin
-          hold_user_nxt[USER_MISSED] = 1'b1;
-          checked_nxt                = 1'b1;
-        end
-        // Raw beats queue behind a held frame. Release it now so that a full lag window of
-        // raw beats cannot overfill the queue.
-        if (hold_nxt && i_fcfg.raw_mode) begin
-          release_hold = 1'b1;
-          release_user = hold_user_nxt | one_hot(USER_ABORT);
-          hold_nxt     = 1'b0;
-        end
-        state_nxt       = SYNC_SEARCH;
-        fill_nxt        = '0;
-        nibble_nxt      = '0;
-        pack_nxt        = '0;
-        user_nxt        = '0;
-
-        raw_flush       = raw_waiting_r != '0;
-        raw_waiting_nxt = '0;
+        frame_switch = 1'b1;
+        state_nxt    = SYNC_SEARCH;
+        fill_nxt     = '0;
       end
     end
 
@@ -392,6 +291,7 @@ module bgm_framesync
     search_inc  = (search_base == '1) ? search_base : search_base + SEARCH_W'(1);
     over_limit  = !skip_done_base && (search_base >= skip_limit_r);  // this bit passes the limit
     framed_bit  = take && corr_bit.flags.dlv && !cfg_nxt.raw_mode;
+    raw_bit     = take && corr_bit.flags.dlv && cfg_nxt.raw_mode;
 
     // MARKER FLAGS
     marker_user = bit_user;
@@ -403,57 +303,19 @@ module bgm_framesync
     end
 
     // DELIVERED BIT
+    frame_bit   = take && corr_bit.flags.dlv;
     late_switch = 1'b0;
-    if (take && corr_bit.flags.dlv) begin
-      if (cfg_nxt.raw_mode) begin
-        // RAW MODE
-        // A full beat waits in the queue for the flags of the next FLAG_LAG bits. The bit that
-        // ends a beat is the last of the window of the beat RAW_WAIT_BEATS before it.
-        pack_nxt[SOFT_W*nibble_nxt+:SOFT_W] = soft_in;
-        user_nxt = user_nxt | bit_user;
-        open_nxt = 1'b1;
-        raw_flags = bit_user;
-        if (nibble_nxt == NIBBLE_W'(BITS_PER_BEAT - 1)) begin
-          push           = 1'b1;
-          push_raw       = 1'b1;
-          push_beat.data = pack_nxt;
-          push_beat.last = 1'b0;
-          push_beat.user = user_nxt | one_hot(USER_RAW);
-          pack_nxt       = '0;
-          user_nxt       = '0;
-          if (raw_waiting_nxt == RAW_W'(RAW_WAIT_BEATS)) begin
-            raw_release = 1'b1;
-          end else begin
-            raw_waiting_nxt = raw_waiting_nxt + RAW_W'(1);
-          end
-        end
-        nibble_nxt = nibble_nxt + NIBBLE_W'(1);
-      end else if (corr_bit.flags.gap) begin
-        // GAP ABORT
-        if (open_nxt) begin
-          push           = 1'b1;
-          push_beat.data = pack_nxt;
-          push_beat.last = 1'b1;
-          push_beat.user = user_nxt | bit_user | one_hot(USER_ABORT) | rot_user(rotation_r);
-          open_nxt       = 1'b0;
-        end else begin
-          // Samples lost before any frame (a lost replay head) are reported on the next frame.
-          gap_pend_nxt = 1'b1;
-        end
-        if (hold_nxt && !checked_r) begin
-          hold_user_nxt[USER_MISSED] = 1'b1;
-          checked_nxt                = 1'b1;
-        end
+    if (frame_bit) begin
+      // Raw bits are packed by the frame side, with no marker processing.
+      if (framed_bit && corr_bit.flags.gap) begin
+        // GAP
         if ((state_nxt == SYNC_LOCK) || (state_nxt == SYNC_FLYWHEEL)) begin
           loss_event_nxt = 1'b1;
         end
         search_restart = 1'b1;
         state_nxt = SYNC_SEARCH;
         fill_nxt = '0;
-        nibble_nxt = '0;
-        pack_nxt = '0;
-        user_nxt = '0;
-      end else if ((state_nxt == SYNC_SEARCH) || (state_nxt == SYNC_RECOVER)) begin
+      end else if (framed_bit && ((state_nxt == SYNC_SEARCH) || (state_nxt == SYNC_RECOVER))) begin
         // SEARCH AND RECOVERY
         // After a loss of lock the marker is looked for only one bit either side of the flywheel
         // position, the earliest match first.
@@ -471,10 +333,10 @@ module bgm_framesync
           hits_nxt = '0;
           misses_nxt = '0;
           slip_nxt = moved;
-          // A pending gap or SKIP is dropped only with the first payload bit, because a stream
-          // break right after the marker ends the frame before it opens and loses its status.
-          user_nxt = marker_user | (gap_pend_r ? one_hot(USER_GAP) : '0) |
-              ((skip_pend_r || over_limit) ? one_hot(USER_SKIP) : '0) |
+          // A pending SKIP is dropped only with the first payload bit, because a stream break
+          // right after the marker ends the frame before it opens and loses its status.
+          frame_start = 1'b1;
+          start_user = marker_user | ((skip_pend_r || over_limit) ? one_hot(USER_SKIP) : '0) |
               (moved ? one_hot(USER_SLIP) : '0);
           if (over_limit) begin
             skip_event_nxt = !skip_pend_r;
@@ -492,49 +354,15 @@ module bgm_framesync
         end else if (recovering && (pos_r == check_pos_r) && marker_whole) begin
           late_nxt = 1'b1;
         end
-      end else begin
+      end else if (framed_bit) begin
         // FRAME TIMING
         payload = pos_r <= last_payload_r;
         check   = pos_r == check_pos_r;
         pos_nxt = pos_r + POS_W'(1);
-
         if (payload) begin
-          unique case (rotation_r)
-            2'd0: invert = 1'b0;
-            2'd1: invert = 1'b1;
-            2'd2: invert = nibble_r[0];
-            default: invert = !nibble_r[0];
-          endcase
-          if (invert) begin
-            soft_out = negate_sat(soft_in);
-          end
-          pack_nxt[SOFT_W*nibble_r+:SOFT_W] = soft_out;
-          user_nxt = user_nxt | bit_user;
-          open_nxt = 1'b1;
-          gap_pend_nxt = 1'b0;
           skip_pend_nxt = 1'b0;
-          nibble_nxt = nibble_r + NIBBLE_W'(1);
-          if (pos_r == last_payload_r) begin
-            push           = 1'b1;
-            push_hold      = 1'b1;
-            push_beat.data = pack_nxt;
-            push_beat.last = 1'b1;
-            hold_started   = 1'b1;
-            hold_nxt       = 1'b1;
-            checked_nxt    = 1'b0;
-            lag_nxt        = '0;
-            hold_user_nxt  = user_nxt | rot_user(rotation_r);
-            open_nxt       = 1'b0;
-            pack_nxt       = '0;
-            user_nxt       = '0;
-          end else if (nibble_r == NIBBLE_W'(BITS_PER_BEAT - 1)) begin
-            push           = 1'b1;
-            push_beat.data = pack_nxt;
-            pack_nxt       = '0;
-          end
         end
 
-        // The marker bounds two frames, so its flags also start the status of the next one.
         if (check) begin
           pos_nxt        = '0;
           boundary_nxt   = locked;
@@ -542,19 +370,13 @@ module bgm_framesync
           // marker is found, so the bits of a CHECK that fails at once stay in the count.
           search_restart = corr_match || (state_r != SYNC_CHECK) || (hits_r != '0);
           lead_end       = search_restart;
-          user_nxt       = marker_user;
-          if (hold_r && !checked_r) begin
-            checked_nxt = 1'b1;
-          end
+          check_hit      = corr_match;
+          check_slip     = corr_form != rotation_r;
+          check_false    = !search_restart;
           if (corr_match) begin
             rotation_nxt = corr_form;
-            if (corr_form != rotation_r) begin
-              slip_nxt = 1'b1;
-              if (hold_r && !checked_r) begin
-                hold_user_nxt[USER_SLIP] = 1'b1;
-              end
-            end
-            misses_nxt = '0;
+            slip_nxt     = corr_form != rotation_r;
+            misses_nxt   = '0;
             if (state_r == SYNC_CHECK) begin
               if (hits_r + 4'd1 >= cfg_r.check_count) begin
                 state_nxt      = SYNC_LOCK;
@@ -566,9 +388,6 @@ module bgm_framesync
               state_nxt = SYNC_LOCK;
             end
           end else begin
-            if (hold_r && !checked_r) begin
-              hold_user_nxt[USER_MISSED] = 1'b1;
-            end
             if (state_r == SYNC_CHECK) begin
               state_nxt = SYNC_SEARCH;
             end else if (misses_r + 4'd1 >= cfg_r.flywheel) begin
@@ -578,18 +397,12 @@ module bgm_framesync
               state_nxt  = SYNC_FLYWHEEL;
               misses_nxt = misses_r + 4'd1;
             end
-
-            // The frames up to the next marker found are never started, so the frame ended by
-            // this miss reports the loss with ABORT.
-            if ((state_nxt == SYNC_SEARCH || state_nxt == SYNC_RECOVER) && hold_r && !checked_r) begin
-              hold_user_nxt[USER_ABORT] = 1'b1;
-            end
+            check_leave = (state_nxt == SYNC_SEARCH) || (state_nxt == SYNC_RECOVER);
 
             // A frame started by a false marker gives its SKIP back to the search, which goes on
             // counting its bits, so the SKIP goes out once, on the next real frame.
-            if (!search_restart && hold_r && !checked_r && hold_user_r[USER_SKIP]) begin
-              hold_user_nxt[USER_SKIP] = 1'b0;
-              skip_pend_nxt            = 1'b1;
+            if (check_false && held_skip) begin
+              skip_pend_nxt = 1'b1;
             end
           end
         end
@@ -631,17 +444,6 @@ module bgm_framesync
           search_restart = 1'b1;
         end
       end
-
-      // HELD FRAME WINDOW
-      if (hold_r && hold_nxt && !hold_started) begin
-        hold_user_nxt = hold_user_nxt | bit_user;
-        lag_nxt       = lag_r + LAG_W'(1);
-        if (lag_nxt == LAG_W'(FLAG_LAG) && checked_nxt) begin
-          release_hold = 1'b1;
-          release_user = hold_user_nxt;
-          hold_nxt     = 1'b0;
-        end
-      end
     end
 
     // SEARCH LENGTH AFTER THIS BIT
@@ -671,9 +473,6 @@ module bgm_framesync
     if (state_nxt != SYNC_RECOVER) begin
       late_nxt = 1'b0;
     end
-
-    // CLOSE STATUS
-    closed_nxt = i_close_req && !open_r && !hold_r && queue_empty && !push;
   end
 
   // REGISTERS
@@ -702,16 +501,8 @@ module bgm_framesync
       misses_r       <= '0;
       fill_r         <= '0;
       epoch_pend_r   <= 1'b0;
-      open_r         <= 1'b0;
-      nibble_r       <= '0;
-      hold_r         <= 1'b0;
-      checked_r      <= 1'b0;
-      lag_r          <= '0;
-      closed_r       <= 1'b0;
-      raw_waiting_r  <= '0;
       late_r         <= 1'b0;
       lead_r         <= 1'b0;
-      gap_pend_r     <= 1'b0;
       search_count_r <= '0;
       skip_done_r    <= 1'b0;
       skip_pend_r    <= 1'b0;
@@ -729,16 +520,8 @@ module bgm_framesync
       misses_r       <= misses_nxt;
       fill_r         <= fill_nxt;
       epoch_pend_r   <= epoch_pend_nxt;
-      open_r         <= open_nxt;
-      nibble_r       <= nibble_nxt;
-      hold_r         <= hold_nxt;
-      checked_r      <= checked_nxt;
-      lag_r          <= lag_nxt;
-      closed_r       <= closed_nxt;
-      raw_waiting_r  <= raw_waiting_nxt;
       late_r         <= late_nxt;
       lead_r         <= lead_nxt;
-      gap_pend_r     <= gap_pend_nxt;
       search_count_r <= search_count_nxt;
       skip_done_r    <= skip_done_nxt;
       skip_pend_r    <= skip_pend_nxt;
@@ -748,25 +531,6 @@ module bgm_framesync
       o_slip         <= slip_nxt;
       o_lock_event   <= lock_event_nxt;
       o_loss_event   <= loss_event_nxt;
-    end
-  end
-
-  // The pack register is cleared with the nibble count, so an aborted beat is padded with zeros.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      pack_r <= '0;
-      user_r <= '0;
-    end else begin
-      pack_r <= pack_nxt;
-      user_r <= user_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      hold_user_r <= '0;
-    end else begin
-      hold_user_r <= hold_user_nxt;
     end
   end
 
@@ -792,23 +556,34 @@ module bgm_framesync
     end
   end
 
-  // BEAT QUEUE
-  bgm_framesync_queue #(
-      .DEPTH(QUEUE_DEPTH)
-  ) u_queue (
+  // FRAME SIDE
+  bgm_framesync_frame u_frame (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_clear        (i_clear),
-      .i_push         (push),
-      .i_push_beat    (push_beat),
-      .i_push_hold    (push_hold),
-      .i_release      (release_hold),
-      .i_release_user (release_user),
-      .i_push_raw     (push_raw),
-      .i_raw_release  (raw_release),
-      .i_raw_flush    (raw_flush),
-      .i_raw_flags    (raw_flags),
-      .o_empty        (queue_empty),
+      .i_close_req    (i_close_req),
+      .i_raw_active   (cfg_r.raw_mode),
+      .i_rotation     (rotation_r),
+      .i_stop         (stop),
+      .i_switch       (frame_switch),
+      .i_switch_raw   (i_fcfg.raw_mode),
+      .i_bit_valid    (frame_bit),
+      .i_raw          (raw_bit),
+      .i_soft         (corr_bit.soft_value),
+      .i_bit_user     (bit_user),
+      .i_start        (frame_start),
+      .i_start_user   (start_user),
+      .i_payload      (payload),
+      .i_payload_last (pos_r == last_payload_r),
+      .i_check        (check),
+      .i_check_user   (marker_user),
+      .i_check_hit    (check_hit),
+      .i_check_slip   (check_slip),
+      .i_check_leave  (check_leave),
+      .i_check_false  (check_false),
+      .o_held_skip    (held_skip),
+      .o_open         (frame_open),
+      .o_closed       (o_closed),
       .o_beat_valid   (o_beat_valid),
       .o_beat         (o_beat),
       .o_frame_good   (o_frame_good),
@@ -818,47 +593,30 @@ module bgm_framesync
   // STATUS OUTPUTS
   assign o_locked   = (state_r == SYNC_LOCK) || (state_r == SYNC_FLYWHEEL);
   assign o_rotation = rotation_r;
-  assign o_closed   = closed_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_last_beat_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    push_hold |-> nibble_r == NIBBLE_W'(BITS_PER_BEAT - 1));
-  a_lag_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    hold_r |-> lag_r < LAG_W'(FLAG_LAG));
-  a_raw_waiting_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    raw_waiting_r <= RAW_W'(RAW_WAIT_BEATS));
-  a_raw_waiting_mode :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    (raw_waiting_r != '0) |-> cfg_r.raw_mode);
   a_locked_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) o_lock_event |-> o_locked);
-  a_closed_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    o_closed |-> !open_r && !hold_r);
   a_frame_len :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     (state_r == SYNC_SEARCH && state_nxt != SYNC_SEARCH)
     |-> (cfg_r.frame_len - POS_W'(cfg_r.marker_len)) >= POS_W'(MIN_PAYLOAD_BITS));
-  a_gap_pend_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    gap_pend_r && !cfg_r.raw_mode |-> !open_r);
   a_skip_pend_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    skip_pend_r && !cfg_r.raw_mode |-> !open_r);
+    skip_pend_r && !cfg_r.raw_mode |-> !frame_open);
   a_skip_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     o_skip_event |-> skip_done_r || (search_count_r == '0));
   a_skip_framed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     skip_event_nxt |-> framed_bit);
+  a_late_recover :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    late_r |-> state_r == SYNC_RECOVER);
+  a_recover_not_raw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    state_r == SYNC_RECOVER |-> !cfg_r.raw_mode);
 `endif
-
-  if (RAW_WAIT_BEATS > QUEUE_DEPTH) begin : g_raw_wait_fits
-    $error("raw beats waiting for FLAG_LAG do not fit the queue");
-  end
 
 endmodule

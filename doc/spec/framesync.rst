@@ -7,9 +7,14 @@ soft bits of each frame for the rotation of its leading marker, packs them eight
 the beats to the output. A frame's last beat waits until its trailing marker has been checked and the
 late flags that may still arrive for its bits have been seen, and then carries the frame status.
 
-The unit is ``bgm_framesync``. It contains the marker correlator (``bgm_framesync_corr``) and the beat
-queue that holds a frame's last beat, and in raw mode every beat, back (``bgm_framesync_queue``). Everything runs at one bit per
-clock, so a burst of bits at the full clock rate is taken without loss.
+The unit is ``bgm_framesync``. It keeps the search, lock, flywheel and recovery state, the
+configuration switch and the search count, and it contains the marker correlator
+(``bgm_framesync_corr``) and the frame side (``bgm_framesync_frame``). The frame side corrects and
+packs the payload, keeps the status of the open and the held frame, and owns the beat queue that
+holds a frame's last beat, and in raw mode every beat, back (``bgm_framesync_queue``). The state
+logic tells the frame side in the same clock what each bit is (a frame start, a payload bit, a marker
+check with its outcome, a raw bit, a stream stop or a configuration switch). Everything runs at one
+bit per clock, so a burst of bits at the full clock rate is taken without loss.
 
 Ports
 ^^^^^
