@@ -263,10 +263,10 @@ module bgm_regs
   end
 
   // SHADOW WORDS AND C0 TAPS
-  words_t word_r;
-  words_t word_nxt;
-  taps_t tap_r;
-  taps_t tap_nxt;
+  bgm_words_t word_r;
+  bgm_words_t word_nxt;
+  bgm_taps_t tap_r;
+  bgm_taps_t tap_nxt;
   logic word_write;
   logic tap_write;
   logic [4:0] tap_index;

@@ -52,11 +52,11 @@ package bgm_regs_pkg;
   localparam int W_QUAL_CFG = 44;
   localparam int NUM_WORDS = 45;
 
-  typedef logic [NUM_WORDS-1:0][31:0] words_t;
-  typedef logic [NUM_WORDS-1:0][APB_AW-1:0] addrs_t;
-  typedef logic [C0_COEFS-1:0][15:0] taps_t;
+  typedef logic [NUM_WORDS-1:0][31:0] bgm_words_t;
+  typedef logic [NUM_WORDS-1:0][APB_AW-1:0] bgm_addrs_t;
+  typedef logic [C0_COEFS-1:0][15:0] bgm_taps_t;
 
-  localparam addrs_t WORD_ADDR = {
+  localparam bgm_addrs_t WORD_ADDR = {
     REG_QUAL_CFG,
     REG_ACQ_CFG,
     REG_EST_PERIOD,
@@ -104,7 +104,7 @@ package bgm_regs_pkg;
     REG_IRQ_ENABLE
   };
 
-  localparam words_t WORD_MASK = {
+  localparam bgm_words_t WORD_MASK = {
     32'h000F_FFFF,  // QUAL_CFG
     32'h0000_0003,  // ACQ_CFG
     32'hFFFF_FFFF,  // EST_PERIOD
@@ -153,7 +153,7 @@ package bgm_regs_pkg;
   };
 
   // Reset values are set for 10 Mbps at D = 8 (4.5 samples per bit into the Farrow).
-  localparam words_t WORD_RESET = {
+  localparam bgm_words_t WORD_RESET = {
     32'h0006_1843,  // QUAL_CFG, floor 67/32, leave at 91/32, 64 bits
     32'h0000_0000,  // ACQ_CFG
     32'h0000_2000,  // EST_PERIOD, 8192 us
@@ -203,7 +203,7 @@ package bgm_regs_pkg;
 
   // Laurent C0 pulse for BT = 0.25 at 4 samples per bit, Q1.15 with a centre tap of 0.5. The
   // filter mirrors taps 0 to 9 onto taps 20 to 11.
-  localparam taps_t C0_RESET = {
+  localparam bgm_taps_t C0_RESET = {
     16'h4000,
     16'h3C4E,
     16'h3207,
@@ -226,7 +226,7 @@ package bgm_regs_pkg;
     return '{on: bits[7:0], off: bits[15:8], window: bits[19:16]};
   endfunction
 
-  function automatic bgm_wcfg_t to_wcfg(input words_t words);
+  function automatic bgm_wcfg_t to_wcfg(input bgm_words_t words);
     bgm_wcfg_t cfg;
     cfg.dlog2        = words[W_DECIM][2:0];
     cfg.replay_en    = words[W_DECIM][8];
@@ -251,7 +251,7 @@ package bgm_regs_pkg;
     return cfg;
   endfunction
 
-  function automatic bgm_rcfg_t to_rcfg(input words_t words, input taps_t taps,
+  function automatic bgm_rcfg_t to_rcfg(input bgm_words_t words, input bgm_taps_t taps,
                                         input logic rate_change);
     bgm_rcfg_t cfg;
     cfg.farrow_ratio = words[W_FARROW_RATIO];
@@ -285,7 +285,7 @@ package bgm_regs_pkg;
     return cfg;
   endfunction
 
-  function automatic bgm_fcfg_t to_fcfg(input words_t words);
+  function automatic bgm_fcfg_t to_fcfg(input bgm_words_t words);
     bgm_fcfg_t cfg;
     cfg.marker      = {words[W_MARKER_HI], words[W_MARKER_LO]};
     cfg.marker_len  = words[W_FRAME_CFG][6:0];
@@ -297,7 +297,7 @@ package bgm_regs_pkg;
     return cfg;
   endfunction
 
-  function automatic bgm_acfg_t to_acfg(input words_t words);
+  function automatic bgm_acfg_t to_acfg(input bgm_words_t words);
     bgm_acfg_t cfg;
     cfg.tick_div          = words[W_TICK_DIV][15:0];
     cfg.to_presence       = words[W_TO_PRESENCE][15:0];
