@@ -3,13 +3,14 @@ package bgm_arith_pkg;
 
   localparam int RIPPLE_W = 64;  // widest add; narrower callers cut the sum back
 
-  typedef logic [RIPPLE_W-1:0] ripple_t;
+  typedef logic [RIPPLE_W-1:0] bgm_ripple_t;
 
   // The flow maps a + to a parallel-prefix adder that is several times larger than a ripple
   // carry. Each sum bit depends only on the bits below it, so synthesis removes the upper bits
   // that a narrower caller drops.
-  function automatic ripple_t ripple_sum(input ripple_t a, input ripple_t b, input logic carry_in);
-    ripple_t total;
+  function automatic bgm_ripple_t ripple_sum(input bgm_ripple_t a, input bgm_ripple_t b,
+                                             input logic carry_in);
+    bgm_ripple_t total;
     logic carry;
     carry = carry_in;
     for (int k = 0; k < RIPPLE_W; k++) begin

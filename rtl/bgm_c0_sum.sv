@@ -31,8 +31,8 @@ module bgm_c0_sum
   // Every add of the filter has a whole stage to itself, so it is a ripple carry. Narrower
   // operands are sign-extended in.
   function automatic sum_t ripple_add(input sum_t a, input sum_t b);
-    return sum_t'(
-        bgm_arith_pkg::ripple_sum(bgm_arith_pkg::ripple_t'(a), bgm_arith_pkg::ripple_t'(b), 1'b0));
+    return sum_t'(bgm_arith_pkg::ripple_sum(bgm_arith_pkg::bgm_ripple_t'(a),
+                                            bgm_arith_pkg::bgm_ripple_t'(b), 1'b0));
   endfunction
 
   // ADDER TREE

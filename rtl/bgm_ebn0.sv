@@ -66,8 +66,8 @@ module bgm_ebn0
   typedef logic [ADD_W-1:0] add_t;
 
   function automatic add_t ripple_add(input add_t a, input add_t b, input logic carry_in);
-    return add_t'(bgm_arith_pkg::ripple_sum(bgm_arith_pkg::ripple_t'(a),
-                                            bgm_arith_pkg::ripple_t'(b), carry_in));
+    return add_t'(bgm_arith_pkg::ripple_sum(bgm_arith_pkg::bgm_ripple_t'(a),
+                                            bgm_arith_pkg::bgm_ripple_t'(b), carry_in));
   endfunction
 
   // STATISTICS

@@ -37,7 +37,8 @@ module bgm_wiener
   // A ripple carry is far smaller than the parallel-prefix adder the flow maps a + to, and each
   // add has a stage to itself.
   function automatic sum_t ripple_add(input sum_t a, input sum_t b);
-    return sum_t'(bgm_arith_pkg::ripple_sum(bgm_arith_pkg::ripple_t'(a), bgm_arith_pkg::ripple_t'(b), 1'b0));
+    return sum_t'(bgm_arith_pkg::ripple_sum(bgm_arith_pkg::bgm_ripple_t'(a),
+                                            bgm_arith_pkg::bgm_ripple_t'(b), 1'b0));
   endfunction
 
   // DELAY LINE
