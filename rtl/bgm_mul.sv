@@ -91,17 +91,12 @@ module bgm_mul #(
   end
 
   // FINAL ADD
-  // A ripple carry is far smaller than the parallel-prefix adder the flow maps a + to, and it
-  // still fits a stage at 360 MHz.
-  always_comb begin
-    logic carry;
-    carry = 1'b0;
-    for (int k = 0; k < P_W; k++) begin
-      o_p[k] = tree[LEVELS][0][k] ^ tree[LEVELS][1][k] ^ carry;
-      carry = (tree[LEVELS][0][k] & tree[LEVELS][1][k]) |
-              (carry & (tree[LEVELS][0][k] ^ tree[LEVELS][1][k]));
-    end
-  end
+  // A ripple carry still fits a stage at 360 MHz.
+  assign o_p = P_W'(bgm_arith_pkg::ripple_sum(
+      bgm_arith_pkg::bgm_ripple_t'(tree[LEVELS][0]),
+      bgm_arith_pkg::bgm_ripple_t'(tree[LEVELS][1]),
+      1'b0
+  ));
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -109,6 +104,9 @@ module bgm_mul #(
     a_even_width :
     assert (B_W % 2 == 0 && B_W >= 4 && A_W >= B_W - 1 && P_W <= A_W + B_W && P_W > B_W)
     else $fatal(1, "B_W must be even, at least 4 and at most A_W + 1, and P_W above B_W");
+    a_ripple_width :
+    assert (P_W <= bgm_arith_pkg::RIPPLE_W)
+    else $fatal(1, "P_W must not exceed the width of the ripple adder");
   end
 `endif
 
