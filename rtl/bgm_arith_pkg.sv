@@ -20,4 +20,18 @@ package bgm_arith_pkg;
     return total;
   endfunction
 
+  // SIGNED ADD OF ANY WIDTH
+  // The class only carries the width, so that callers of any width can share one function.
+  // Operands are sign-extended in and the sum is cut back to W bits.
+  /* verilator lint_off DECLFILENAME */  // kept beside the function that it wraps
+  virtual class bgm_ripple #(
+      parameter int W = RIPPLE_W
+  );
+    static function logic signed [W-1:0] add(input logic signed [W-1:0] a,
+                                             input logic signed [W-1:0] b);
+      return W'(ripple_sum(bgm_ripple_t'(a), bgm_ripple_t'(b), 1'b0));
+    endfunction
+  endclass
+  /* verilator lint_on DECLFILENAME */
+
 endpackage

@@ -19,12 +19,8 @@ module bgm_c0_fold
 
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  // Every add of the filter has a whole stage to itself, so it is a ripple carry. Narrower
-  // operands are sign-extended in.
-  function automatic sum_t ripple_add(input sum_t a, input sum_t b);
-    return sum_t'(bgm_arith_pkg::ripple_sum(bgm_arith_pkg::bgm_ripple_t'(a),
-                                            bgm_arith_pkg::bgm_ripple_t'(b), 1'b0));
-  endfunction
+  // Every add of the filter has a whole stage to itself, so it is a ripple carry.
+  typedef bgm_arith_pkg::bgm_ripple#(SUM_W) ripple;
 
   // DELAY LINE AND PRE-ADDER
   // The pre-adder reads the line as it stands after the shift and is registered with it, so a
@@ -40,7 +36,7 @@ module bgm_c0_fold
   always_comb begin
     for (int k = 0; k < CENTRE; k++) begin
       pre_nxt[k] =
-          PRE_W'(ripple_add(sum_t'($signed(window[k])), sum_t'($signed(window[TAPS-1-k]))));
+          PRE_W'(ripple::add(sum_t'($signed(window[k])), sum_t'($signed(window[TAPS-1-k]))));
     end
     pre_nxt[CENTRE] = {window[CENTRE][BB_W-1], window[CENTRE]};
   end

@@ -28,12 +28,8 @@ module bgm_c0_sum
     return value[BB_W-1:0];
   endfunction
 
-  // Every add of the filter has a whole stage to itself, so it is a ripple carry. Narrower
-  // operands are sign-extended in.
-  function automatic sum_t ripple_add(input sum_t a, input sum_t b);
-    return sum_t'(bgm_arith_pkg::ripple_sum(bgm_arith_pkg::bgm_ripple_t'(a),
-                                            bgm_arith_pkg::bgm_ripple_t'(b), 1'b0));
-  endfunction
+  // Every add of the filter has a whole stage to itself, so it is a ripple carry.
+  typedef bgm_arith_pkg::bgm_ripple#(SUM_W) ripple;
 
   // ADDER TREE
   sum_t [N1-1:0] sum1_r, sum1_nxt;
@@ -44,19 +40,19 @@ module bgm_c0_sum
   always_comb begin
     for (int k = 0; k < N1; k++) begin
       sum1_nxt[k] = sum_t'($signed(i_prod[2*k]));
-      if (2 * k + 1 < COEFS) sum1_nxt[k] = ripple_add(sum1_nxt[k], sum_t'($signed(i_prod[2*k+1])));
+      if (2 * k + 1 < COEFS) sum1_nxt[k] = ripple::add(sum1_nxt[k], sum_t'($signed(i_prod[2*k+1])));
     end
     for (int k = 0; k < N2; k++) begin
       sum2_nxt[k] = sum1_r[2*k];
-      if (2 * k + 1 < N1) sum2_nxt[k] = ripple_add(sum2_nxt[k], sum1_r[2*k+1]);
+      if (2 * k + 1 < N1) sum2_nxt[k] = ripple::add(sum2_nxt[k], sum1_r[2*k+1]);
     end
     for (int k = 0; k < N3; k++) begin
       sum3_nxt[k] = sum2_r[2*k];
-      if (2 * k + 1 < N2) sum3_nxt[k] = ripple_add(sum3_nxt[k], sum2_r[2*k+1]);
+      if (2 * k + 1 < N2) sum3_nxt[k] = ripple::add(sum3_nxt[k], sum2_r[2*k+1]);
     end
     for (int k = 0; k < N4; k++) begin
       sum4_nxt[k] = sum3_r[2*k];
-      if (2 * k + 1 < N3) sum4_nxt[k] = ripple_add(sum4_nxt[k], sum3_r[2*k+1]);
+      if (2 * k + 1 < N3) sum4_nxt[k] = ripple::add(sum4_nxt[k], sum3_r[2*k+1]);
     end
   end
 
@@ -68,7 +64,7 @@ module bgm_c0_sum
   logic [BB_W-1:0] out_nxt;
   logic [BB_W-1:0] out_r;
 
-  assign round_nxt = round_t'(ripple_add(sum4_r[0], HALF) >>> OUT_SHIFT);
+  assign round_nxt = round_t'(ripple::add(sum4_r[0], HALF) >>> OUT_SHIFT);
   assign out_nxt   = saturate(round_r);
 
   // DATAPATH REGISTERS
