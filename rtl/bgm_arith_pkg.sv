@@ -3,13 +3,14 @@ package bgm_arith_pkg;
 
   localparam int RIPPLE_W = 64;  // widest add; narrower callers cut the sum back
 
-  typedef logic [RIPPLE_W-1:0] ripple_t;
+  typedef logic [RIPPLE_W-1:0] bgm_ripple_t;
 
   // The flow maps a + to a parallel-prefix adder that is several times larger than a ripple
   // carry. Each sum bit depends only on the bits below it, so synthesis removes the upper bits
   // that a narrower caller drops.
-  function automatic ripple_t ripple_sum(input ripple_t a, input ripple_t b, input logic carry_in);
-    ripple_t total;
+  function automatic bgm_ripple_t ripple_sum(input bgm_ripple_t a, input bgm_ripple_t b,
+                                             input logic carry_in);
+    bgm_ripple_t total;
     logic carry;
     carry = carry_in;
     for (int k = 0; k < RIPPLE_W; k++) begin
@@ -18,5 +19,19 @@ package bgm_arith_pkg;
     end
     return total;
   endfunction
+
+  // SIGNED ADD OF ANY WIDTH
+  // The class only carries the width, so that callers of any width can share one function.
+  // Operands are sign-extended in and the sum is cut back to W bits.
+  /* verilator lint_off DECLFILENAME */  // kept beside the function that it wraps
+  virtual class bgm_ripple #(
+      parameter int W = RIPPLE_W
+  );
+    static function logic signed [W-1:0] add(input logic signed [W-1:0] a,
+                                             input logic signed [W-1:0] b);
+      return W'(ripple_sum(bgm_ripple_t'(a), bgm_ripple_t'(b), 1'b0));
+    endfunction
+  endclass
+  /* verilator lint_on DECLFILENAME */
 
 endpackage
