@@ -309,7 +309,7 @@ The ring read of an event is the clock at which ``probe_ring_rd_index`` first re
 ``probe_ring_wr_index`` held when the event's first sample was driven. The bench records both
 probes every 16 clocks. During the drain after the first lock the loops see a sample up to the replay
 lag after it was written, so every lock-loss bound (of a trigger, a blank or a detection time) counts
-from the ring read. Since the write index is taken as the sample enters the block, the ring read
+from the ring read, and only polls from the ring read on are taken. Since the write index is taken as the sample enters the block, the ring read
 can come a few samples early, which only makes the bound stricter. The flag checks still count from
 the send time, so every bit sent over the fault must be flagged.
 
@@ -704,8 +704,9 @@ Test plan
      - 199,951.2 Hz, 3 kHz/s, 5 dB, 2,048 points: lock within 2.5 ms, no bit lost, BER below 2 %
    * - Residual offset near a quarter of the bit rate
      - ``corner_quarter_rate_1m``
-     - 300 µs dropout during which the carrier steps by 250 kHz (R/4). Reacquisition from the held
-       frequency meets an R/4 residual. No good frame with wrong bits, good frames afterwards
+     - 300 µs dropout started 50 µs after the first TRACK, during which the carrier steps by 250 kHz
+       (R/4). Reacquisition from the held frequency meets an R/4 residual. No good frame with wrong
+       bits, two good frames from 700 µs after the return
    * - 90° phase jump in track
      - ``corner_phase_jump_10m``
      - Frames spanning the jump flagged, ``CNT_SLIP`` 1 to 4, good frames afterwards
@@ -776,10 +777,11 @@ Test plan
        Frames sent before the commit need not arrive, because the commit clears the mark.
    * - Dropout in REACQUIRE after the verify fallback
      - ``review_reacquire_dropout_4m``
-     - 4 Mbps, 30 dB, a 200 µs dropout about 115 µs into a 300 µs VERIFY, checked to be seen in the
-       20 µs before it, so that the loops lose lock and the fallback enters REACQUIRE, where presence
-       rises again. The first frame after the onset must still be delivered, frames spanning the
-       dropout flagged, two good frames sent after it, every timed state within its bound.
+     - 4 Mbps, 30 dB, a 200 µs dropout started 115 µs after the first poll in a 300 µs VERIFY,
+       so that the loops lose lock and the fallback enters REACQUIRE, where presence
+       rises again, which must be read within 70 µs of the return. The first frame after the onset
+       must still be delivered, frames spanning the dropout flagged, two good frames sent after it,
+       every timed state within its bound.
    * - Acquisition at 1 Mbps and 10 dB
      - ``acq_pullin_1m``
      - The link of seed 15 of the 1 Mbps recovery set without its dropout: 151 kHz, -1.1 kHz/s,
@@ -793,15 +795,15 @@ Test plan
        ±0.125 bit (see the measured targets).
    * - Verify fallback at 4 Mbps and 5 dB
      - ``acq_verify_fallback_4m``
-     - The link of seed 3 of the same set in a longer run, with a 100 µs dropout that starts 40 µs
-       into VERIFY, checked to be seen in the 5 µs before it. VERIFY loses lock, and the fallback must show REACQUIRE
+     - The link of seed 3 of the same set in a longer run, with a 100 µs dropout that the injector
+       starts 40 µs after the first poll in VERIFY. VERIFY loses lock, and the fallback must show REACQUIRE
        by 100 µs after the end of the dropout. TRACK must then follow within 2.5 ms of the end of the dropout,
        whether through REACQUIRE or a new estimate. Every frame spanning the dropout flagged, no bit
        lost after the onset unless ``GAP`` reports it, every timed state within its bound.
    * - New estimate after the verify fallback at 4 Mbps and 5 dB
      - ``acq_verify_fallback_estimate_4m``
      - ``acq_verify_fallback_4m`` with a second 100 µs dropout 40 µs into the VERIFY that follows
-       REACQUIRE, checked to be seen in the 5 µs before it. No fallback is left, so the loss must start a new
+       REACQUIRE, the next VERIFY the injector reads after the first dropout. No fallback is left, so the loss must start a new
        estimate within 100 µs of the end of the dropout, and TRACK must follow within 2.5 ms of that
        end. The other checks are those of ``acq_verify_fallback_4m``, so a lost replay head must be
        reported by ``GAP`` on the first frame delivered after it.
@@ -813,8 +815,10 @@ Test plan
        about 25 µs at 10 Mbps and 3 µs at 90 Mbps, so there the dropout starts 10 µs and 1.4 µs into
        it, and the 90 Mbps one lasts 50 µs. ``acq_fade_pullin_1m`` runs at 20 dB with a 1,024-point
        estimate, because at 12 dB with 2,048 points the fade cost a PULLIN timeout and the new
-       estimate did not fit in a 6 ms run. Each event is placed by time from the run of the same link
-       without it and checked to be seen in its state just before. Frames over a dropout, and over
+       estimate did not fit in a 6 ms run. The dropouts of ``acq_dropout_pullin_10m`` and
+       ``acq_dropout_verify_10m`` are started by the injector 10 µs and 16 µs after the first poll in
+       their state. The other events are placed by time from the run of the same link without them
+       and checked to be seen in their state just before. Frames over a dropout, and over
        the stretch of a fade below the quality floor, must not be good. At 1 and 10 Mbps every frame
        from the first after the onset must be delivered or reported, and at 90 Mbps every frame after
        the first delivered one. Every timed state within its bound.
@@ -831,7 +835,8 @@ Test plan
      - ``replay_dropout_4m``, ``replay_phase_jump_4m``, ``replay_phase_jump_estimate_4m``
      - ``acq_verify_fallback_4m`` with a second 100 µs dropout that starts 10 µs after the first
        TRACK, and the link of ``dropout_4m`` without its dropout with a 90° jump 10 µs after the first
-       TRACK or in ESTIMATE, 570 µs after the onset. By the drain rate of the replay section the
+       TRACK or 544 µs after ESTIMATE is entered (570 µs after the onset), each started by the
+       injector from its state. By the drain rate of the replay section the
        backlog at TRACK takes at least 50 µs to drain, so the first two reach the reader while it
        still replays, and the third is replayed. Frames over the event must not be good, and every
        frame from the first after the onset must be delivered or reported. The jump in TRACK must
@@ -940,27 +945,33 @@ Test plan
        ``handover_dropout_verify_45m``, ``handover_dropout_track_45m``,
        ``raw_handover_dropout_track_29m``
      - A 100 µs dropout 10 µs after VERIFY or TRACK is entered, at 4 Mbps (10 dB), 29 Mbps with
-       D = 2 and 45 Mbps with D = 1 (12 dB). Each is placed from the timeline of the same link
-       without it and checked to be seen in its state in the 9 µs before. After VERIFY, TRACK must
+       D = 2 and 45 Mbps with D = 1 (12 dB). The injector starts each 10 µs after the first poll
+       in its state. After VERIFY, TRACK must
        follow within 700 µs of the end of the dropout, which is ``TO_REACQ`` and ``VERIFY_WINDOW``
-       with room for the polls. After TRACK, TRACK with frame lock must return within 0.5 ms. Frames
+       with room for the polls. After TRACK, the block must relock on a marker found after the
+       return within 0.5 ms. Frames
        over the dropout must not be good, three good frames must follow, and every timed state must
        stay within its bound. At 4 Mbps every frame from the first after the onset must be delivered.
        At 29 Mbps the ring holds 364 µs, less than a 1,024-point estimate, so the head is lost and
-       reported. The raw case adds the strict raw check and the lock-loss, HOLD and first-flag bounds
-       of the timing section, six windows (53.0 µs) at 29 Mbps, because its dropout reaches the
-       reader while it still drains the replay.
+       reported. The raw case adds the strict raw check, every bit sent in the dropout flagged, and
+       the lock-loss and HOLD bounds of the timing section, six windows (53.0 µs) at 29 Mbps. Its
+       dropout reaches the reader while it still drains the replay, so the bounds count from the
+       ring read of the dropout.
    * - Events in HOLD at 10 Mbps
      - ``hold_phase_jump_10m``, ``hold_freq_step_10m``, ``dropout_hold_return_10m``
-     - 12 dB and a 100 µs dropout in TRACK. While the controller is still in HOLD after the signal
-       returns (checked in the 5 µs before), comes a 90° phase jump or a 20 kHz carrier step 5 µs
-       after the return, or a second 100 µs dropout 20 µs after it. Frames over the dropouts and the jump must not be good, TRACK with frame
-       lock must return within 0.5 ms of the end of each dropout, and two good frames must follow.
+     - 12 dB and a 100 µs dropout that the injector starts 395 or 420 µs after the first TRACK. A
+       90° phase jump or a 20 kHz carrier step follows 5 µs, or a second 100 µs dropout 20 µs, after
+       the first poll in HOLD once the dropout has ended, and HOLD must still read when it starts.
+       Frames over the dropouts and the jump must not be good, the block must relock on a marker
+       found after the return within 0.5 ms of the end of the last dropout, and two good frames
+       must follow.
    * - Carrier moved during a dropout
      - ``dropout_freq_return_4m``
      - The link of ``dropout_4m`` with a 5 kHz carrier step in the middle of its dropout, so the
-       signal returns 0.00125 of the bit rate away from the frequency on which HOLD coasts. Checked
-       as ``dropout_4m``, and TRACK with frame lock must return within 0.5 ms.
+       signal returns 0.00125 of the bit rate away from the frequency on which HOLD coasts. The
+       injector starts the dropout 316 µs after the first TRACK and the step 50 µs into it. Checked
+       as ``dropout_4m``, and the block must relock on a marker found after the return within
+       0.5 ms.
    * - Second dropout after the return
      - ``dropout_second_10m``, ``dropout_second_90m``
      - 12 dB, two 100 µs dropouts in TRACK, the second 150 µs after the first ends. Frames over either
@@ -1379,8 +1390,9 @@ earlier cases did not reach:
   the write index of the VERIFY to TRACK step. The lock-loss bounds of the timing section count from
   ``i_smp`` and do not name this exception. At D = 2 the hold-off lasted about 120 µs.
 
-The relock check takes any poll in TRACK with frame lock. In ``hold_freq_step_10m`` it passed on
-7 µs of TRACK, in which the flywheel still held frame lock from before the dropout.
+At the time of these runs the relock check took any poll in TRACK with frame lock, and in
+``hold_freq_step_10m`` it passed on 7 µs of TRACK in which the flywheel still held frame lock from
+before the dropout. It now needs a marker found after the return.
 
 Cover points
 ------------

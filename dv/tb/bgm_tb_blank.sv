@@ -71,7 +71,7 @@ class bgm_blank_board;
       tb_error($sformatf("blank at sample %0d: no TRACK with all locks at the poll before it",
                          start[i]));
     foreach (poll.at[n]) begin
-      if (poll.at[n] < start[i] || poll.at[n] >= stretch_end(i)) continue;
+      if (hit < 0 || poll.at[n] < hit || poll.at[n] >= stretch_end(i)) continue;
       if (lost < 0 && !(poll.status[n][STATUS_CAR_LOCK] && poll.status[n][STATUS_TIM_LOCK]))
         lost = poll.at[n];
       if (hold < 0 && poll.state(n) == ST_HOLD) hold = poll.at[n];

@@ -396,7 +396,7 @@ class bgm_event_board;
     longint flag = -1;
     int wrong_before = 0;
     foreach (poll.at[n]) begin
-      if (poll.at[n] < at) continue;
+      if (hit < 0 || poll.at[n] < hit) continue;
       if (lost < 0 && !(poll.status[n][STATUS_CAR_LOCK] && poll.status[n][STATUS_TIM_LOCK]))
         lost = poll.at[n];
       if (hold < 0 && poll.state(n) == ST_HOLD) hold = poll.at[n];

@@ -364,9 +364,10 @@ class bgm_injector;
                            t.name(), bgm_state_e'(t.state_at_start[2:0]), t.start));
       if (t.flag) check_flags(k, sb, events);
 
-      // Lock loss and HOLD, from the clock at which the loops first see the fault
+      // Lock loss and HOLD, from the clock at which the loops first see the fault. A lock read low
+      // before that clock belongs to something else.
       foreach (poll.at[n]) begin
-        if (poll.at[n] < t.start || poll.at[n] >= stretch) continue;
+        if (hit < 0 || poll.at[n] < hit || poll.at[n] >= stretch) continue;
         if (lost < 0 && !(poll.status[n][STATUS_CAR_LOCK] && poll.status[n][STATUS_TIM_LOCK]))
           lost = poll.at[n];
         if (hold < 0 && poll.state(n) == ST_HOLD) hold = poll.at[n];
