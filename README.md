@@ -186,8 +186,8 @@ Data integrity
   of one presence window on the mark lead, and a decision taken on a partial window could raise a false
   SKIP at a clean start (none was seen).
 - At 1 Mbps frames after the onset are still lost, though now reported by SKIP: frame 1 in
-  `acq_pullin_1m` and frames 1 to 4 in `corner_quarter_rate_1m`. This breaks the ring's "no bit lost"
-  in those cases.
+  `acq_pullin_1m`, and frames 1 to 4 in `corner_quarter_rate_1m` while its dropout was placed by time
+  and fell into the first VERIFY. This breaks the ring's "no bit lost" in those cases.
 - A frame that a missed marker leaves undelivered (a miss in CHECK, or the last miss of the flywheel)
   is reported by ABORT on the frame before it, but its bits are not delivered. ABORT then also marks a
   complete frame.
@@ -235,8 +235,9 @@ Missed targets and checks
   2.70 ms after the onset with a timing error of 0.131 bit at the first lock. The RTL of commit
   c66cc9c gave the same logs.
 - 1 Mbps pull-in: `acq_pullin_1m` reaches TRACK 2.88 ms after the onset against 2.5 ms,
-  `loop_residual_1m` gets only 2 of 3 good frames in its run, and `corner_quarter_rate_1m` reaches
-  TRACK 3.78 ms after the onset through a reacquisition. `make top-margins` passes only 1 of its
+  `loop_residual_1m` gets only 2 of 3 good frames in its run, and `corner_quarter_rate_1m`, with its
+  dropout placed by time, reached TRACK 3.78 ms after the onset through a reacquisition. Its dropout
+  now starts 50 µs after the first TRACK, and the case passes. `make top-margins` passes only 1 of its
   16 runs. The programmed estimate lead never applies (design review A1). The staged loop handover adds one
   256-bit timing window to PULLIN, which costs 256 µs at 1 Mbps. Timing lock is judged only every
   256 bits, and carrier lock and arm parity take fixed bit counts, which cost four times as long at
@@ -273,12 +274,17 @@ Missed targets and checks
 
 Failing cases (`dv/known_issues.txt`)
 
-- `acq_pullin_1m`, `corner_quarter_rate_1m` and `loop_residual_1m`: the 1 Mbps pull-in and the
-  frames lost after the onset above.
+- `acq_pullin_1m` and `loop_residual_1m`: the 1 Mbps pull-in and the frames lost after the onset
+  above.
 - `los_level_300us_10m`: frame lock returns 525 µs after a 300 µs loss of signal that outlasts
   `TO_HOLD`, against the bench's bound of 500 µs.
-- `dropout_freq_return_4m`, `hold_freq_step_10m` and `dropout_hold_return_10m`: the recovery after
-  compound events above. No frame goes out unflagged in any of them.
+- `dropout_freq_return_4m` and `hold_freq_step_10m`: the recovery after compound events above. No
+  frame goes out unflagged in either. `dropout_hold_return_10m` passes since its second dropout
+  starts 2 µs after the first poll in HOLD. At 20 µs the controller had already left HOLD, 9.6 µs
+  after the return.
+- `hw_reset_one_cycle_10m`: a hardware reset of one clock, shorter than the two cycles of the
+  interface, fails the assertion `a_lock_changes_after_compare` of `bgm_phase_lock` and stops the
+  run.
 
 Weaknesses found by review, probes and reading
 
