@@ -815,10 +815,11 @@ Test plan
        about 25 µs at 10 Mbps and 3 µs at 90 Mbps, so there the dropout starts 10 µs and 1.4 µs into
        it, and the 90 Mbps one lasts 50 µs. ``acq_fade_pullin_1m`` runs at 20 dB with a 1,024-point
        estimate, because at 12 dB with 2,048 points the fade cost a PULLIN timeout and the new
-       estimate did not fit in a 6 ms run. The dropouts of ``acq_dropout_pullin_10m`` and
-       ``acq_dropout_verify_10m`` are started by the injector 10 µs and 16 µs after the first poll in
-       their state. The other events are placed by time from the run of the same link without them
-       and checked to be seen in their state just before. Frames over a dropout, and over
+       estimate did not fit in a 6 ms run. The injector starts the dropouts at 10 and 90 Mbps from
+       the first poll in their state: 10 µs into PULLIN and 16 µs into VERIFY at 10 Mbps, 400 µs into
+       ESTIMATE and 1.4 µs into PULLIN at 90 Mbps, the last with a poll every 0.2 µs. The 1 Mbps
+       dropout and the fades are placed by time from the run of the same link without them and
+       checked to be seen in their state just before. Frames over a dropout, and over
        the stretch of a fade below the quality floor, must not be good. At 1 and 10 Mbps every frame
        from the first after the onset must be delivered or reported, and at 90 Mbps every frame after
        the first delivered one. Every timed state within its bound.
@@ -1393,6 +1394,90 @@ earlier cases did not reach:
 At the time of these runs the relock check took any poll in TRACK with frame lock, and in
 ``hold_freq_step_10m`` it passed on 7 µs of TRACK in which the flywheel still held frame lock from
 before the dropout. It now needs a marker found after the return.
+
+Results of the cases placed by state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each case below was moved from time placement to the injector and run on the same RTL before and
+after the move. The verdict before is that of the time-placed case, either from our own run or, where
+marked, from the suite run of the README. The checks after the move are those of the trigger, so the
+relock of the recovery cases needs a marker found after the return.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 12 42
+
+   * - Case
+     - Before
+     - After
+     - Seen after the move
+   * - ``acq_verify_fallback_4m``
+     - pass
+     - pass
+     - VERIFY read at 2,370 µs, the dropout 40 µs later, REACQUIRE, VERIFY and TRACK at 2,726 µs
+   * - ``acq_verify_fallback_estimate_4m``
+     - pass (suite)
+     - pass
+     -
+   * - ``review_reacquire_dropout_4m``
+     - pass
+     - pass
+     - REACQUIRE 53 µs into the dropout, TRACK at 2,306 µs
+   * - ``replay_dropout_4m``
+     - pass (suite)
+     - see below
+     -
+   * - ``replay_phase_jump_4m``, ``replay_phase_jump_estimate_4m``
+     - pass
+     - pass
+     -
+   * - ``handover_dropout_track_4m``, ``_29m``, ``_45m``
+     - pass
+     - pass
+     - At 4 Mbps the ring reads the dropout 48 µs after it was sent and HOLD follows 2 µs later.
+       Frame lock never falls, and the relock rests on a good frame whose marker is sent after the
+       return, 60 µs after it
+   * - ``handover_dropout_verify_4m``, ``_29m``, ``_45m``
+     - pass
+     - pass
+     -
+   * - ``raw_handover_dropout_track_29m``
+     - fail
+     - pass
+     - The ring reads the dropout 110 µs after it was sent, HOLD follows 2.1 µs later. Every bit of the
+       dropout flagged, no wrong beat without a flag
+   * - ``hold_phase_jump_10m``
+     - pass
+     - pass
+     -
+   * - ``hold_freq_step_10m``
+     - fail
+     - fail
+     - 10 µs of TRACK after the step, then HOLD until ``TO_HOLD``, REACQUIRE 319 µs and TRACK 477 µs
+       after the return, no frame lock by the end of the run. The relock check now fails as well
+   * - ``dropout_hold_return_10m``
+     - fail
+     - pass
+     - The second dropout starts 2 µs after the first poll in HOLD, relock on a new marker 115 µs
+       after its end. At 20 µs, as before, the controller had left HOLD 9.6 µs after the return
+   * - ``dropout_freq_return_4m``
+     - fail
+     - fail
+     - REACQUIRE 225 µs and TRACK 421 µs after the return, no frame lock by the end of the run
+   * - ``acq_dropout_pullin_10m``, ``acq_dropout_verify_10m``
+     - pass
+     - pass
+     -
+   * - ``acq_dropout_estimate_90m``, ``acq_dropout_pullin_90m``
+     - pass (suite)
+     - pass
+     - PULLIN read at 973.2 µs, the dropout 1.4 µs later
+   * - ``corner_quarter_rate_1m``
+     - fail (suite)
+     - pass
+     - The dropout 50 µs after the first TRACK, REACQUIRE, a new estimate, TRACK at 6,033 µs
+
+The time-placed cases whose relock, return or lock-loss checks changed were run again as well.
 
 Cover points
 ------------

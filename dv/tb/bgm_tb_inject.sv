@@ -56,7 +56,6 @@ class bgm_trigger;
   bit     within_must [$];
 
   // Filled in as the run goes
-  longint seen = -1;  // poll that read the state
   longint start = -1;  // first touched sample
   longint stop = -1;  // first sample after the touched range
   int     state_at_start = -1;
@@ -227,7 +226,6 @@ class bgm_injector;
           in_state = now_in;
           first  = 0;
         end
-        t.seen = smp.index;
         fire   = smp.index + t.after;
       end
       if (fire < smp.index + 2) fire = smp.index + 2;

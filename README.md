@@ -250,8 +250,9 @@ Missed targets and checks
   of carrier movement in a 100 µs dropout at 4 Mbps, TRACK came 421 µs and frame lock about 1 ms
   after the return. After REACQUIRE, frame lock needs three markers at the default `CHECK_COUNT` of 2,
   which is 410 to 614 µs at 10 Mbps alone, so the 0.5 ms of the recovery target cannot be met on that
-  path. A second dropout 20 µs after the first, while still in HOLD, ends the same way, because
-  `TO_HOLD` counts from the first HOLD entry.
+  path. A second dropout 20 µs after the first, while still in HOLD, ended the same way, because
+  `TO_HOLD` counts from the first HOLD entry. Started 2 µs into HOLD, it relocked on a new marker
+  115 µs after its end.
 - Lock loss right after TRACK is entered: the loops see a sample up to the replay lag after it was
   written, so the bench counts every lock-loss bound from the clock at which the ring reads the
   loss (`probe_ring_rd_index`), while the timing section counts it from `i_smp`. In
