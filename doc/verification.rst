@@ -1425,8 +1425,8 @@ relock of the recovery cases needs a marker found after the return.
      - REACQUIRE 53 µs into the dropout, TRACK at 2,306 µs
    * - ``replay_dropout_4m``
      - pass (suite)
-     - see below
-     -
+     - pass
+     - The first dropout 40 µs into VERIFY, the second 10 µs after the TRACK that follows
    * - ``replay_phase_jump_4m``, ``replay_phase_jump_estimate_4m``
      - pass
      - pass
