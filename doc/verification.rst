@@ -888,22 +888,21 @@ Test plan
      - 4 Mbps, 10 dB, a 100 µs dropout that reaches the writer 26 µs after the first TRACK, while the
        reader still drains the replay, so that the reader sees it later than the writer. No bit lost
        from the first frame after the onset, frames over the dropout not good, relock in HOLD
-       (no REACQUIRE or ESTIMATE), TRACK with frame lock within 0.5 ms and ``CNT_SLIP`` 0. Once the
-       reader is live (HOLD came 34 µs into the dropout), no poll may show TRACK before the signal
-       returns, because lock returns to TRACK only with presence as the loops see it. The
+       (no REACQUIRE or ESTIMATE), TRACK with frame lock within 0.5 ms and ``CNT_SLIP`` 0. From 45 µs
+       into the dropout, when the reader is live, no poll may show TRACK before the signal returns,
+       because lock returns to TRACK only with presence high as the loops see it. The
        ``_state`` case places the dropout 20 µs after the first poll in TRACK through the event
        injector.
    * - Two dropouts behind an output backlog at 90 Mbps
      - ``backlog_dropouts_90m``
-     - 12 dB, ``TREADY`` low for 150 µs in TRACK, which leaves the reader 150 µs behind the writer for
-       the rest of the run (at D = 1 a backlog never drains), then two 100 µs dropouts 200 µs apart.
-       The reader therefore meets the second dropout while the writer is back on signal. Frames over
-       either dropout not good, no TRACK while the reader is inside a dropout (from 15 µs after it
-       reaches the reader to 5 µs before it ends there, for any backlog from 120 to 150 µs, since
-       the output FIFO takes part of the stall), no REACQUIRE or ESTIMATE, no ring overrun,
-       ``CNT_SLIP`` 0, TRACK with
-       frame lock within 0.65 ms of the end of each dropout at the writer (0.5 ms behind the backlog)
-       and two good frames after the second.
+     - 12 dB, ``TREADY`` low for 150 µs in TRACK, which leaves the reader 120 to 150 µs behind the
+       writer for the rest of the run (the output FIFO takes part of the stall, and at D = 1 a
+       backlog never drains), then two 100 µs dropouts 200 µs apart. The reader therefore meets the
+       second dropout while the writer is back on signal. Frames over either dropout not good, no
+       TRACK while the reader is inside a dropout (from 15 µs after it reaches the reader to 5 µs
+       before it ends there, for any backlog in that range), no REACQUIRE or ESTIMATE, no ring
+       overrun, ``CNT_SLIP`` 0, TRACK with frame lock within 0.65 ms of the end of each dropout at
+       the writer (0.5 ms behind the backlog) and two good frames after the second.
    * - Rate change from 10 to 4 Mbps in TRACK and in HOLD
      - ``rate_change_track_10m``, ``rate_change_hold_10m``
      - The link of ``hold_relock_10m``, with the transmitter moving to 4 Mbps at a frame boundary. The
@@ -931,7 +930,9 @@ Test plan
      - After the bench, ``targets.py delivered`` reads the strobe record. Every strobe delivered in
        TRACK on the signal, away from blanks, dropouts and fades and the 256 bits after them, whose
        own timing lock and that of the 256 bits delivered after it were high, must lie within
-       ±0.125 bit of where the loop settles at the end of the run. ``blank_raw_1m_s842`` is
+       ±0.125 bit of where the loop settles at the end of the run. A strobe read live counts as
+       delivered in TRACK when the polls around its write time show TRACK with both locks, and a
+       replayed one is told from the settle pass by the reader's two jumps to one target. ``blank_raw_1m_s842`` is
        ``blank_raw_1m`` with seed 842, whose second rewind starts a delivery pass about 0.3 bit off
        under the held timing lock.
    * - Frames passed over in a search
@@ -1507,8 +1508,9 @@ them in parallel and judges the logs.
    * - ``make top-recovery``
      - A 100 µs dropout in TRACK at 1, 4, 10 and 90 Mbps, 16 seeds each, at 10 dB with offsets
        uniform in ±200 kHz and ramps in ±3 kHz/s. Every seed must show TRACK with carrier, timing
-       and frame lock within 0.5 ms of the signal's return, holding to the end of the run, and every
-       frame that spans the dropout must be flagged. The run reports the worst return time per rate.
+       and frame lock within 0.5 ms of the signal's return, holding to the end of the run, every
+       frame that spans the dropout must be flagged, and ``CNT_SLIP`` must read 0 at the end. The
+       run reports the worst return time per rate.
    * - ``make top-margins``
      - ``loop_late_onset_1m`` and ``corner_quarter_rate_1m`` on 8 further seeds each (the case's seed
        plus k·7,919 for k = 1 to 8), with everything else as in the case file. All 16 runs must pass.

@@ -42,7 +42,8 @@ TIM_RECORD = "tim_strobe.bin"
 # Per rate: onset, frame length, estimate size, and the dropout start, which leaves room for a
 # slow acquisition before it. The estimate is 2,048 points at 1 Mbps, where 1,024 has no margin.
 # Recovery runs at 10 dB, where a long frame can carry a bit error, so a good frame only has to
-# match its transmitted frame within the scoreboard's tolerance rather than exactly.
+# match its transmitted frame within the scoreboard's tolerance rather than exactly. Its channel has
+# no slip, so CNT_SLIP must still read 0 at the end.
 RATE_SETUP = {
     1e6: {"onset_us": 1520, "frame_len": 512, "est_points": 2048, "dropout_us": 4600},
     4e6: {"onset_us": 430, "frame_len": 1024, "est_points": 1024, "dropout_us": 2000},
@@ -129,7 +130,8 @@ def recovery_cases():
                 "est_points": setup["est_points"],
                 "dropouts": [{"at_us": setup["dropout_us"], "length_us": DROPOUT_US}],
                 "expect": {"exact_bits": 0, "first_frame_after_onset": False, "min_good_frames": 1,
-                           "flag_dropouts": True, "recovery_within_us": RECOVERY_US}}
+                           "flag_dropouts": True, "recovery_within_us": RECOVERY_US,
+                           "counters": {"CNT_SLIP": [0, 0]}}}
 
 
 SETS = {"acq": acq_cases, "falselock": falselock_cases, "ber": ber_cases, "jitter": jitter_cases,
