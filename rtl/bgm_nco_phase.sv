@@ -19,6 +19,8 @@ module bgm_nco_phase
     input  logic        [          31:0] i_rate_ratio,
     input  logic                         i_ramp_load,
     input  logic signed [          31:0] i_ramp,
+    input  logic                         i_held_load,   // frequency word back to its held value
+    input  logic signed [FREQ_EXT_W-1:0] i_held_freq,
     output logic        [   PHASE_W-1:0] o_phase,       // phase applied to this sample
     output logic signed [FREQ_EXT_W-1:0] o_freq_ext,
     output logic signed [RAMP_EXT_W-1:0] o_ramp_ext,
@@ -230,6 +232,9 @@ module bgm_nco_phase
     if (i_ramp_load) begin
       ramp_nxt = {i_ramp, RAMP_FRAC_W'(0)};
     end
+    if (i_held_load) begin
+      freq_nxt = i_held_freq;
+    end
     if (write_rescale) begin
       freq_nxt = freq_new_r;
       ramp_nxt = ramp_t'(mul_product >>> RATIO_FRAC);
@@ -292,6 +297,7 @@ module bgm_nco_phase
 
   a_load_when_idle :
   assert property (@(posedge i_clk) !i_rst_n || !(i_est_load || i_rescale) || !busy);
+  assert property (@(posedge i_clk) !i_rst_n || !i_held_load || !busy);
 
   a_multiplier_owned :
   assert property (@(posedge i_clk) !i_rst_n

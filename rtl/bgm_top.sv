@@ -153,10 +153,10 @@ module bgm_top
   logic signed [31:0] nco_ramp_value;
   logic signed [31:0] doppler_rate;
   logic               loop_present_r;
-  // The carrier, NCO and timing units do not take these yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic               nco_held_load;
   logic signed [FREQ_EXT_W-1:0] nco_held_freq;
+  // The timing unit does not take these yet.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic               tim_rate_load;
   logic [31:0]        tim_held_rate;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -318,6 +318,8 @@ module bgm_top
     .i_rescale     (nco_rescale),
     .i_ramp_load   (nco_ramp_load),
     .i_ramp        (nco_ramp_value),
+    .i_held_load   (nco_held_load),
+    .i_held_freq   (nco_held_freq),
     .o_freq        (nco_freq),
     .o_freq_frac   (nco_freq_frac),
     .o_ramp        (nco_ramp),
