@@ -143,6 +143,21 @@ reached at the end of the settle pass, minus nothing that the loop did not corre
 
 ``i_lead`` is at most the number of settle samples after the first, which an assertion checks.
 
+The delivery pass now starts with exactly the carrier phase that the settle pass reached, and that
+phase was reached under the settle pass's own timing. A settle pass starts at an arbitrary bit phase,
+and in ``make top-doppler_1m`` its strobes ran 0.26 to 0.30 bit early, as did the first strobes of the
+delivery pass (0.31 bit). The apparent carrier phase of GMSK moves with the timing error, so the
+carrier settled about 45° from the phase it takes once the track timing loop has removed the error.
+When that happens in the delivery pass, the carrier loop moves by about 45° after the replay hold
+ends. The excursion references restart at the first delivery sample, so they see this move as a
+departure (38° at its peak, past the threshold), and the lock contrast dips. Frame 1 then carries
+EXCURSION and LOWQ and frame 2 NOTRACK, and the case fails with 2 good frames against 3. Without the
+head start, the delivery pass started 54° behind, which put it near the phase it would settle at by
+chance, and the case passed. The cure is a delivery pass that starts on time (timing section), not
+a phase error in the NCO. In ``make top-corner_quarter_rate_1m`` the delivery pass after the second
+lock replays the dropout and the 250 kHz carrier step of the case, the deviation reaches 40.5° about
+9,200 samples in, and only frame 5, which is flagged NOTRACK and SKIP anyway, carries EXCURSION.
+
 Sine, cosine and derotation
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
