@@ -154,9 +154,9 @@ departure (38° at its peak, past the threshold), and the lock contrast dips. Fr
 EXCURSION and LOWQ and frame 2 NOTRACK, and the case fails with 2 good frames against 3. Without the
 head start, the delivery pass started 54° behind, which put it near the phase it would settle at by
 chance, and the case passed. The cure is a delivery pass that starts on time (timing section), not
-a phase error in the NCO. In ``make top-corner_quarter_rate_1m`` the delivery pass after the second
-lock replays the dropout and the 250 kHz carrier step of the case, the deviation reaches 40.5° about
-9,200 samples in, and only frame 5, which is flagged NOTRACK and SKIP anyway, carries EXCURSION.
+a phase error in the NCO. In ``make top-corner_quarter_rate_1m`` the deviation of the delivery pass after
+the second lock reaches 40.5° about 9,200 samples in, and only frame 5, which is flagged NOTRACK and
+SKIP anyway, carries EXCURSION. The three frames after it are good, as before the head start.
 
 Sine, cosine and derotation
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
