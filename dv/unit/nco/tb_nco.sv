@@ -219,6 +219,7 @@ module tb_nco;
       s.flags.settle = settle;
       s.flags.rewind = first_rewind && (k == 0);
       s.flags.dlv = !settle;
+      s.flags.present = 1'($urandom_range(0, 1));
       @(negedge clk);
       in_valid = 1'b1;
       in_smp   = s;
