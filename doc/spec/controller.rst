@@ -777,19 +777,25 @@ The multiplier checks every product against the simulator's own 64-bit product i
      - proved, unbounded
      - ``make formal``
    * - Acquisition at 4 Mbps and 5 dB, 16 seeds
-     - 16 of 16 in TRACK within 2.5 ms (2.02 to 2.29 ms after the onset), none through the verify
-       fallback, timing error at the first timing lock within ±0.104 bit. The RTL before the
-       staged handover gave 14 of 16 on the same seeds.
+     - 15 of 16 (target met), TRACK 1.85 to 2.19 ms after the onset, timing error at the first
+       timing lock within ±0.092 bit. Seed 4, whose presence decision came 31 µs after the onset,
+       reached TRACK after 1.96 ms but lost frame 1 (SKIP on frame 2). Without the estimate lead the
+       same seeds gave 16 of 16 at 2.02 to 2.29 ms.
      - ``make top-acq``
-   * - Default top-level cases
-     - 18 of 18 passed
-     - ``make top-all``
+   * - Top-level cases of HOLD, rate change and the estimate lead
+     - ``clean_4m``, ``clean_1m``, ``los_level_3ms_10m``, ``corner_rate_change_4m``,
+       ``hold_commit_rate_change_4m``, ``review_reacquire_dropout_4m`` and
+       ``review_commit_pullin_4m`` pass. ``dropout_4m``, ``dropout_hold_return_10m``,
+       ``dropout_freq_return_4m``, ``hold_freq_step_10m`` and ``los_level_300us_10m`` fail, because
+       the ring does not set the present flag yet and the loops still freeze on every sample in HOLD.
+       ``acq_pullin_1m``, ``loop_residual_1m`` and ``doppler_1m`` fail (README, Known issues).
+     - ``make top-<case>``
    * - False lock, 2 ms of noise, 16 seeds
-     - 16 of 16 without lock. No seed reaches PULLIN, so the fallback is not exercised there.
+     - 16 of 16 without lock, on the RTL before HOLD used the present flag (not rerun)
      - ``make top-falselock``
    * - Phase-error variance over the bound at 10 Mbps, 5, 7 and 10 dB
-     - 17.20, 1.87 and 1.58 (the 5 dB point misses its target of 2). The 7 dB case takes the verify
-       fallback once before TRACK.
+     - 17.20, 1.87 and 1.58 (the 5 dB point misses its target of 2), on the RTL before HOLD used the
+       present flag (not rerun)
      - ``make top-jitter``
 
 Known limits:
