@@ -804,6 +804,10 @@ Known limits:
   ``o_tim_rate_load`` and ``o_tim_rate`` yet, so only the ramp word is loaded back.
 - After a rate epoch in HOLD the timing rate is the one the Farrow carried across the epoch, which
   includes any correction made on a false presence in HOLD.
+- The lead can reach back into the AGC transient at the onset. In ``doppler_1m`` (1 Mbps, 30 dB) the
+  presence decision came 121 µs after the onset, so the window of ``EST_CFG.LEAD`` = 128 (107 µs)
+  began 14 µs after it, and the first estimate was judged invalid. Copies of the case with a lead of
+  64 and of 0 passed. A lead shorter than the presence latency less the AGC settling time avoids this.
 - A signal that was acquired through the blind retry, without a presence rise, can keep the present
   flag low. Its HOLD then freezes the loops on every sample and cannot return to TRACK, so every loss
   of lock goes through REACQUIRE.
