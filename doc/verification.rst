@@ -249,7 +249,9 @@ Both noise streams are drawn with the stimulus, sample for sample, and are writt
 with a dropout or noise trigger. Triggers are armed one at a time in list order, each when the one
 before it has ended (or started, with ``anchor`` set to ``start``). A trigger that never fires fails
 the case. Time placement stays where the time itself is tested, for example a fade, a burst, a
-commit tied to a rendered rate change, or an event placed on a marker bit.
+commit tied to a rendered rate change, or an event placed on a marker bit. Events in steady TRACK,
+at least 300 µs after the first TRACK of the run without them, and the 1 Mbps acquisition-state
+dropouts are still placed by time as well.
 
 .. list-table::
    :header-rows: 1
