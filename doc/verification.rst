@@ -311,9 +311,10 @@ The ring read of an event is the clock at which ``probe_ring_rd_index`` first re
 ``probe_ring_wr_index`` held when the event's first sample was driven. The bench records both
 probes every 16 clocks. During the drain after the first lock the loops see a sample up to the replay
 lag after it was written, so every lock-loss bound (of a trigger, a blank or a detection time) counts
-from the ring read, and only polls from the ring read on are taken. Since the write index is taken as the sample enters the block, the ring read
-can come a few samples early, which only makes the bound stricter. The flag checks still count from
-the send time, so every bit sent over the fault must be flagged.
+from the ring read, and only polls from the ring read on are taken. Since the write index is taken
+as the sample enters the block, the ring read can come a few samples early, which only makes the
+bound stricter. The flag checks still count from the send time, so every bit sent over the fault
+must be flagged.
 
 A relock must rest on a marker found after the signal returns. The flywheel of the frame
 synchronizer can hold frame lock through a dropout, so one poll in TRACK with frame lock proves
