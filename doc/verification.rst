@@ -722,8 +722,8 @@ Test plan
        frames, good frames at the new rate, ``CNT_EST_FAIL`` zero
    * - Dropout of 100 µs
      - ``dropout_4m``
-     - Every frame spanning the dropout flagged, TRACK with frame lock within 0.5 ms of its end, good
-       frames afterwards
+     - Every frame spanning the dropout flagged, relock on a marker found after the return within
+       0.5 ms of its end, good frames afterwards
    * - Noise alone
      - ``noise_2ms``
      - No TRACK and no ``IRQ_STATUS.LOCK`` in 2 ms, with blind retries every 300 µs. ``STATUS`` is
@@ -915,8 +915,8 @@ Test plan
        the AGC keeps its gain and carrier lock may hold on noise beyond the 256-bit reach of ``lowq``.
        Every frame that spans the loss is flagged and good frames are exact. Where the loss outlasts
        the six-window bound of the timing section, no poll from the bound to the end of the loss may
-       show TRACK or ``TIM_LOCK``. Where the run leaves room, TRACK with frame lock returns within
-       0.5 ms of a 0.3 ms loss and 2 ms of a longer one.
+       show TRACK or ``TIM_LOCK``. Where the run leaves room, the block relocks on a marker found
+       after the return within 0.5 ms of a 0.3 ms loss and 2 ms of a longer one.
    * - Loss of signal at a steady input level, raw mode
      - ``los_level_raw_300us_1m``, ``los_level_raw_1ms_10m``, ``los_level_raw_3ms_10m``,
        ``los_level_raw_1ms_90m``
@@ -979,13 +979,14 @@ Test plan
    * - Second dropout after the return
      - ``dropout_second_10m``, ``dropout_second_90m``
      - 12 dB, two 100 µs dropouts in TRACK, the second 150 µs after the first ends. Frames over either
-       must not be good, TRACK with frame lock must return within 0.5 ms of the end of each, and good
-       frames must follow.
+       must not be good, the block must relock on a marker found after the return within 0.5 ms of
+       the end of each, and good frames must follow. The first relock may come after the second
+       dropout.
    * - Backpressure across a loss of lock
      - ``backpressure_lock_loss_10m``
      - 12 dB, ``TREADY`` low for 200 µs from 50 µs before a 100 µs dropout in TRACK, so that HOLD is
        entered during the stall. No loss or duplicate, no ring overrun, ``CNT_LOCK_LOSS`` 1 to 4 and
-       ``IRQ_STATUS.LOCK_LOSS`` set, TRACK with frame lock within 0.5 ms of the return.
+       ``IRQ_STATUS.LOCK_LOSS`` set, relock on a marker found after the return within 0.5 ms of it.
    * - Rate change committed in HOLD
      - ``hold_commit_rate_change_4m``
      - 4 to 2 Mbps committed about 20 µs into HOLD during a dropout. The signal returns at 2 Mbps at the
