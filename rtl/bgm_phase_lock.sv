@@ -133,12 +133,13 @@ module bgm_phase_lock
 `ifndef SYNTHESIS
   a_lock_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_lock));
-  // A clear drops lock in the cycle after it, where the disable no longer holds.
+  // A clear or a reset of one cycle drops lock in the cycle after it, where the disable no
+  // longer holds.
   a_lock_changes_after_compare :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
       lock_r
   ) |-> $past(
-      step_r[4] || i_clear || !i_enable
+      step_r[4] || i_clear || !i_enable || !i_rst_n
   ));
   a_lock_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> !o_lock);
