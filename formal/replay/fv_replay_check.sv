@@ -35,7 +35,7 @@ module fv_replay_check
   logic dlv_seen_r;
   logic stale_r;
   logic seen_overrun_r;
-  logic pass1_open_r;  // a settle pass has been read since its rewind jump
+  logic pass1_open_r;  // a settle pass has been read since its rewind jump, with no overrun
   logic [INDEX_W-1:0] pass1_target_r;
   logic pass2_start;
 
@@ -57,7 +57,7 @@ module fv_replay_check
       if (taking && i_rd_smp0.flags.rewind && i_rd_smp0.flags.settle) begin
         pass1_open_r <= 1'b1;
         pass1_target_r <= i_rd_index;
-      end else if (taking && (i_rd_smp0.flags.rewind || i_rd_smp0.flags.gap)) begin
+      end else if (i_overrun || (taking && (i_rd_smp0.flags.rewind || i_rd_smp0.flags.gap))) begin
         pass1_open_r <= 1'b0;
       end
       seen_overrun_r <= seen_overrun_r || i_overrun;
