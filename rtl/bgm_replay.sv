@@ -359,7 +359,7 @@ module bgm_replay
   // MARK AND REWIND CONTROL
   always_comb begin
     oldest_index = filled_r ? {lap_r, 2'b00} : '0;
-    floor_index  = clamp_near_r ? {clamp_r, 2'b00} : '0;
+    floor_index = clamp_near_r ? {clamp_r, 2'b00} : '0;
     clipped = (wr_index_r[INDEX_W-1:16] == '0) && (wr_index_r[15:0] < i_mark_backdate);
     backdated = clipped ? '0 : wr_index_r - INDEX_W'(i_mark_backdate);
 
@@ -451,7 +451,7 @@ module bgm_replay
 
       // The queue is empty for a clock after the jump, which leaves time to size the pass
       RW_SIZE: begin
-        settle_len_nxt = sized_len;
+        settle_len_nxt  = sized_len;
         settle_left_nxt = sized_len;
         if (overrun) begin
           done_nxt  = 1'b1;
@@ -567,7 +567,7 @@ module bgm_replay
   assign window_shift = ratio_r >> (4'd15 - window_log2_r);
   // The lock level of a window reaches the ring some 40 clocks after its last sample is read, at
   // up to two samples per clock, so the settle pass runs LOCK_LAG samples past its last window.
-  assign window_sum = 17'(lock_window_r) + 17'(LOCK_LAG);
+  assign window_sum   = 17'(lock_window_r) + 17'(LOCK_LAG);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -682,8 +682,8 @@ module bgm_replay
     present1 = record_base_r ^ (^record_at1);
 
     // A full record drops its oldest change, which then applies from the read index on
-    record_retire = record_at0[0] && (!index_before(undel_r, record_r[0]) ||
-                                      !index_before(oldest_index, record_r[0]));
+    record_retire = record_at0[0] &&
+        (!index_before(undel_r, record_r[0]) || !index_before(oldest_index, record_r[0]));
     record_drop = presence_edge_r && (record_count_r == RECORD_COUNT_W'(RECORD_DEPTH)) &&
         !record_retire;
 
@@ -695,7 +695,7 @@ module bgm_replay
         record_nxt[k] = record_r[k+1];
       end
       record_count_nxt = record_count_nxt - RECORD_COUNT_W'(1);
-      record_base_nxt = !record_base_r;
+      record_base_nxt  = !record_base_r;
     end
     if (presence_edge_r) begin
       record_nxt[record_count_nxt[$clog2(RECORD_DEPTH)-1:0]] = presence_index_r;
@@ -1019,12 +1019,16 @@ module bgm_replay
   // No read of a rewind lands on a slot written since its target was set
   a_rewind_slot_unwritten :
   assert property (@(posedge i_clk) !i_rst_n || !(issue && (settle_state || pass2_r)) ||
-                   !filled_r || !word_before(fetch_r, lap_r));
+                   !filled_r || !word_before(
+      fetch_r, lap_r
+  ));
 
   a_target_in_ring :
   assert property (@(posedge i_clk) !i_rst_n ||
                    !(jump && !overrun && ((state_r == RW_CLAMP) || (state_r == RW_SETTLE))) ||
-                   !filled_r || !word_before(jump_index[INDEX_W-1:2], lap_r));
+                   !filled_r || !word_before(
+      jump_index[INDEX_W-1:2], lap_r
+  ));
 
   a_record_bound :
   assert property (@(posedge i_clk) !i_rst_n || (32'(record_count_r) <= RECORD_DEPTH));

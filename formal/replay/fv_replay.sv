@@ -98,21 +98,22 @@ module fv_replay
   fv_replay_check #(
       .DEPTH(DEPTH)
   ) u_check (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_clear    (i_clear),
-      .i_rd_take  (i_rd_take),
-      .i_track    (i_track),
-      .i_car_lock (i_car_lock),
-      .i_tim_lock (i_tim_lock),
-      .i_rd_count (rd_count),
-      .i_rd_smp0  (rd_smp0),
-      .i_rd_smp1  (rd_smp1),
-      .i_overrun  (overrun),
-      .i_head_lost(head_lost),
-      .i_level    (level),
-      .i_rd_index (rd_index),
-      .i_wr_index (wr_index)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (i_clear),
+      .i_rd_take    (i_rd_take),
+      .i_track      (i_track),
+      .i_car_lock   (i_car_lock),
+      .i_tim_lock   (i_tim_lock),
+      .i_rd_count   (rd_count),
+      .i_rd_smp0    (rd_smp0),
+      .i_rd_smp1    (rd_smp1),
+      .i_overrun    (overrun),
+      .i_rewind_busy(rewind_busy),
+      .i_head_lost  (head_lost),
+      .i_level      (level),
+      .i_rd_index   (rd_index),
+      .i_wr_index   (wr_index)
   );
 
 endmodule

@@ -18,6 +18,7 @@ module fv_replay_check
     input bgm_ring_smp_t               i_rd_smp0,
     input bgm_ring_smp_t               i_rd_smp1,
     input logic                        i_overrun,
+    input logic                        i_rewind_busy,
     input logic                        i_head_lost,
     input logic          [LEVEL_W-1:0] i_level,
     input logic          [INDEX_W-1:0] i_rd_index,
@@ -35,8 +36,9 @@ module fv_replay_check
   logic dlv_seen_r;
   logic stale_r;
   logic seen_overrun_r;
-  logic pass1_open_r;  // a settle pass has been read since its rewind jump, with no overrun
+  logic pass1_open_r;  // the settle pass of this rewind has been read, with no overrun since
   logic [INDEX_W-1:0] pass1_target_r;
+  logic busy_d_r;
   logic pass2_start;
 
   assign active = i_rst_n && !i_clear;
@@ -53,11 +55,14 @@ module fv_replay_check
       seen_overrun_r <= 1'b0;
       pass1_open_r <= 1'b0;
       pass1_target_r <= '0;
+      busy_d_r <= 1'b0;
     end else begin
+      busy_d_r <= i_rewind_busy;
       if (taking && i_rd_smp0.flags.rewind && i_rd_smp0.flags.settle) begin
-        pass1_open_r <= 1'b1;
+        pass1_open_r   <= 1'b1;
         pass1_target_r <= i_rd_index;
-      end else if (i_overrun || (taking && (i_rd_smp0.flags.rewind || i_rd_smp0.flags.gap))) begin
+      end else if (i_overrun || (i_rewind_busy && !busy_d_r) ||
+                   (taking && (i_rd_smp0.flags.rewind || i_rd_smp0.flags.gap))) begin
         pass1_open_r <= 1'b0;
       end
       seen_overrun_r <= seen_overrun_r || i_overrun;
