@@ -73,7 +73,8 @@ Read interface
    * - ``o_rd_count``
      - out
      - Number of samples presented this clock (0, 1 or 2). It is 0 while ``i_credit`` is low,
-       in the two clocks in which a rewind target is formed, and at the end of a settle pass.
+       in the three clocks in which a rewind target is formed and its settle pass sized, and at
+       the end of a settle pass.
    * - ``o_rd_smp0``, ``o_rd_smp1``
      - out
      - The oldest unread sample and the one after it. Valid when ``o_rd_count`` is at least 1
@@ -94,6 +95,20 @@ Read interface
    * - ``o_level``
      - out
      - ``o_wr_index`` minus ``o_rd_index``, at most 65,560.
+
+.. list-table:: Other inputs
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``i_presence``
+     - Level of the presence detector. Its changes are recorded for the present flag.
+   * - ``i_farrow_ratio``, ``i_lock_window``
+     - ``FARROW_RATIO`` and the window field of ``TIM_LOCK_CFG`` as they are pending. The ring
+       keeps a copy, loaded during reset, on ``i_cfg_load`` and in a clock that takes an epoch
+       sample, as the timing unit does.
+   * - ``i_cfg_load``
+     - Load of the pending reader-side configuration.
 
 ``o_rd_count`` is never more than the number of committed samples from ``o_rd_index`` on. The
 reader is never starved. While ``i_credit`` is high, no rewind is being formed and a committed
@@ -128,6 +143,8 @@ sample has been taken.
      - The sample belongs to the settle pass of a rewind.
    * - rewind
      - (first) First sample after a rewind jump, in pass 1 and in pass 2.
+   * - present
+     - The presence level at this sample's index, from the presence record below.
    * - others
      - Zero.
 
@@ -162,25 +179,26 @@ frame status reaches back only ``FLAG_LAG`` = 256 bits. The first bits of a fade
 left to LOWQ from the detector, and this flag covers the stretch in which the loops have lost
 lock.
 
-A rewind from a mark set by a presence rise first replays the presence window, which begins with
-noise before the onset. The controller therefore holds both lock detectors, along with the loop
-integrators, for the whole settle pass and in pass 2 while the reader is before the presence
-decision point (the write index when the mark was set). The levels the ring takes into notrack
-are then those of the live lock until the reader passes that point in pass 2, and the detectors
-judge every sample read after it. A bit read after the decision point with either detector low is
-flagged, as before.
+Every delivered bit is judged by lock levels measured where it was read. A rewind from a mark set
+by a presence rise first replays the presence window, which begins with noise before the onset.
+The controller therefore holds both lock detectors, along with the loop integrators, only while
+the reader lies between the rewind target and the presence decision point (the write index when
+the mark was set), in pass 1 and again in pass 2. The hold ends at the decision point, and from
+there the detectors judge every sample. The settle pass runs on one lock window past the later of
+the target and the decision point (see Settle length below), so the levels that pass 2 carries up
+to the decision point and takes into notrack after it were measured on the first stretch of signal
+that pass 2 delivers. A delivery pass that starts off in timing is then flagged from its first bit.
+A target at or past the decision point has no hold span.
 
-A rewind from a mark at the oldest sample has no decision point and no hold. Such a mark is taken
-when an estimate starts without a presence rise, after a blind retry or when the controller returns
-to ESTIMATE with no mark, so no sample tells where the signal begins. The signal can fill the
-replayed stretch from its first sample, as after a reacquisition with presence held high. A hold up
-to the point where the mark was taken would then freeze both lock detectors and both integrators
-over signal that the loops can track, and a loss of lock in that stretch would go unflagged. For
-the same reason its settle pass is not extended, because no sample tells where the noise ends. The
-rewind after the reacquisition in ``corner_quarter_rate_1m`` is of this kind. We also tried holding
-the lock detectors through the settle pass of such a rewind, which needs no decision point. The
-frames of that case came out exactly as without it (see the top-level results below), so it is not
-in the design.
+The controller also raises the hold in the first clock of every rewind from a presence mark, before
+any replayed sample is in flight. This restarts the window of both detectors, so the first level
+decided in the settle pass covers replayed samples only, also when the target lies past the
+decision point.
+
+A mark at the oldest sample has its own index as decision point, so it has no hold span and no
+restart. Such a mark is taken when an estimate starts without a presence rise, after a blind retry
+or when the controller returns to ESTIMATE with no mark, so no sample tells where the signal begins.
+Its settle pass is still at least one lock window long.
 
 Mark
 ----
@@ -197,7 +215,7 @@ The mark is an absolute index with a valid bit. It records where a rewind should
        decision point is ``o_wr_index``.
    * - ``i_mark_oldest``
      - mark = the later of the oldest sample in the RAM and the first undelivered sample. Valid.
-       No decision point.
+       The decision point is the mark.
    * - ``i_mark_clear``
      - Not valid.
    * - ``i_rewind_req`` with no rewind running
@@ -205,7 +223,8 @@ The mark is an absolute index with a valid bit. It records where a rewind should
 
 When requests meet in one clock, ``i_mark_clear`` wins over ``i_mark_set``, which wins over
 ``i_mark_oldest``, which wins over the consumption by a rewind request. A rewind request always
-uses the mark held before that clock. The oldest sample in the RAM is sample 4(*c* − 16,384),
+uses the mark held before that clock. The decision point is raised to the oldest sample, as the
+mark is. The oldest sample in the RAM is sample 4(*c* − 16,384),
 where *c* is the number of committed words, or sample 0 while *c* is below 16,384.
 
 Two-pass rewind
@@ -220,48 +239,65 @@ With the request in clock *t*, the sequence is as follows:
 
 #. Clock *t*\ +1: the target becomes the later of the mark and the first undelivered sample.
    ``o_rewind_busy`` is high from here until pass 2 starts, and ``o_rd_count`` is 0 in this
-   clock and the next.
+   clock and the next two.
 #. Clock *t*\ +2: the target is clamped to the floor. The floor is sample
-   4(*c* − 16,384 + 2 + *L*), or 0 while that is negative, where *L* is the settle length/4
-   rounded down and limited to 8,192 words (half the ring). It lies two words plus the settle
-   pass above the oldest word in the RAM. If the target is below the floor it is raised to the
-   floor and the head is lost. The head is also lost, with the target unchanged, when the mark
-   lay before samples skipped at an epoch sample (tested in clock *t*\ +1). A lost head pulses
-   ``o_head_lost`` in clock *t*\ +3. The reader jumps to the target. If an overrun moves the
-   reader in this clock, the clamp is retried in the next clock.
-#. Pass 1 (settle): the reader presents the settle length (``i_settle_len``, extended as below
-   for a mark with a decision point) of samples from the target, all with settle set and dlv
-   clear, the first with rewind set. ``o_rd_count`` never runs past the end of the
-   pass.
+   4(*c* − 16,384 + 2 + *L*), or 0 while that is negative, where *L* is the lift below
+   divided by 4 and limited to 8,192 words (half the ring). If the target is below the floor it
+   is raised to the floor and the head is lost. The head is also lost, with the target unchanged,
+   when the mark lay before samples skipped at an epoch sample (tested in clock *t*\ +1). A lost
+   head pulses ``o_head_lost`` in clock *t*\ +3. The reader jumps to the target. If an overrun
+   moves the reader in this clock, the clamp is retried in the next clock.
+#. Clock *t*\ +3: the settle length is formed from the clamped target (see Settle length). The
+   queue is empty in this clock after the jump, so no sample waits for it. An overrun in this
+   clock ends the rewind as in pass 1.
+#. Pass 1 (settle): the reader presents the settle length of samples from the target, all with
+   settle set and dlv clear, the first with rewind set. ``o_rd_count`` never runs past the end of
+   the pass.
 #. In the clock after the last settle sample is taken, the reader jumps to the target again.
    Pass 1 also ends, with the same jump, in a clock in which an epoch sample is the oldest
    sample in the queue. An epoch sample is never presented in pass 1. When it would be the
-   second sample of a clock, only the first is presented. Pass 2 takes it for the first time, so the replay of
-   the samples before it runs on the old configuration, as they were written.
+   second sample of a clock, only the first is presented. Pass 2 takes it for the first time, so
+   the replay of the samples before it runs on the old configuration, as they were written.
 #. Pass 2: ``o_rewind_done`` pulses and ``o_rewind_busy`` drops in the next clock. The first
    sample of pass 2 has rewind set, and gap set if the head was lost. From there the reader
    reads forward to the writer and continues live, so the handover has no gap and no duplicate.
 
-Pass 1 waits for the writer when the settle span reaches past the write index, so a rewind only
-completes while samples keep arriving. A settle span that does not fit in the ring behind the
-writer ends in the overrun described below.
+Both passes start from the one target set in clock *t*\ +2. Pass 1 waits for the writer when the
+settle span reaches past the write index, so a rewind only completes while samples keep arriving.
+A settle span that does not fit in the ring behind the writer ends in the overrun described below.
 
 With ``i_settle_len`` = 0, pass 1 is skipped. The jump in clock *t*\ +2 is then the pass-2 jump,
-and ``o_rewind_done`` pulses in clock *t*\ +3.
+``o_rewind_done`` pulses in clock *t*\ +3, and nothing judges the replayed samples before the
+decision point.
 
-A settle pass from a mark set by a presence rise that would end before the presence decision
-point runs on past it. The ring keeps the decision point (``o_wr_index`` in the clock of
-``i_mark_set``) with the mark. When ``i_settle_len`` is shorter than the span from the target to
-that point, the settle length of the rewind is ``i_settle_len`` plus the span, limited to 65,535
-samples. Otherwise it is ``i_settle_len``, because the error of the held frequency and rate grows
-with the pass. A target raised to the first undelivered sample shortens the span by as much, and a
-target past the decision point has no span. The span is formed from the
-first undelivered sample of the clock before the request, so a raise in the request clock itself
-can leave pass 1 a few samples longer. A mark at the oldest sample has no decision point, and its
-settle pass is ``i_settle_len`` long. With ``i_settle_len`` = 0 there is no settle pass, whatever
-the mark. The floor is lifted by the extended length.
+Settle length
+~~~~~~~~~~~~~
 
-We extend the pass because at 1 Mbps it was noise from end to end. The mark lies two presence
+The settle pass ends one lock window past the later of the target and the decision point, and it is
+never shorter than ``i_settle_len``. With the target *T*, the decision point *P* and the window *W*,
+its length is
+
+   max(``i_settle_len``, *W*, *P* + *W* − *T*),
+
+limited to 65,535 samples. *W* is the timing-lock window in ring samples plus a lag of 128 samples,
+2^window · ``FARROW_RATIO``/2^28 + 128, limited to 65,535. The lag covers the clocks from the read
+of a sample to the lock level of the window that ends with it (about 40 clocks at up to two samples
+per clock), so the level of the last window is in place when pass 2 starts. A target past the
+decision point gets a pass of one window, so the settle window of a target clamped to the oldest
+sample still ends past its start. The length is formed in clock *t*\ +3 from the clamped target.
+*P* + *W* is added up in every clock in which no rewind runs and is held while one is formed, so a
+mark taken meanwhile does not change it.
+
+The floor must lie above the oldest sample by what the writer adds during the settle pass, plus
+one RAM word and the read latency (the two words of the floor). While the consumer takes at least
+one sample for every one written, the writer adds at most the settle length. The floor is
+therefore lifted by the settle length that the unclamped target would need, formed at the request
+from the decision point ahead of the first undelivered sample and from the mark. A clamped target
+lies later and needs no longer a pass, so the writer cannot reach the target before pass 2 starts.
+The lift is limited to half the ring, and a longer pass ends in an overrun if the writer reaches the
+target.
+
+We extended the pass because at 1 Mbps it was noise from end to end. The mark lies two presence
 windows and 16 samples (2,064 samples, 367 bits at the suggested setting) before the decision
 point, and the default settle pass of 100 µs is only 562 samples. In ``acq_pullin_1m`` the onset
 came 1,820 samples after the mark and 244 before the decision point, and the leading marker of
@@ -277,13 +313,10 @@ start plus the net correction, which maps the state reached at the end of pass 1
 target with the held frequency and rate, so the loops reach the onset close to that state. The
 error of the held frequency and rate still enters the restart once for every sample of pass 1.
 
-An earlier trial lengthened the pass in the same way without the replay hold, and top-level
-results got worse (``clean_1m`` flagged two of four frames NOTRACK, ``corner_quarter_rate_1m`` lost
-the first frame after the onset, and ``doppler_4m`` lost the first frame after the onset). With the
-hold, the loops coast through the noise of both passes on the frequency and rate of the live lock,
-and the lock detectors are held through the whole of pass 1, so a pass that is still pulling in
-cannot drop a lock level that pass 2 would then carry up to the decision point. The results of
-this design are in the top-level table below.
+An earlier design held the lock detectors through the whole settle pass and in pass 2 up to the
+decision point, so the held levels of the live lock judged the delivery pass up to that point. With
+noise seed 842, ``blank_raw_1m`` then sent 124 bits read 0.37 to 0.42 bit off in timing with no
+flag.
 
 The first undelivered sample never moves back, and the target is never before it, so the
 indices of samples read with dlv set strictly increase across rewinds.
@@ -291,15 +324,29 @@ indices of samples read with dlv set strictly increase across rewinds.
 During pass 1 the target word is protected as if the reader were still on it. If the writer
 reaches it, the overrun ends the rewind: ``o_rewind_done`` pulses together with ``o_overrun``,
 the reader continues live from the restart point, and the next sample carries gap but not
-rewind. The floor keeps the settle pass clear of the writer after a lost head. With D of 2 or
-more and ``i_settle_len`` up to 32,768, a consumer that takes one sample per clock ends pass 1
-before the writer has used half of the room above the floor, so an abort needs a consumer that
-holds the reader back.
+rewind. No read of a rewind therefore lands on a slot written since its target was set.
 
 The floor is added up in clock *t*\ +1 and then advanced with every commit, so the clamp
 compare in clock *t*\ +2 has no adder in front of it. At the minimum depth of 16 samples the
 limit of half the ring puts the floor on the word being filled, and pass 1 then waits for the
 writer.
+
+Presence record
+---------------
+
+Every change of ``i_presence`` is recorded with its backdated index, the write index less
+``i_mark_backdate`` (or 0), one clock after the change. The mark is backdated in the same way. The
+present flag of a sample is the level below the oldest recorded change, inverted once for every
+recorded change at or before the sample's index. A reader that lags the writer (the drain after the
+first lock, or output backpressure at D = 1) thus sees each change at the sample it was backdated
+to, and a reader at or near the writer sees a new change at once.
+
+The record holds four changes. A change is retired into the level below once the read index has
+passed it and either the first undelivered sample or the oldest sample in the RAM has as well,
+because no rewind can go back before both. When a fifth change arrives with the record full, the
+oldest change is retired early, so it applies to every sample read from then on, even to those
+before its index. Four changes cover a rise and a fall on each side of a dropout. Clear and reset
+empty the record and set the level to absent.
 
 Overrun
 -------
@@ -424,6 +471,18 @@ unless the head is lost and pass 2 is reached with no overrun. A floor only two 
 oldest word fails this phase, because the writer reaches it long before pass 1 ends. No random
 epoch sample is written in this phase, since one read after the mark would move the rewind past it.
 
+The model forms the settle length of every rewind from its own copy of the lock window, loaded as
+the ring loads it, and from the clamped target, so a pass that ends before one window past the
+later of the target and the decision point fails at once. It also fails when a clamped pass would be
+longer than the pass that lifted its floor. The lost-head phase above also fails unless its target
+lies past the decision point, where the pass must still be one window long.
+
+A presence phase stalls the reader at D = 1 for longer than the backdate (1,000 samples, 40 at 256
+samples), raises presence and drops it again, then releases the reader. It fails unless exactly the
+samples from the backdated rise to the backdated fall are taken with present set. It then makes six
+changes while the reader is stalled again and fails unless the record drops exactly two. The model
+keeps the record as specified and checks the present flag of every presented sample.
+
 Another phase reads an epoch sample live before a rewind, and writes a second one while the settle
 pass waits for the writer. It fails unless the first undelivered sample is raised at the first
 epoch, the rewind reports the samples skipped there as a lost head, pass 1 ends before the second
@@ -446,43 +505,106 @@ in the RTL.
      - Epoch carries
      - Raised at an epoch
      - Settle cut at an epoch
-     - Settle run on past the decision point
+     - Settle past one window (target past the decision point, shortened by the clamp)
+     - Presence changes retired, dropped
      - Clears, resets
    * - 65,536 samples
+     - 9
+     - 22
+     - 8 (1)
+     - 7
+     - 1
+     - 1
      - 2
-     - 45
-     - 4 (2)
-     - 2
-     - 0
-     - 3
-     - 2
-     - 12
-     - 4, 0
+     - 6 (7, 2)
+     - 549, 1,678
+     - 4, 1
    * - 256 samples
-     - 1,174
-     - 264
-     - 159 (33)
-     - 85
-     - 71
-     - 119
-     - 28
-     - 86
-     - 47, 14
+     - 729
+     - 219
+     - 131 (40)
+     - 58
+     - 51
+     - 123
+     - 23
+     - 57 (97, 42)
+     - 773, 37
+     - 66, 12
 
 The test fails unless every instance sees at least one overrun, lost head, pass-2 start, D = 1
 drain, two-sample take, lost-head rewind with a free reader, first undelivered sample raised at an
-epoch, head lost to samples skipped at an epoch, settle pass cut at an epoch, settle pass run on
-past a decision point, and sample presented in TRACK with a lock level low (29,803 and 11,757 in
-this run). The model sets the settle length of each rewind from its own copy of the decision point
-and of the first undelivered sample as the ring raises it. Run against the ring without the
-extension, the test fails at clock 10,150 on a settle pass that ends early. Run against the ring without the
-lock terms in notrack, it fails at clock 5,232 on the flags of a sample read with a lock level low.
+epoch, head lost to samples skipped at an epoch, settle pass cut at an epoch, settle pass longer
+than one window, target past the decision point, settle pass shortened by the clamp, retired and
+dropped presence change, presence phase, and sample presented in TRACK with a lock level low
+(32,985 and 11,812 in this run). The port properties include one that the first sample of pass 2
+has the index of the first sample of pass 1, unless an overrun or a new rewind came between them.
+
+While the ring was changed, the test found that the valid bit of skipped samples was cleared in
+every clock in which the lost flag of an earlier rewind was still held, so a later stretch of
+skipped samples could go unreported. Only the rewind being formed now uses up the valid bit.
 
 Top level
 ~~~~~~~~~
 
-The cases below were run with ``make top-<case>`` on this ring, with the replay hold of the
-controller. The frames count those delivered as good and as flagged, aborted frames included.
+The cases below were run on this ring and controller, with the hold from the target to the decision
+point, the settle pass one lock window past the later of the two and the present flag. The frames
+count those delivered as good and as flagged, aborted frames included. ``blank_raw_1m`` with noise
+seed 842 is the case of seed 841 with only the seed changed, and is not in the suite.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Good, flagged frames
+     - ``CNT_HEAD_LOST``
+     - Result
+   * - ``acq_head_lost_4m``
+     - 14, 1
+     - 1
+     - pass
+   * - ``acq_head_lost_10m``
+     - 10, 1
+     - 1
+     - pass
+   * - ``acq_head_lost_90m``
+     - 9, 0
+     - 0
+     - pass
+   * - ``clean_1m``
+     - 3, 1 (frame 1 NOTRACK, no bit wrong)
+     - 0
+     - pass
+   * - ``clean_4m``
+     - 8, 1
+     - 0
+     - pass
+   * - ``loop_fade_replay_4m``
+     - 5, 2
+     - 0
+     - pass
+   * - ``blank_raw_1m``
+     - raw, 204 of 1,091 beats flagged, none wrong without a flag
+     - 0
+     - pass
+   * - ``blank_raw_1m``, noise seed 842
+     - raw, 282 of 1,091 beats flagged, none wrong without a flag
+     - 0
+     - pass
+   * - ``acq_commit_head_lost_1m``
+     - 0, 4 (4 aborted)
+     - 1
+     - fail, no good frame
+
+In ``acq_commit_head_lost_1m`` a commit in PULLIN leaves the target past the decision point, so the
+settle pass is one lock window long and both detectors judge it from its first sample. Timing lock
+falls during the replay, and the controller enters HOLD 9 µs after TRACK, when the reader is live.
+On the ring and controller before this change the case took the same HOLD, relocked in it within
+155 µs and delivered one good frame. On this one HOLD times out into REACQUIRE, and timing lock falls
+again 413 µs into the next TRACK, which has no rewind. Frames 5 and 7 came out flagged with no wrong
+bit. The cause has not been found. The settle pass judges the loops while they pull in from the
+phase that the jump leaves, which is not the state that pass 2 starts from.
+
+The results below were taken on earlier versions of the ring and controller.
 
 .. list-table::
    :header-rows: 1
@@ -658,8 +780,9 @@ checks the ring's own assertions.
   or never written is read.
 * order: presented samples have been written, the indices of samples taken with dlv set strictly
   increase, every sample taken is the one after the previous sample taken unless it carries gap or
-  rewind (nothing is lost or duplicated across the replay-to-live handover), no settle sample
-  carries dlv, notrack follows the track and lock inputs, and the level bound holds.
+  rewind (nothing is lost or duplicated across the replay-to-live handover), the first sample of
+  pass 2 has the index of the first sample of pass 1 unless an overrun or a new rewind came between
+  them, no settle sample carries dlv, notrack follows the track and lock inputs, and the level bound holds.
 * prove: the assertions at the end of ``bgm_replay.sv`` and ``bgm_replay_epoch.sv``, by
   k-induction. Among them are the same ordering rules as in the order task (dlv indices strictly
   increase, each sample taken follows the previous one unless it carries gap or rewind, pass 2
@@ -742,6 +865,13 @@ figures of those three are from a second run of the three tasks alone.
 On the ring with the extended settle pass, the prove task was run again alone and passed by
 k-induction at depth 3 (5.8 min of wall time on a loaded machine). The bounded and cover tasks
 were not rerun on it.
+
+On the ring with the settle pass sized from the clamped target and the presence record, the prove
+task passed by k-induction at depth 3 with 43 assertions (3.6 min). Among the new ones, no RAM read
+of either pass lands on a word overwritten since the target was set, the target of each jump is
+still in the RAM, and the settle pass covers one lock window past the later of the target and the
+decision point. The port properties add that the first sample of pass 2 has the index of the first
+sample of pass 1 unless an overrun or a new rewind came between them.
 
 The cover task reaches a lost head at step 8, a delivered pass-2 start and a delivered sample in
 TRACK with carrier lock low at step 9, an overrun at step 23 and a delivered pass-2 start after an

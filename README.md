@@ -18,9 +18,11 @@ through an APB4 register port and one level interrupt. Four instances are meant 
 - Square-and-DFT coarse frequency estimate (1,024 to 4,096 points in SRAM) that sets the NCO before
   pull-in, with half-bin search and droop equalization.
 - 65,536-sample replay ring, written from signal presence and replayed at the first lock with a two-pass
-  rewind, handing over to live samples without a gap. Where the settle pass would end before the
-  presence decision point (at 1 Mbps), it runs on past that point, and the lock detectors are held
-  through it.
+  rewind from one target, handing over to live samples without a gap. The settle pass runs one
+  timing-lock window past the later of the target and the presence decision point, and the lock
+  detectors are held only from the target to that point, so every delivered bit is judged by lock
+  levels measured on the signal it was read from. Presence travels with the samples as a flag,
+  backdated as the mark is.
 - Laurent C0 matched filter with 11 programmable symmetric coefficients, Costas loop with an
   every-sample detector in pull-in and a per-bit active-arm detector in track, optional third-order
   ramp path, phase lock and excursion detectors. Carrier lock is set only four windows after a
@@ -157,23 +159,17 @@ yet built. Failing test cases are listed with their reasons in `dv/known_issues.
 and later cases are in `doc/design_review.rst`. The block is not ready for release: 8 of its 31
 layout units have not passed, lock status on noise and the second acquisition set miss their
 targets, the CI takes longer than aimed at, the netlist case ran only on the netlist before the last
-change, and a delivery pass that starts off in timing can pass on wrong bits unflagged.
+change, and `acq_commit_head_lost_1m` delivers no good frame after its replay.
 
 Data integrity
 
-- A delivery pass that starts off in timing can pass on wrong bits unflagged. The replay hold keeps
-  the lock levels of the live lock until the reader passes the presence decision point, and NOTRACK
-  takes those held levels (replay section), so nothing judges the bits that the delivery pass sends
-  before that point. With carrier lock held low before PULLIN (commit 51fe098, not in the design),
-  the estimate after the long blank of `blank_raw_1m` ran over the blank's end and was restarted with
-  presence high. The delivery pass started 0.46 bit off, timing lock fell on the first window after
-  the decision point, and the 366 bits ahead of the reach of the NOTRACK flags went out unflagged.
-  One of them was wrong (stream bit 7,016). On this RTL `blank_raw_1m` with noise seed 842 takes the
-  same path: 124 bits read 0.37 to 0.42 bit off went out unflagged, none of them wrong at 12 dB, so
-  the case passes. No committed case shows a wrong bit on this RTL. The replay check cannot help,
-  because it starts when the hold ends. A fix would end the hold at the decision point and run the
-  settle pass one timing-lock window past it, so that the held levels judge where the delivery pass
-  starts. It is not built.
+- The settle pass now judges the loops from the decision point, or from its target where that lies
+  later, so it judges them while they pull in from the phase that the reader's jump leaves, which is
+  not the state that pass 2 starts from. In `acq_commit_head_lost_1m` (target past the decision point
+  after a commit in PULLIN) timing lock falls during the replay, HOLD follows at the live point, does
+  not relock, and no good frame is delivered, where the ring before this change relocked in HOLD and
+  delivered one. Timing lock also falls 413 µs into the next TRACK, which has no rewind, and the cause
+  has not been found. In `clean_1m` frame 1 is flagged NOTRACK with no wrong bit.
 - After a lost replay head the frames between the mark and the start of delivery are lost, though
   reported. In `acq_verify_fallback_estimate_4m` two VERIFY failures lead to a new estimate and TRACK
   4.25 ms after the onset. Frames 1 to 6 are not delivered, `CNT_HEAD_LOST` counts 1 and frame 7, the
