@@ -596,13 +596,21 @@ seed 842 is the case of seed 841 with only the seed changed, and is not in the s
      - fail, no good frame
 
 In ``acq_commit_head_lost_1m`` a commit in PULLIN leaves the target past the decision point, so the
-settle pass is one lock window long and both detectors judge it from its first sample. Timing lock
-falls during the replay, and the controller enters HOLD 9 µs after TRACK, when the reader is live.
-On the ring and controller before this change the case took the same HOLD, relocked in it within
-155 µs and delivered one good frame. On this one HOLD times out into REACQUIRE, and timing lock falls
-again 413 µs into the next TRACK, which has no rewind. Frames 5 and 7 came out flagged with no wrong
-bit. The cause has not been found. The settle pass judges the loops while they pull in from the
-phase that the jump leaves, which is not the state that pass 2 starts from.
+settle pass is one lock window long and both detectors judge it from its first sample. The strobe
+record shows the settle pass starting 0.48 bit off, at the half-bit point that the reader's jump
+happened to leave, and pass 2 starting 0.35 bit off. Timing lock falls, and the bits of pass 2 are
+flagged NOTRACK. The track loop then moves through the half-bit point, timing lock returns only some
+1,300 bits later and falls again on a residual error of 0.15 bit, so HOLD at the live point times
+out into REACQUIRE and no good frame is delivered. On the ring and controller before this change the
+same case started pass 2 0.38 bit off under held lock levels, so those bits went out without a
+flag. Its loop moved towards the bit centre, it relocked in HOLD within 155 µs and it delivered one
+good frame.
+
+In ``blank_raw_1m`` with noise seed 842 the second lock rewinds from a presence mark. On the ring
+and controller before this change its pass 2 started 0.26 bit off and drifted to 0.43 bit, and 264
+strobes more than 0.3 bit off were read under held lock levels, with no flag. On this one the settle
+pass runs on past the decision point, pass 2 starts 0.16 bit off with timing lock low, so its first
+bits are flagged, and no strobe of pass 2 is more than 0.3 bit off.
 
 The results below were taken on earlier versions of the ring and controller.
 
@@ -866,12 +874,45 @@ On the ring with the extended settle pass, the prove task was run again alone an
 k-induction at depth 3 (5.8 min of wall time on a loaded machine). The bounded and cover tasks
 were not rerun on it.
 
-On the ring with the settle pass sized from the clamped target and the presence record, the prove
-task passed by k-induction at depth 3 with 43 assertions (3.6 min). Among the new ones, no RAM read
-of either pass lands on a word overwritten since the target was set, the target of each jump is
-still in the RAM, and the settle pass covers one lock window past the later of the target and the
-decision point. The port properties add that the first sample of pass 2 has the index of the first
-sample of pass 1 unless an overrun or a new rewind came between them.
+The ring with the settle pass sized from the clamped target and the presence record was run again
+with the tasks below. ``replay_epoch`` was not rerun, because the carry module did not change.
+
+.. list-table:: Formal result on this ring
+   :header-rows: 1
+
+   * - Task
+     - Mode
+     - Depth (clocks from reset)
+     - Result
+     - Wall time
+   * - order
+     - bmc
+     - 32
+     - pass, 7 assertions
+     - 4.4 min
+   * - data
+     - bmc
+     - 24
+     - pass
+     - 3.8 min
+   * - prove
+     - prove (k-induction)
+     - 3
+     - pass, 43 assertions
+     - 2.1 min
+   * - cover
+     - cover
+     - 40
+     - all 6 reached, a pass-2 start after a settle pass at step 13
+     - 2.1 min
+
+Among the new assertions of the prove task, no RAM read of either pass lands on a word overwritten
+since the target was set, the target of each jump is still in the RAM, and the settle pass covers
+one lock window past the later of the target and the decision point. The order task adds that the
+first sample of pass 2 has the index of the first sample of pass 1 unless an overrun or a new
+rewind came between them. Its first version failed at step 16 on a rewind without a settle pass
+that started before pass 2 of the last rewind was read, so the check now ends at every new rewind.
+The data task ran before that change to the harness, which has no data property.
 
 The cover task reaches a lost head at step 8, a delivered pass-2 start and a delivered sample in
 TRACK with carrier lock low at step 9, an overrun at step 23 and a delivered pass-2 start after an

@@ -163,13 +163,13 @@ change, and `acq_commit_head_lost_1m` delivers no good frame after its replay.
 
 Data integrity
 
-- The settle pass now judges the loops from the decision point, or from its target where that lies
-  later, so it judges them while they pull in from the phase that the reader's jump leaves, which is
-  not the state that pass 2 starts from. In `acq_commit_head_lost_1m` (target past the decision point
-  after a commit in PULLIN) timing lock falls during the replay, HOLD follows at the live point, does
-  not relock, and no good frame is delivered, where the ring before this change relocked in HOLD and
-  delivered one. Timing lock also falls 413 µs into the next TRACK, which has no rewind, and the cause
-  has not been found. In `clean_1m` frame 1 is flagged NOTRACK with no wrong bit.
+- A settle pass that starts at the half-bit point of the timing loop can leave the delivery pass
+  far off in timing. In `acq_commit_head_lost_1m` (target past the decision point after a commit in
+  PULLIN) the settle pass starts 0.48 bit off, and pass 2 starts 0.35 bit off. Those bits are now
+  flagged NOTRACK, but the loop passes through the half-bit point and timing lock returns only some
+  1,300 bits later, so HOLD at the live point times out and no good frame is delivered. The ring
+  before this change started pass 2 0.38 bit off in the same case and delivered those bits under
+  held lock levels without a flag. In `clean_1m` frame 1 is flagged NOTRACK with no wrong bit.
 - After a lost replay head the frames between the mark and the start of delivery are lost, though
   reported. In `acq_verify_fallback_estimate_4m` two VERIFY failures lead to a new estimate and TRACK
   4.25 ms after the onset. Frames 1 to 6 are not delivered, `CNT_HEAD_LOST` counts 1 and frame 7, the
