@@ -554,6 +554,15 @@ Top-level runs with the recovery at the flywheel position and the margin after a
      - The stop of delivery at REACQUIRE enters RECOVER, and with no presence rise in REACQUIRE the
        stream is not rewound. Frame lock returns on the marker at the flywheel position 79 us after
        TRACK, without a slip, where a search took 489 us before.
+   * - ``los_level_300us_90m``
+     - pass
+     - Frame lock is lost in HOLD after three missed markers. At 90 Mbps the replay is not used, so
+       nothing rewinds, and RECOVER finds the marker at the flywheel position 32 us after TRACK in a
+       new rotation. ``CNT_SLIP`` reads 1 and the frame after it carries SLIP alone, with no bit error.
+   * - ``acq_head_lost_4m``, ``acq_head_lost_10m``, ``los_level_300us_1m``, ``detect_los_10m``,
+       ``backpressure_lock_loss_10m``, ``clean_1m``, ``clean_4m``
+     - pass
+     -
    * - ``acq_pullin_1m``
      - fails
      - as before. Frame 2, the first delivered, carries SKIP from the first search after the settle
@@ -572,4 +581,8 @@ Top-level runs with the recovery at the flywheel position and the margin after a
      - Frame lock now returns at 2,522 us through RECOVER with one slip, 32 us after the bound of the
        case, and the run ends before a good frame.
 
-The other top-level cases have not been run on this change.
+After the split into ``bgm_framesync`` and ``bgm_framesync_frame``, ``make unit-framesync`` and seeds 1
+to 20 pass unchanged, and ``clean_10m``, ``backpressure_10m``, ``blank_raw_10m``,
+``dropout_markers_10m``, ``dropout_hold_return_10m`` and ``hold_freq_step_10m`` give the same
+verdicts, states and counters as before it. The other top-level cases have not been run on this
+change.
