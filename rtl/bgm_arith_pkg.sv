@@ -1,4 +1,4 @@
-// Carry-chain adder shared by the units that give each add a pipeline stage of its own.
+// Ripple-carry adds and front-end saturation shared by the datapath units.
 package bgm_arith_pkg;
 
   localparam int RIPPLE_W = 64;  // widest add; narrower callers cut the sum back
@@ -30,6 +30,27 @@ package bgm_arith_pkg;
     static function logic signed [W-1:0] add(input logic signed [W-1:0] a,
                                              input logic signed [W-1:0] b);
       return W'(ripple_sum(bgm_ripple_t'(a), bgm_ripple_t'(b), 1'b0));
+    endfunction
+  endclass
+
+  // FRONT-END ROUNDING
+  // Drops FRAC_W fraction bits of a W-bit sum, which already holds its rounding constant, and
+  // saturates the result to the FE_W word of the conditioning and decimator outputs.
+  virtual class bgm_front #(
+      parameter int W = RIPPLE_W,
+      parameter int FRAC_W = 0
+  );
+    typedef logic signed [W-1:0] wide_t;
+
+    static function logic signed [bgm_pkg::FE_W-1:0] saturate(input wide_t value);
+      wide_t shifted;
+      shifted = value >>> FRAC_W;
+      if (shifted > wide_t'(2 ** (bgm_pkg::FE_W - 1) - 1)) begin
+        return {1'b0, {(bgm_pkg::FE_W - 1) {1'b1}}};
+      end else if (shifted < -wide_t'(2 ** (bgm_pkg::FE_W - 1))) begin
+        return {1'b1, {(bgm_pkg::FE_W - 1) {1'b0}}};
+      end
+      return shifted[bgm_pkg::FE_W-1:0];
     endfunction
   endclass
   /* verilator lint_on DECLFILENAME */

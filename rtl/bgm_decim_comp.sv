@@ -135,21 +135,12 @@ module bgm_decim_comp
   bgm_fe_smp_t out_r;
   logic out_valid_r;
 
-  function automatic logic signed [FE_W-1:0] saturate(input acc_t value);
-    acc_t shifted;
-    shifted = value >>> FRAC_W;
-    if (shifted > acc_t'(2 ** (FE_W - 1) - 1)) begin
-      return {1'b0, {(FE_W - 1) {1'b1}}};
-    end else if (shifted < -acc_t'(2 ** (FE_W - 1))) begin
-      return {1'b1, {(FE_W - 1) {1'b0}}};
-    end
-    return shifted[FE_W-1:0];
-  endfunction
+  typedef bgm_arith_pkg::bgm_front#(ACC_W, FRAC_W) front;
 
   always_ff @(posedge i_clk) begin
     if (done_r) begin
-      out_r.i     <= saturate(acc_i_r);
-      out_r.q     <= saturate(acc_q_r);
+      out_r.i     <= front::saturate(acc_i_r);
+      out_r.q     <= front::saturate(acc_q_r);
       out_r.flags <= acc_flags_r;
     end
   end

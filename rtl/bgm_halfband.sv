@@ -110,23 +110,14 @@ module bgm_halfband
   logic [5:0] valid_r;
   bgm_fe_smp_t out_r;
 
-  function automatic logic signed [FE_W-1:0] saturate(input sum_t value);
-    sum_t shifted;
-    shifted = value >>> FRAC_W;
-    if (shifted > sum_t'(2 ** (FE_W - 1) - 1)) begin
-      return {1'b0, {(FE_W - 1) {1'b1}}};
-    end else if (shifted < -sum_t'(2 ** (FE_W - 1))) begin
-      return {1'b1, {(FE_W - 1) {1'b0}}};
-    end
-    return shifted[FE_W-1:0];
-  endfunction
+  typedef bgm_arith_pkg::bgm_front#(SUM_W, FRAC_W) front;
 
   always_ff @(posedge i_clk) begin
     total_i_r   <= total_i;
     total_q_r   <= total_q;
     flags_p5_r  <= flags_p4_r;
-    out_r.i     <= saturate(total_i_r);
-    out_r.q     <= saturate(total_q_r);
+    out_r.i     <= front::saturate(total_i_r);
+    out_r.q     <= front::saturate(total_q_r);
     out_r.flags <= flags_p5_r;
   end
 

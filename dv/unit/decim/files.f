@@ -1,4 +1,5 @@
 rtl/bgm_pkg.sv
+rtl/bgm_arith_pkg.sv
 rtl/bgm_cic.sv
 rtl/bgm_fir_front.sv
 rtl/bgm_halfband.sv
