@@ -107,4 +107,33 @@ module bgm_farrow_arm
 
   assign o_smp = out_r;
 
+  // ASSERTIONS
+  // The Lagrange weights add up to at most 1.25 in magnitude, so the output, eight times the
+  // interpolated value, stays within ten times the largest tap and never saturates.
+`ifndef SYNTHESIS
+  localparam int LATENCY = 9;
+  localparam int BOUND_TOL = 4;
+
+  function automatic int magnitude(input int value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  int tap_max;
+
+  always_comb begin
+    tap_max = 0;
+    for (int k = 0; k < 4; k++) begin
+      if (magnitude(int'($signed(i_tap[k]))) > tap_max)
+        tap_max = magnitude(int'($signed(i_tap[k])));
+    end
+  end
+
+  a_output_bound :
+  assert property (@(posedge i_clk) 1'b1 |=> ##(LATENCY-1) magnitude(
+      int'(o_smp)
+  ) <= 10 * $past(
+      tap_max, LATENCY
+  ) + BOUND_TOL);
+`endif
+
 endmodule
