@@ -73,13 +73,17 @@ module bgm_farrow_interp
   );
 
   // OUTPUT REGISTER
+  logic out_valid_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      o_valid <= 1'b0;
+      out_valid_r <= 1'b0;
     end else begin
-      o_valid <= valid_r[STAGES-1];
+      out_valid_r <= valid_r[STAGES-1];
     end
   end
+
+  assign o_valid = out_valid_r;
 
   // The arms register their own output.
   bgm_flags_t out_flags_r;
