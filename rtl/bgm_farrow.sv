@@ -75,4 +75,28 @@ module bgm_farrow
       .o_smp  (o_smp)
   );
 
+  // ASSERTIONS
+  // The interpolator answers every instant exactly nine clocks later.
+`ifndef SYNTHESIS
+  localparam int INTERP_LATENCY = 9;
+
+  a_ring_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_take <= i_rd_count);
+  a_valid_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(
+      o_issue, INTERP_LATENCY
+  ));
+  a_issue_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) o_issue |-> ##INTERP_LATENCY (
+      o_valid || $past(
+      i_clear, INTERP_LATENCY - 1
+  )));
+  a_control_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_valid, o_issue, o_rd_take, o_epoch_take}
+  ));
+  a_output_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(o_smp));
+`endif
+
 endmodule
