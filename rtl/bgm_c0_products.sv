@@ -35,4 +35,14 @@ module bgm_c0_products
 
   assign o_prod = prod_r;
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  for (genvar k = 0; k < COEFS; k++) begin : g_check
+    a_product :
+    assert property (@(posedge i_clk) 1'b1 |=> o_prod[k] == $past(
+        PROD_W'($signed(i_pre[k])) * PROD_W'($signed(i_taps[FIRST_COEF+k]))
+    ));
+  end
+`endif
+
 endmodule
