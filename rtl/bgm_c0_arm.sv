@@ -47,4 +47,28 @@ module bgm_c0_arm
       .o_smp (o_smp)
   );
 
+  // ASSERTIONS
+  // The products take one clock and the adder tree, rounding and saturation six. The valid pipe
+  // of the C0 filter is built for that latency.
+`ifndef SYNTHESIS
+  localparam int LATENCY = 7;
+
+  a_latency :
+  assert property (@(posedge i_clk) 1'b1 ##(LATENCY+1) $past(
+      {i_taps, pre}, LATENCY
+  ) == $past(
+      {i_taps, pre}, LATENCY + 1
+  ) |-> $stable(
+      o_smp
+  ));
+  a_input_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(i_smp));
+  a_output_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      $past({i_taps, pre}, LATENCY)
+  ) |-> !$isunknown(
+      o_smp
+  ));
+`endif
+
 endmodule
