@@ -50,9 +50,35 @@ module bgm_sincos (
       .o_value(cos_mag)
   );
 
+  logic signed [15:0] sin_r;
+  logic signed [15:0] cos_r;
+
   always_ff @(posedge i_clk) begin
-    o_sin <= neg_sin_r ? -sin_mag : sin_mag;
-    o_cos <= neg_cos_r ? -cos_mag : cos_mag;
+    sin_r <= neg_sin_r ? -sin_mag : sin_mag;
+    cos_r <= neg_cos_r ? -cos_mag : cos_mag;
   end
+
+  assign o_sin = sin_r;
+  assign o_cos = cos_r;
+
+  // ASSERTIONS
+  // The derotator relies on neither output reaching -32768. The amplitude tolerance covers the
+  // rounding of both table entries.
+`ifndef SYNTHESIS
+  localparam int AMPLITUDE = 32767;
+  localparam int AMPLITUDE_TOL = 2 ** 17;
+
+  int power;
+
+  assign power = int'(o_sin) * int'(o_sin) + int'(o_cos) * int'(o_cos);
+
+  a_sin_range :
+  assert property (@(posedge i_clk) 1'b1 |=> o_sin >= -16'(AMPLITUDE) && o_cos >= -16'(AMPLITUDE));
+  a_unit_circle :
+  assert property (@(posedge i_clk) 1'b1 |=> ##1 power >= AMPLITUDE * AMPLITUDE - AMPLITUDE_TOL &&
+                   power <= AMPLITUDE * AMPLITUDE + AMPLITUDE_TOL);
+  a_known :
+  assert property (@(posedge i_clk) !$isunknown(i_phase) |=> ##1 !$isunknown({o_sin, o_cos}));
+`endif
 
 endmodule
