@@ -44,9 +44,50 @@ module bgm_derotator
     return BB_W'(value);
   endfunction
 
+  logic signed [BB_W-1:0] out_i_r;
+  logic signed [BB_W-1:0] out_q_r;
+
   always_ff @(posedge i_clk) begin
-    o_i <= sat(sum_i);
-    o_q <= sat(sum_q);
+    out_i_r <= sat(sum_i);
+    out_q_r <= sat(sum_q);
   end
+
+  assign o_i = out_i_r;
+  assign o_q = out_q_r;
+
+  // ASSERTIONS
+  // With both inputs of the rotation at most 32767 in magnitude, neither output exceeds |i| + |q|.
+`ifndef SYNTHESIS
+  localparam logic signed [15:0] ROT_MIN = -16'sd32768;
+
+  function automatic int magnitude(input logic signed [BB_W-1:0] value);
+    return (value < 0) ? -int'(value) : int'(value);
+  endfunction
+
+  int input_bound;
+
+  assign input_bound = magnitude(i_i) + magnitude(i_q);
+
+  a_rotation_range :
+  assert property (@(posedge i_clk) 1'b1 |=> i_sin != ROT_MIN && i_cos != ROT_MIN);
+  a_output_bound :
+  assert property (@(posedge i_clk) 1'b1 ##2 $past(
+      i_sin != ROT_MIN && i_cos != ROT_MIN, 2
+  ) |-> magnitude(
+      o_i
+  ) <= $past(
+      input_bound, 2
+  ) && magnitude(
+      o_q
+  ) <= $past(
+      input_bound, 2
+  ));
+  a_known :
+  assert property (@(posedge i_clk) !$isunknown(
+      {i_i, i_q, i_sin, i_cos}
+  ) |=> ##1 !$isunknown(
+      {o_i, o_q}
+  ));
+`endif
 
 endmodule
