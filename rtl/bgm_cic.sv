@@ -164,17 +164,21 @@ module bgm_cic
     end
   end
 
+  logic out_valid_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       comb_valid_r <= '0;
       fill_r       <= '0;
-      o_valid      <= 1'b0;
+      out_valid_r  <= 1'b0;
     end else begin
       comb_valid_r <= i_flush ? '0 : {comb_valid_r[ORDER-1:0], take_r};
       fill_r       <= fill_nxt;
-      o_valid      <= out_valid_nxt;
+      out_valid_r  <= out_valid_nxt;
     end
   end
+
+  assign o_valid = out_valid_r;
 
   // SCALE BY R^-ORDER
   logic [SHIFT_W-1:0] shift;
@@ -188,11 +192,15 @@ module bgm_cic
   assign round_i = (comb_i_r[ORDER] + (acc_t'(1) <<< (shift - 1'b1))) >>> shift;
   assign round_q = (comb_q_r[ORDER] + (acc_t'(1) <<< (shift - 1'b1))) >>> shift;
 
+  bgm_fe_smp_t out_r;
+
   always_ff @(posedge i_clk) begin
-    o_smp.i     <= round_i[FE_W-1:0];
-    o_smp.q     <= round_q[FE_W-1:0];
-    o_smp.flags <= comb_flags_r[ORDER];
+    out_r.i     <= round_i[FE_W-1:0];
+    out_r.q     <= round_q[FE_W-1:0];
+    out_r.flags <= comb_flags_r[ORDER];
   end
+
+  assign o_smp = out_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
