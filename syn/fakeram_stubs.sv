@@ -1,10 +1,8 @@
 // Black boxes of the ASAP7 fakeram7 macros for lint and elaboration.
 
-// The macros have no model here, so their pins are neither read nor driven. Every macro size is
-// declared in this one file, which is named for none of them.
-/* verilator lint_off DECLFILENAME */
-/* verilator lint_off UNUSEDSIGNAL */
-/* verilator lint_off UNDRIVEN */
+/* verilator lint_off DECLFILENAME */  // every macro size in one file, named for none of them
+/* verilator lint_off UNUSEDSIGNAL */  // a black box reads none of its inputs
+/* verilator lint_off UNDRIVEN */  // and drives no read data, as the macros have no model here
 
 (* blackbox *)
 module fakeram7_128x64 (
