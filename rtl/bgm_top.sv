@@ -553,4 +553,41 @@ module bgm_top
   assign probe_tim_lock  = tim_lock;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic access_cycle;
+
+  assign access_cycle = i_psel && i_penable;
+
+  // Reset and the first cycle after it
+  a_reset_gated :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready && !o_tvalid);
+  a_reset_quiet :
+  assert property (@(posedge i_clk) !i_rst_n ##1 1'b1 |-> !o_pready && !o_tvalid && !o_irq && !o_tlast);
+
+  // APB4, no wait states
+  a_apb_ready :
+  assert property (@(posedge i_clk) i_rst_n ##1 i_rst_n && access_cycle |-> o_pready);
+  a_apb_error_in_access :
+  assert property (@(posedge i_clk) o_pslverr |-> access_cycle && o_pready);
+  a_apb_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   access_cycle && o_pready |-> !$isunknown({o_pslverr, o_prdata}));
+
+  // AXI4-Stream master
+  a_axis_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_tvalid && !i_tready |=> o_tvalid && $stable(o_tdata) && $stable(o_tlast)
+                   && $stable(o_tuser));
+  a_axis_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_tvalid |-> !$isunknown({o_tdata, o_tlast, o_tuser}));
+  a_control_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_tvalid, o_pready, o_irq}));
+
+  // Ring read
+  a_ring_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_take <= rd_count);
+`endif
+
 endmodule
