@@ -132,9 +132,15 @@ module bgm_framesync_corr
   logic signed [DIST_W-1:0] tolerance_r;
 
   always_ff @(posedge i_clk) begin
-    full_limit_r <= DIST_W'(i_marker_len) - DIST_W'(i_tolerance);
-    half_limit_r <= DIST_W'(i_marker_len[6:1]) - DIST_W'(i_tolerance);
-    tolerance_r  <= DIST_W'(i_tolerance);
+    if (!i_rst_n) begin
+      full_limit_r <= '0;
+      half_limit_r <= '0;
+      tolerance_r  <= '0;
+    end else begin
+      full_limit_r <= DIST_W'(i_marker_len) - DIST_W'(i_tolerance);
+      half_limit_r <= DIST_W'(i_marker_len[6:1]) - DIST_W'(i_tolerance);
+      tolerance_r  <= DIST_W'(i_tolerance);
+    end
   end
 
   // FORM DECISION
