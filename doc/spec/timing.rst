@@ -1033,5 +1033,47 @@ In acquisition seed 8 both loops lock 115 µs into PULLIN, two windows after its
 strobe 0.098 bit off. Timing lock drops in the first window of VERIFY, where the strobe has moved to
 0.18 bit, and the seed reaches TRACK 2.2 ms after the onset through REACQUIRE.
 
-Not run yet: signals with noise through ``bgm_timing``, a rate change through an epoch, the clamp of
-the delivery-pass start and synthesis timing.
+First lock at 1 Mbps
+""
+
+At 1 Mbps every bit of PULLIN costs a microsecond. In ``top-acq_pullin_1m`` (10 dB, the strobe
+0.3 bit off at the start of PULLIN) the steps were:
+
+.. list-table:: PULLIN of ``top-acq_pullin_1m``, µs from its start
+   :header-rows: 1
+
+   * - step
+     - full windows, half-bit jump
+     - half windows, half-bit jump
+     - half windows, aimed jump
+   * - escape jump (third block)
+     - 188
+     - 188
+     - 188
+   * - handover, windows failed after the jump
+     - 704, one full window
+     - 704, three half windows
+     - not probed
+   * - timing lock on the active-arm loop (VERIFY)
+     - 964
+     - 833
+     - 447
+   * - TRACK after the onset (required 2,500)
+     - 2,882
+     - 2,752
+     - 2,365
+
+The case still fails, because frame 1 is lost (reported by SKIP on frame 2). Its marker lies
+31 bits after the onset, under the replay hold, where the delivery pass runs 0.25 bit off (see
+Hang-up escape). The seeded 1 Mbps cases of ``make top-margins`` passed 5 of 16 runs against 1 of
+16 before (3 of 8 ``corner_quarter_rate_1m`` and 2 of 8 ``loop_late_onset_1m``). Each
+``loop_late_onset_1m`` failure delivers frame 1 flagged with no bit error, and the
+``corner_quarter_rate_1m`` failures relock late after their 300 µs dropout through REACQUIRE and
+a new estimate. ``make top-falselock`` gave 14 of 16, with timing lock never set and the same two
+seeds failing on carrier lock in ESTIMATE as before.
+
+The ``present`` flag still reads 0 at the top level, because the ring does not set it yet. Until it
+does, the timing loop coasts through every HOLD and the lock detector keeps its level there.
+
+Not run yet: signals with noise through ``bgm_timing`` at the unit level, the clamp of the
+delivery-pass start, HOLD at the top level with the ``present`` flag set, and synthesis timing.
