@@ -47,6 +47,8 @@ module tb_nco;
       .i_rescale    (rescale),
       .i_ramp_load  (ramp_load),
       .i_ramp       (ramp),
+      .i_held_load  (1'b0),
+      .i_held_freq  ('0),
       .o_freq       (freq),
       .o_freq_frac  (freq_frac),
       .o_ramp       (ramp_out),
