@@ -961,7 +961,9 @@ package bgm_tb_pkg;
       string how;
       user_seen |= rx.user;
       if (rx.user[USER_SLIP]) slip_since_reset++;
-      if (rx.user[USER_NOTRACK]) notrack_since_reset++;
+      // A delivery pass after a rewind is judged by lock levels measured where it was read, so
+      // its first frames can carry NOTRACK with no loss of lock. After a good frame it needs one.
+      if (rx.user[USER_NOTRACK] && good_since_reset > 0) notrack_since_reset++;
       if (rx.user[USER_GAP]) gap_since_reset++;
       if (rx.user[USER_SKIP_BIT]) skip_since_reset++;
       j = identify(rx, numbered);
@@ -1754,7 +1756,7 @@ package bgm_tb_pkg;
       if (sb.slip_since_reset > 0 && count[0] < sb.slip_since_reset)
         tb_error($sformatf("CNT_SLIP = %0d, %0d frames with SLIP", count[0], sb.slip_since_reset));
       if (sb.notrack_since_reset > 0 && count[1] == 0)
-        tb_error("frames with NOTRACK but CNT_LOCK_LOSS = 0");
+        tb_error("frames with NOTRACK after a good frame but CNT_LOCK_LOSS = 0");
       if (sb.gap_since_reset > 0 && count[4] == 0 && count[5] == 0)
         tb_error("frames with GAP but neither CNT_OVERFLOW nor CNT_HEAD_LOST counted");
 
