@@ -1070,7 +1070,11 @@ Hang-up escape). The seeded 1 Mbps cases of ``make top-margins`` passed 5 of 16 
 ``loop_late_onset_1m`` failure delivers frame 1 flagged with no bit error, and the
 ``corner_quarter_rate_1m`` failures relock late after their 300 µs dropout through REACQUIRE and
 a new estimate. ``make top-falselock`` gave 14 of 16, with timing lock never set and the same two
-seeds failing on carrier lock in ESTIMATE as before.
+seeds failing on carrier lock in ESTIMATE as before. ``make top-jitter`` passed 9 of 9 with the ratios of
+before within 0.01 (1.79, 1.54 and 1.59 at 1 Mbps, 1.58, 1.53 and 1.47 at 10 Mbps, 1.55, 1.26 and
+1.31 at 90 Mbps, at 5, 7 and 10 dB). The rate changes of ``top-hold_commit_rate_change_4m``,
+``top-corner_rate_change_4m`` and ``top-corner_commit_rate_change_4m`` relock through REACQUIRE
+without an estimate, VERIFY coming 102, 171 and 241 µs after REACQUIRE is entered.
 
 The ``present`` flag still reads 0 at the top level, because the ring does not set it yet. Until it
 does, the timing loop coasts through every HOLD and the lock detector keeps its level there.
