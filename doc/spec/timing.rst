@@ -859,7 +859,10 @@ must keep its level. A detector that ran on the zeros would drop lock within thr
 signal back in HOLD the loop must correct again, and the mean strobe error 1,000 reads after the
 stretch must stay within 0.06 bit with lock still set. Last, HOLD is left with the integrator held,
 and an epoch loads a ratio 1.25 times larger. The rate offset relative to the ratio must be the
-same before and after within 1e-7. Kept in input samples, it would change by a fifth (4e-5).
+same before and after within 1e-7. Kept in input samples, it would change by a fifth (4e-5). Copies
+of the RTL without the coasting, without the lock hold on samples without signal, with the loop
+held on samples with signal, without the rescale, and with the replay check ended at once in a
+settle pass each made the bench fail.
 
 Two further checks stand apart from the loop:
 
@@ -1074,7 +1077,9 @@ seeds failing on carrier lock in ESTIMATE as before. ``make top-jitter`` passed 
 before within 0.01 (1.79, 1.54 and 1.59 at 1 Mbps, 1.58, 1.53 and 1.47 at 10 Mbps, 1.55, 1.26 and
 1.31 at 90 Mbps, at 5, 7 and 10 dB). The rate changes of ``top-hold_commit_rate_change_4m``,
 ``top-corner_rate_change_4m`` and ``top-corner_commit_rate_change_4m`` relock through REACQUIRE
-without an estimate, VERIFY coming 102, 171 and 241 µs after REACQUIRE is entered.
+without an estimate, VERIFY coming 102, 171 and 241 µs after REACQUIRE is entered. ``make top-acq
+ACQ_SEEDS=1`` passed 16 of 16 against 14 of 16 before, with TRACK 1.95 to 2.46 ms after the onset
+and a timing error of at most 0.084 bit at the first lock.
 
 The ``present`` flag still reads 0 at the top level, because the ring does not set it yet. Until it
 does, the timing loop coasts through every HOLD and the lock detector keeps its level there.
