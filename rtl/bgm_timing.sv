@@ -23,6 +23,8 @@ module bgm_timing
     input  logic                 i_hold,          // controller in HOLD
     input  logic                 i_replay_hold,
     input  logic                 i_rate_reset,
+    input  logic                 i_rate_load,     // rate back to its held value
+    input  logic          [31:0] i_rate,          // held rate, UQ2.30 as o_rate
     output logic                 o_lock,
     output logic          [31:0] o_rate,
     output logic          [ 1:0] o_lead,          // head start of the delivery pass in outputs
@@ -187,8 +189,30 @@ module bgm_timing
     end
   end
 
-  assign nu_load  = rescale_r[1];
-  assign nu_value = NU_W'(rescaled_r >>> 6);
+  // HELD RATE
+  // The integrator is set so that the rate equals the held one. A held load and a ratio change
+  // never meet, because the controller loads the held rate only after a hold timeout.
+  localparam int NU_SHIFT = NU_W - 32;  // integrator bits below the 2^-30 rate LSB
+
+  logic                   held_load_r;
+  logic signed [NU_W-1:0] held_nu_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || rate_reset) begin
+      held_load_r <= 1'b0;
+    end else begin
+      held_load_r <= i_rate_load;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rate_load) begin
+      held_nu_r <= NU_W'(signed'({2'b00, i_rate}) - signed'({2'b00, ratio_r})) <<< NU_SHIFT;
+    end
+  end
+
+  assign nu_load  = rescale_r[1] || held_load_r;
+  assign nu_value = held_load_r ? held_nu_r : NU_W'(rescaled_r >>> 6);
 
   // RESAMPLER
   bgm_farrow #(

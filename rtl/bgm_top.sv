@@ -155,11 +155,8 @@ module bgm_top
   logic               loop_present_r;
   logic               nco_held_load;
   logic signed [FREQ_EXT_W-1:0] nco_held_freq;
-  // The timing unit does not take these yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic               tim_rate_load;
   logic [31:0]        tim_held_rate;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic               ev_lock;
   logic               ev_lock_loss;
   logic               ev_false_lock;
@@ -292,6 +289,8 @@ module bgm_top
     .i_hold      (freeze),
     .i_replay_hold(replay_hold),
     .i_rate_reset(nco_est_load),
+    .i_rate_load (tim_rate_load),
+    .i_rate      (tim_held_rate),
     .o_lock      (tim_lock),
     .o_rate      (tim_rate),
     .o_lead      (tim_lead),

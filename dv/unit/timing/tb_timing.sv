@@ -49,6 +49,8 @@ module tb_timing;
       .i_hold      (hold),
       .i_replay_hold(replay_hold),
       .i_rate_reset(rate_reset),
+      .i_rate_load (1'b0),
+      .i_rate      ('0),
       .o_lock      (lock),
       .o_rate      (rate),
       .o_epoch     (epoch)
