@@ -14,8 +14,10 @@ are C1 to C7. A row whose fix is built names it and the test that covers it. The
 fix proposed, and the README lists them as known issues. Rows L1 and L2 record later changes to the
 timing lock detector that came from measurements rather than from a review.
 
-A later change to the plan, in which HOLD relocks with running loops, was reviewed the same way.
-Rows 11 and 13 are the cases of that review that the controller answers.
+A later change to the plan was reviewed the same way: HOLD relocks with running loops, the frame
+synchronizer tries its flywheel position after a loss, every delivered bit is judged by lock levels
+measured where it was read, and the lock bits of STATUS stay 0 before PULLIN. Its cases are rows 10
+to 13.
 
 The rows after C7 did not come from a review. They record faults found by top-level runs, random
 draws and measurements, and the changes made for them: Q1 in the detector, L1 and L2 in the timing
@@ -501,6 +503,23 @@ acquisition at 1 Mbps.
        and returned one window later, so frame 1 came out flagged NOTRACK and frames 2 to 4 good
        (3 required). ``make unit-timing`` runs delivery passes after a replay hold and needs a jump
        from a start beyond 0.4 bit and none within 0.2 bit.
+   * - 10
+     - The settle pass could end before it starts, and the second jump could land on overwritten
+       slots. At 10 Mbps and D = 8 the ring holds 1.456 ms and lock comes about 1.9 ms after the
+       onset, so the target is clamped to the oldest sample, past the presence decision point. A
+       settle that ends one window past that point is empty or wraps. Even with a settle of 4,000
+       clocks the writer overwrites 500 of the oldest samples, so the second pass starts 500 samples
+       late or reads slots written 1.46 ms later.
+     - high
+     - Both passes use one target, clamped to the oldest sample plus two RAM words plus the settle
+       length that the unclamped target would need. The settle pass lasts the longest of
+       ``SETTLE_LEN``, one timing-lock window and the span from the target to one window past the
+       decision point, so a target clamped past that point still gets one window. The replay hold
+       keeps the live lock levels only from the target to the decision point. Replay section.
+     - ``make unit-replay`` (target clamp, settle end, head lost past the decision point), the
+       read-slot property in ``make formal`` (replay prove task) and as SVA in the ring,
+       ``make top-acq_head_lost_4m``, ``_10m`` and ``_90m`` (no duplicate, head counted),
+       ``make top-blank_raw_1m_s842`` with the delivered-band judge
    * - 11
      - HOLD judged presence at the writer and lock at the reader. At 90 Mbps with the reader 150 µs
        behind after a consumer stall, dropouts at writer time 0 to 100 µs and 300 to 400 µs: HOLD is
@@ -514,6 +533,20 @@ acquisition at 1 Mbps.
      - ``make unit-acq_ctrl`` (return on both locks with the flag only, two restarts and a third
        rise ignored, HOLD length checked to the cycle), the HOLD bound of three timeouts in
        ``make formal``, ``make top-dropout_hold_return_10m``
+   * - 12
+     - Noise in a dropout raised slips, which barred the flywheel shortcut and inflated the counters.
+       At 10 Mbps a 100 µs dropout gives 1,000 noise bits, the arm-parity decision becomes a coin toss,
+       and nearly every HOLD counts slips, so the synchronizer always searches (410 to 614 µs).
+     - medium
+     - In HOLD the arm-parity statistic and the excursion references stop on samples without
+       signal, and the detector drops their parity flag. After a loss the synchronizer checks the
+       flywheel position in all four rotations and one bit either side (RECOVER), reports any change
+       there as a slip and searches only when nothing is found. Carrier, detector and frame
+       synchronizer sections.
+     - ``make unit-carrier``, ``make unit-detector``, ``make unit-framesync`` (one bit early and late,
+       a 90-degree rotation, five bits off leading to a search), ``make top-dropout_slip_count_10m``,
+       ``make top-hold_rotation_10m``, ``make top-hold_bit_slip_10m``,
+       ``make top-hold_bit_repeat_10m``, ``make top-recovery`` (``CNT_SLIP`` unchanged)
    * - 13
      - REACQUIRE after a rate change had no held state, and the timing rate was not rescaled. With a
        10 to 4 Mbps commit in HOLD, a held Farrow step of 1.125 against the 1.406 that the new rate
@@ -522,8 +555,11 @@ acquisition at 1 Mbps.
      - Every step from TRACK to HOLD or REACQUIRE takes the NCO frequency, ramp and timing rate as the
        held state, and every step from HOLD to REACQUIRE loads it back, with the rescale one cycle
        after the load on a rate epoch. The Farrow takes the new ratio and keeps its relative
-       correction. The NCO and timing inputs for the held load are not built yet (README). Controller
-       section, Held state.
+       correction. The NCO writes the held frequency word on ``o_nco_held_load``, and the timing unit
+       sets its rate integrator to the held rate on ``o_tim_rate_load``. Controller section, Held
+       state.
      - ``make unit-acq_ctrl`` (held words taken at HOLD entry and at a rate epoch in TRACK, loaded at
        a hold timeout and before the rescale of an epoch in HOLD, verify reference at the held word),
-       ``make top-corner_rate_change_4m``, ``make top-hold_commit_rate_change_4m``
+       ``make top-corner_rate_change_4m``, ``make top-hold_commit_rate_change_4m``,
+       ``make top-rate_change_track_10m``, ``make top-rate_change_hold_10m`` (10 to 4 Mbps, no
+       estimate). No unit bench drives the held loads of the NCO and the timing unit
