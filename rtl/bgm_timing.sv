@@ -615,11 +615,23 @@ module bgm_timing
     end
   end
 
+  // Lock is not reported over samples without signal in HOLD, although the detector keeps its
+  // level there, so that STATUS never shows timing lock on a lost signal.
+  logic absent_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || !i_hold) begin
+      absent_r <= 1'b0;
+    end else if (sq_valid) begin
+      absent_r <= !sq_present;
+    end
+  end
+
   assign lock_clear = i_clear || track_start || (jump_end && !track_r);
   assign lock_hold  = i_replay_hold || (i_hold && !sq_present);
   // The gear term keeps lock low from the first clock of IDLE, PRESENCE and ESTIMATE, one clock
   // before track_r falls.
-  assign o_lock     = lock_raw && track_r && i_gear;
+  assign o_lock     = lock_raw && track_r && i_gear && !absent_r;
 
   bgm_timing_lock u_lock (
       .i_clk   (i_clk),
