@@ -12,8 +12,8 @@ Clock and reset
 There is one clock, ``i_clk``, at 360 MHz. It is also the input sample rate. Every port is sampled or
 driven on its rising edge.
 
-``i_rst_n`` is a synchronous active-low reset. One cycle low is enough, and every control register takes its reset value at that edge. While it
-is low and in the first cycle after it rises:
+``i_rst_n`` is a synchronous active-low reset. One cycle low is enough, and every control register
+takes its reset value at that edge. While it is low and in the first cycle after it rises:
 
 - ``o_pready`` is low, so no APB transfer completes.
 - ``o_tvalid`` is low. A beat that was pending when reset was asserted is dropped without a handshake.
