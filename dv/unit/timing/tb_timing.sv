@@ -363,6 +363,7 @@ module tb_timing;
   logic check_coast = 1'b0;
   logic check_run = 1'b0;
   logic lock_at_coast;
+  logic lock_before_absent;
   int coast_issues;
   int coast_moves;
   int coast_lock_changes;
@@ -807,6 +808,8 @@ module tb_timing;
     check_run = 1'b1;
     wait (rd_pos >= ABSENT_FROM - 100);
     check_run = 1'b0;
+    lock_before_absent = lock;
+    if (!lock_before_absent) $fatal(1, "hold: no timing lock before the samples without signal");
     $display("hold: %0d of %0d outputs corrected with signal present, rate moved by %0d LSB",
              run_moves, run_issues, $signed(rate - rate_run));
     if (run_moves < 100) $fatal(1, "hold: loop stopped with signal present");
@@ -836,8 +839,9 @@ module tb_timing;
     if (coast_issues < 3000) $fatal(1, "hold: too few outputs checked without signal");
     if (coast_moves != 0) $fatal(1, "hold: loop moved on samples without signal");
     if (worst_spacing > 1e-6) $fatal(1, "hold: Farrow did not coast on its rate");
-    if (!lock_at_coast || coast_lock_changes != 0)
-      $fatal(1, "hold: timing lock not kept over samples without signal");
+    // The detector keeps its level there, but lock is not reported until the signal returns.
+    if (lock_at_coast || coast_lock_changes != 0)
+      $fatal(1, "hold: timing lock reported over samples without signal");
 
     // Signal back in HOLD
     strobes_before = strobe_err.size();
