@@ -175,6 +175,7 @@ module tb_acq_ctrl;
   logic signed [       31:0] m_est_freq_at_done;
   logic        [       31:0] m_scale_at_done;
   logic        [INDEX_W-1:0] m_live_index;
+  logic                      m_live_valid;  // live point not yet reached
   logic                      m_ref_use;  // VERIFY checks the NCO frequency
   logic                      m_ref_ready;
   logic        [       31:0] m_ref;
@@ -244,6 +245,7 @@ module tb_acq_ctrl;
     m_doppler      = '0;
     m_ramp         = '0;
     m_live_index   = '0;
+    m_live_valid   = 1'b0;
     m_ref_use      = 1'b0;
     m_ref_ready    = 1'b0;
     m_ref_wait     = 0;
@@ -287,6 +289,8 @@ module tb_acq_ctrl;
     logic       run;
     logic       leave_track;
     logic       hold_off;
+    logic       live_drop;
+    logic       live_set;
     longint     product;
     logic       checked;
     logic       far;
@@ -328,7 +332,9 @@ module tb_acq_ctrl;
     fallback = 1'b0;
     retry    = 1'b0;
     next     = m_state;
-    hold_off = rewind_busy || $signed(rd_index - m_live_index) < 0;
+    live_set = 1'b0;
+    live_drop = !($signed(rd_index - m_live_index) < 0) && !rewind_busy && !m_pulse.rewind_req;
+    hold_off = rewind_busy || (m_live_valid && $signed(rd_index - m_live_index) < 0);
     lock_now = car_lock && tim_lock;
     epoch_in = tim_epoch && rate_change;
     epoch_now = (epoch_in || m_epoch_held) && m_load_wait == 0;
@@ -408,6 +414,8 @@ module tb_acq_ctrl;
             p.ev_lock = 1'b1;
             p.rewind_req = 1'b1;
             m_live_index = wr_index;
+            m_live_valid = 1'b1;
+            live_set = 1'b1;
             next = ST_TRACK;
           end else if (timed_out) begin
             p.ev_timeout = 1'b1;
@@ -590,9 +598,11 @@ module tb_acq_ctrl;
       m_hist_valid = 1'b0;
       p.ramp_load  = 1'b0;
     end
+    if (!live_set && live_drop) m_live_valid = 1'b0;
     if (clear) begin
       m_doppler    = '0;
       m_live_index = '0;
+      m_live_valid = 1'b0;
     end
 
     // period counter and time base
