@@ -18,7 +18,9 @@ module bgm_nco_phase_formal
     input logic                      i_rescale,
     input logic        [       31:0] i_rate_ratio,
     input logic                      i_ramp_load,
-    input logic signed [       31:0] i_ramp
+    input logic signed [       31:0] i_ramp,
+    input logic                      i_held_load,
+    input logic signed [FREQ_EXT_W-1:0] i_held_freq
 );
 
   logic [PHASE_W-1:0] phase;
@@ -44,6 +46,8 @@ module bgm_nco_phase_formal
       .i_rate_ratio(i_rate_ratio),
       .i_ramp_load (i_ramp_load),
       .i_ramp      (i_ramp),
+      .i_held_load (i_held_load),
+      .i_held_freq (i_held_freq),
       .o_phase     (phase),
       .o_freq_ext  (freq_ext),
       .o_ramp_ext  (ramp_ext),
@@ -78,7 +82,7 @@ module bgm_nco_phase_formal
       assume (!i_rst_n);
     end
     if (busy) begin
-      assume (!i_est_load && !i_rescale);
+      assume (!i_est_load && !i_rescale && !i_held_load);
     end
     if (i_valid && i_rewind && prev_settle_r) begin
       assume (i_lead <= settled_r);
