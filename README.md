@@ -118,7 +118,12 @@ adds only the present flag to the sample flags, the same run on 2 cores (`taskse
 six cores busy with other work) took 1 h 47 min, of which test and coverage took 6,402 s, and it
 failed because two unit benches did not yet carry the new flag. The mutants did not run. That is
 past the 90 minutes at which the cases that run longer than their checks need must be shortened,
-and the suite has since grown from 131 to 148 top-level cases (see Known issues). CI_RESULT_PLACEHOLDER
+and the suite has since grown from 131 to 148 top-level cases (see Known issues).
+
+`.ci/run` on a clean clone of commit f140b15, whose RTL and tests are those of this README, on 8
+otherwise idle cores with an empty HOME: test and coverage took 1,887 s, formal 296 s beside them,
+and the mutants ran after in 66 s. The whole run passed in 33 minutes, against the half hour aimed
+at.
 
 `make synth` takes the full-size
 design, while `make pnr` lays out every unit of `bgm_top` one by one, or by its sub-units, from the
@@ -132,7 +137,13 @@ earlier RTL are not repeated here. Layout results name their own copies in `syn/
 
 | Measure | Requirement | Result | Target |
 | --- | --- | --- | --- |
-RESULT_ROWS_PLACEHOLDER
+| Lock status on 2 ms of noise, 16 seeds, with the `STATUS` poll | no lock declared | 16 of 16 (met). No lock declared, and `STATUS.CAR_LOCK` and `STATUS.TIM_LOCK` read 0 in every poll | `make top-falselock` |
+| Default test suite | all pass | 168 of 177 pass (17 unit tests, 148 directed and 12 random top-level cases). The 9 failing cases are listed in `dv/known_issues.txt` | `make test` |
+| Hand-written RTL line and branch coverage | 90 % | 98.2 % of lines and 97.5 % of branches, with the three generated constant tables excluded (each with its reason in `dv/coverage/exclusions.txt`). All cover points of the test plan hit | `make coverage` |
+| Formal proofs | all proved | All 9 tasks pass: acq_ctrl bounds proved unbounded (23 assertions, HOLD within three hold timeouts), NCO continuity by induction at depth 4 (11 assertions), ring order by induction at depth 3 (43 assertions, the read-slot property among them) and bounded at depth 32, ring data bounded at depth 24, epoch carry at 4-bit indices proved unbounded and bounded at depth 24, covers reached | `make formal` |
+| Mutants | 30, at most two waived | 29 killed, 1 waived (M07, equivalent after reset, `dv/mutants/waivers.tsv`). Rows whose lines moved were pointed at the moved lines before the run | `make mutants` |
+| Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | `bgm_agc` and `bgm_farrow_arm` pass on this RTL. The other units were laid out on earlier RTL or not at all (not met, see `syn/README.rst`) | `make pnr` |
+| Acquisition (both seed sets), recovery, phase jitter, BER, margins, synthesis and the gate-level checks | as in the requirements | not run on this RTL | `make top-acq`, `make top-recovery`, `make top-jitter`, `make top-ber`, `make top-margins`, `make synth`, `make gate-xreset`, `make gate-top` |
 
 ## Limits
 
@@ -219,8 +230,9 @@ Missed targets and checks
   the kernel's memory killer, after 69 and 72 minutes of routing.
 - `make synth`, `make gate-xreset`, `make gate-top`, `make top-jitter`, `make top-ber` and
   `make top-margins` were not run on this RTL.
-- CI time on 2 cores (see Running): 1 h 47 min on commit a066fd4, past the 90 minutes at which long
-  cases must be shortened, and the suite has grown since. No case was shortened.
+- CI time: 33 minutes on 8 idle cores for this RTL, past the half hour aimed at, and 1 h 47 min on
+  2 cores for commit a066fd4 (see Running), past the 90 minutes at which long cases must be
+  shortened. The suite has grown since, and no case was shortened.
 - Split of the largest files: `bgm_framesync` is split into its search and lock part and its frame
   part. `bgm_acq_ctrl` (about 800 lines of logic) and `bgm_replay` (about 900) are not split.
 
