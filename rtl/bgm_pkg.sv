@@ -126,6 +126,13 @@ package bgm_pkg;
     ST_REACQUIRE = 3'd7
   } bgm_state_e;
 
+  // Controller state with the state it takes next, for the parts of the controller
+  typedef struct packed {
+    bgm_state_e state;
+    bgm_state_e state_nxt;
+    logic       change;     // state_nxt differs from state
+  } bgm_acq_step_t;
+
   // CONFIGURATION TYPES
   typedef struct packed {
     logic [GAIN_MANT_W-1:0] mant;

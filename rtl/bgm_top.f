@@ -6,7 +6,11 @@ rtl/bgm_replay_pkg.sv
 rtl/bgm_timing_pkg.sv
 rtl/bgm_acq_ctrl.sv
 rtl/bgm_acq_ctrl_check.sv
+rtl/bgm_acq_ctrl_est.sv
+rtl/bgm_acq_ctrl_held.sv
 rtl/bgm_acq_ctrl_mul.sv
+rtl/bgm_acq_ctrl_replay.sv
+rtl/bgm_acq_ctrl_timer.sv
 rtl/bgm_agc.sv
 rtl/bgm_c0_arm.sv
 rtl/bgm_c0_fold.sv
