@@ -2,9 +2,18 @@ Acquisition controller
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The controller steps the demodulator through presence, estimate, pull-in, verify, track, hold and
-reacquire. It is ``bgm_acq_ctrl``, with the in-track estimate check in ``bgm_acq_ctrl_check`` and a
-shift-and-add 32 by 32 multiply in ``bgm_acq_ctrl_mul`` that the verify reference and the check share.
-It is event driven: its inputs are levels and pulses from the presence detector, the estimator, the two
+reacquire. ``bgm_acq_ctrl`` holds the state machine, the marks and the events, and its parts hold the
+rest:
+
+- ``bgm_acq_ctrl_timer``: the microsecond tick, the state timeouts, the hold timer restarts, the wait
+  for an estimate load before a rate epoch, and the retry and fallback budgets.
+- ``bgm_acq_ctrl_est``: estimator starts, periodic reruns and collection.
+- ``bgm_acq_ctrl_replay``: the replay hold-off and the presence decision point.
+- ``bgm_acq_ctrl_held``: the held NCO and timing state, the verify frequency reference and its
+  compare, with a shift-and-add 32 by 32 multiply in ``bgm_acq_ctrl_mul``.
+- ``bgm_acq_ctrl_check``: the in-track estimate check, which shares that multiply.
+
+The controller is event driven: its inputs are levels and pulses from the presence detector, the estimator, the two
 lock detectors, the Farrow and the ring, and its outputs are mode levels and one-cycle pulses to those
 units. Every state has a bound on the time it can hold, and a clear or a disable returns it to IDLE at
 once.

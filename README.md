@@ -234,7 +234,9 @@ Missed targets and checks
   2 cores for commit a066fd4 (see Running), past the 90 minutes at which long cases must be
   shortened. The suite has grown since, and no case was shortened.
 - Split of the largest files: `bgm_framesync` is split into its search and lock part and its frame
-  part. `bgm_acq_ctrl` (about 800 lines of logic) and `bgm_replay` (about 900) are not split.
+  part. `bgm_acq_ctrl` keeps its state machine (about 550 lines of logic) and has its timers,
+  estimator starts, replay hold-off and held state in parts of their own. `bgm_replay` (about 900) is
+  not split.
 
 Failing cases (`dv/known_issues.txt`)
 
