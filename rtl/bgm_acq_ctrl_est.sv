@@ -19,11 +19,11 @@ module bgm_acq_ctrl_est
     output logic o_job_periodic  // the running estimate came from the period timer
 );
 
-  bgm_state_e state_r;  // state register of the controller
+  bgm_state_e state;  // controller state
   bgm_state_e state_nxt;
   logic       state_change;
 
-  assign state_r      = i_step.state;
+  assign state        = i_step.state;
   assign state_nxt    = i_step.state_nxt;
   assign state_change = i_step.change;
 
@@ -54,11 +54,11 @@ module bgm_acq_ctrl_est
   // A request or a periodic slot that finds the estimator busy is dropped. A dropped slot
   // also breaks the estimate history, so the next rate is taken over a full period.
   always_comb begin
-    rerun_req = state_r == ST_TRACK && !state_change && (i_est_request || period_due);
+    rerun_req = state == ST_TRACK && !state_change && (i_est_request || period_due);
     rerun     = rerun_req && !i_est_busy && !est_run_r && !est_want_r;
     skip      = rerun_req && period_due && !rerun;
 
-    if (state_r != ST_TRACK || state_change || rerun || skip) begin
+    if (state != ST_TRACK || state_change || rerun || skip) begin
       period_count_nxt = '0;
     end else begin
       period_count_nxt = period_count_r + {31'd0, i_tick};
@@ -100,7 +100,7 @@ module bgm_acq_ctrl_est
   logic collect_r;
   logic collect_nxt;
 
-  assign collect_nxt = state_nxt == ST_PRESENCE || (state_r == ST_PRESENCE && est_start_nxt);
+  assign collect_nxt = state_nxt == ST_PRESENCE || (state == ST_PRESENCE && est_start_nxt);
 
   // REGISTERS
   always_ff @(posedge i_clk) begin

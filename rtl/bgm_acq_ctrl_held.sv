@@ -47,11 +47,11 @@ module bgm_acq_ctrl_held
 
   localparam int RESCALE_WAIT = 48;  // decision to rescaled reference, NCO rescale takes 44
 
-  bgm_state_e state_r;  // state register of the controller
+  bgm_state_e state;  // controller state
   bgm_state_e state_nxt;
   logic       state_change;
 
-  assign state_r      = i_step.state;
+  assign state        = i_step.state;
   assign state_nxt    = i_step.state_nxt;
   assign state_change = i_step.change;
 
@@ -78,7 +78,7 @@ module bgm_acq_ctrl_held
   assign ref_armed = ref_ready_r && ref_wait_r == '0;
 
   always_comb begin
-    if (state_change || state_r != ST_VERIFY || !ref_armed) begin
+    if (state_change || state != ST_VERIFY || !ref_armed) begin
       cmp_fill_nxt = '0;
     end else begin
       cmp_fill_nxt = (cmp_fill_r == 2'd3) ? cmp_fill_r : cmp_fill_r + 1'b1;
@@ -101,8 +101,8 @@ module bgm_acq_ctrl_held
   logic        [          31:0] held_rate_r;
   logic        [          31:0] held_word;
 
-  assign held_take         = state_r == ST_TRACK && state_nxt inside {ST_HOLD, ST_REACQUIRE};
-  assign nco_held_load_nxt = state_r == ST_HOLD && state_nxt == ST_REACQUIRE;
+  assign held_take         = state == ST_TRACK && state_nxt inside {ST_HOLD, ST_REACQUIRE};
+  assign nco_held_load_nxt = state == ST_HOLD && state_nxt == ST_REACQUIRE;
   assign tim_rate_load_nxt = nco_held_load_nxt && !i_hold_rescale;
   assign held_word         = held_freq_r[FREQ_EXT_W-1:FREQ_FRAC_W];
 
@@ -132,7 +132,7 @@ module bgm_acq_ctrl_held
   logic        ref_ready_nxt;
   logic [31:0] ref_nxt;
 
-  assign ref_load    = state_r == ST_ESTIMATE && state_nxt == ST_PULLIN;
+  assign ref_load    = state == ST_ESTIMATE && state_nxt == ST_PULLIN;
   assign ref_rescale = i_rescale;
 
   // SHARED MULTIPLIER
@@ -154,7 +154,7 @@ module bgm_acq_ctrl_held
       mul_a = i_est_freq;
       mul_b = i_nco_scale;
     end else if (ref_rescale) begin
-      mul_a = (state_r == ST_HOLD) ? held_word : i_nco_freq;
+      mul_a = (state == ST_HOLD) ? held_word : i_nco_freq;
       mul_b = i_rate_ratio;
     end else begin
       mul_a = i_check_mul_a;
@@ -268,7 +268,7 @@ module bgm_acq_ctrl_held
 `ifndef SYNTHESIS
   // One expression each so that the formal flow can read them
   ap_held_load :
-  assert property (@(posedge i_clk) !i_rst_n || !(o_nco_held_load && state_r != ST_REACQUIRE));
+  assert property (@(posedge i_clk) !i_rst_n || !(o_nco_held_load && state != ST_REACQUIRE));
   ap_mul_owner :
   assert property (@(posedge i_clk) !i_rst_n ||
                    !(i_check_mul_start && (ctrl_mul_start || ref_pend_r)));

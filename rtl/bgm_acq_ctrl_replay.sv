@@ -19,11 +19,11 @@ module bgm_acq_ctrl_replay
     output logic o_replay_hold
 );
 
-  bgm_state_e state_r;  // state register of the controller
+  bgm_state_e state;  // controller state
   bgm_state_e state_nxt;
   logic       state_change;
 
-  assign state_r      = i_step.state;
+  assign state        = i_step.state;
   assign state_nxt    = i_step.state_nxt;
   assign state_change = i_step.change;
 
@@ -45,7 +45,7 @@ module bgm_acq_ctrl_replay
     if (!i_rst_n || i_clear) begin
       live_index_r <= '0;
       live_valid_r <= 1'b0;
-    end else if (state_r == ST_VERIFY && state_nxt == ST_TRACK) begin
+    end else if (state == ST_VERIFY && state_nxt == ST_TRACK) begin
       live_index_r <= i_wr_index;
       live_valid_r <= 1'b1;
     end else if (!behind_live && !i_rewind_busy && !i_rewind_req) begin
@@ -95,7 +95,7 @@ module bgm_acq_ctrl_replay
       decision_valid_r <= 1'b1;
     end else if (i_mark_clear || i_mark_oldest) begin
       decision_valid_r <= 1'b0;
-    end else if (state_r == ST_TRACK && !i_rewind_req && !hold_off) begin
+    end else if (state == ST_TRACK && !i_rewind_req && !hold_off) begin
       decision_valid_r <= 1'b0;
     end else if (decision_old) begin
       decision_valid_r <= 1'b0;
@@ -108,7 +108,7 @@ module bgm_acq_ctrl_replay
       replay_hold_r   <= 1'b0;
     end else begin
       rewind_busy_d_r <= i_rewind_busy;
-      replay_hold_r   <= state_r == ST_TRACK && !state_change && decision_valid_r && hold_off &&
+      replay_hold_r   <= state == ST_TRACK && !state_change && decision_valid_r && hold_off &&
           (rewind_start || before_decision);
     end
   end
@@ -121,7 +121,7 @@ module bgm_acq_ctrl_replay
 `ifndef SYNTHESIS
   // One expression so that the formal flow can read it
   ap_replay_hold_track :
-  assert property (@(posedge i_clk) !i_rst_n || !(o_replay_hold && state_r != ST_TRACK));
+  assert property (@(posedge i_clk) !i_rst_n || !(o_replay_hold && state != ST_TRACK));
 `endif
 
 endmodule

@@ -35,11 +35,11 @@ module bgm_acq_ctrl_timer
   localparam logic [1:0] RETRY_MAX = 2'd2;  // estimate restarts in a row while presence holds
   localparam logic [1:0] RESTART_MAX = 2'd2;  // hold timer restarts per HOLD entry
 
-  bgm_state_e state_r;  // state register of the controller
+  bgm_state_e state;  // controller state
   bgm_state_e state_nxt;
   logic       state_change;
 
-  assign state_r      = i_step.state;
+  assign state        = i_step.state;
   assign state_nxt    = i_step.state_nxt;
   assign state_change = i_step.change;
 
@@ -71,7 +71,7 @@ module bgm_acq_ctrl_timer
   logic            window_done;
 
   always_comb begin
-    case (state_r)
+    case (state)
       ST_PRESENCE:  timeout_value = i_cfg.to_presence[TO_W-1:0];
       ST_ESTIMATE:  timeout_value = i_cfg.to_estimate[TO_W-1:0];
       ST_PULLIN:    timeout_value = i_cfg.to_pullin[TO_W-1:0];
@@ -118,7 +118,7 @@ module bgm_acq_ctrl_timer
   logic [1:0] restart_left_nxt;
 
   assign present_rise = i_present && !present_d_r;
-  assign hold_restart = state_r == ST_HOLD && !state_change && present_rise && restart_left_r != '0;
+  assign hold_restart = state == ST_HOLD && !state_change && present_rise && restart_left_r != '0;
 
   always_comb begin
     restart_left_nxt = restart_left_r;
@@ -224,7 +224,7 @@ module bgm_acq_ctrl_timer
 
   // One expression each so that the formal flow can read them
   ap_hold_restarts :
-  assert property (@(posedge i_clk) !i_rst_n || !(state_r == ST_HOLD && restart_left_r > RESTART_MAX));
+  assert property (@(posedge i_clk) !i_rst_n || !(state == ST_HOLD && restart_left_r > RESTART_MAX));
   ap_rescale_after_load :
   assert property (@(posedge i_clk) !i_rst_n ||
                    !(i_rescale && (est_load_d_r || since_load_r < 5'(LOAD_WAIT))));
