@@ -5,6 +5,8 @@ package bgm_replay_pkg;
 
   localparam int SAMPLES_PER_WORD = 4;
   localparam int WORD_INDEX_W = INDEX_W - 2;  // absolute RAM word index
+  localparam int QUEUE_DEPTH = 4;  // fetched RAM words
+  localparam int QCOUNT_W = 3;
 
   // One stored sample
   typedef struct packed {
@@ -18,6 +20,18 @@ package bgm_replay_pkg;
 
   localparam int WORD_W = $bits(bgm_ring_word_t);
 
+  // Writer pointers seen by the reader and the rewind control
+  typedef struct packed {
+    logic [INDEX_W-1:0]      wr_index;
+    logic [WORD_INDEX_W-1:0] commit;     // next word to be written
+    logic [WORD_INDEX_W-1:0] lap;        // oldest word, destroyed by the next write once filled
+    logic [WORD_INDEX_W-1:0] restart;    // reader restart word after an overrun
+    logic [WORD_INDEX_W-1:0] floor;      // oldest word plus the margin
+    logic                    filled;
+    logic                    near_full;  // the floor has passed word zero
+    logic                    wpend;      // word commit is written this clock
+  } bgm_ring_writer_t;
+
   typedef enum logic [2:0] {
     RW_IDLE   = 3'd0,
     RW_MERGE  = 3'd1,  // target from mark and first undelivered sample
@@ -25,6 +39,11 @@ package bgm_replay_pkg;
     RW_SIZE   = 3'd3,  // settle length from the clamped target
     RW_SETTLE = 3'd4   // settle pass
   } bgm_rewind_state_e;
+
+  // Largest distance from the reader to the writer
+  function automatic int level_limit(input int depth);
+    return depth + (QUEUE_DEPTH + 2) * SAMPLES_PER_WORD;
+  endfunction
 
   // Indices are compared modulo 2^INDEX_W, so a wrap of the counters is harmless while every
   // distance in play stays below 2^(INDEX_W-1).
