@@ -53,6 +53,10 @@ rtl/bgm_regs.sv
 rtl/bgm_regs_counters.sv
 rtl/bgm_replay.sv
 rtl/bgm_replay_epoch.sv
+rtl/bgm_replay_reader.sv
+rtl/bgm_replay_record.sv
+rtl/bgm_replay_rewind.sv
+rtl/bgm_replay_writer.sv
 rtl/bgm_sincos.sv
 rtl/bgm_sincos_table.sv
 rtl/bgm_spram.sv
