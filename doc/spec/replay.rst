@@ -24,6 +24,12 @@ We pack four samples into one RAM word, so one single-port RAM carries a write e
 and reads of up to two samples per clock. Sample *n* is held in word *n*/4, slot *n* mod 4. The
 word is stored at RAM address (*n*/4) mod 16,384. The ring has 16,384 words of 104 bits.
 
+The ring is built from four parts below ``bgm_replay``: the writer with the RAM and its port
+(``bgm_replay_writer``), the reader with the word queue and the two samples offered to the timing
+unit (``bgm_replay_reader``), the mark and rewind control with the settle pass and its lock window
+(``bgm_replay_rewind``), and the presence record (``bgm_replay_record``). The epoch carry below is a
+fifth.
+
 Only the fields that the reader side needs are stored. The other flag bits of ``i_wr_smp`` are
 dropped and read back as zero.
 
@@ -791,8 +797,8 @@ checks the ring's own assertions.
   rewind (nothing is lost or duplicated across the replay-to-live handover), the first sample of
   pass 2 has the index of the first sample of pass 1 unless an overrun or a new rewind came between
   them, no settle sample carries dlv, notrack follows the track and lock inputs, and the level bound holds.
-* prove: the assertions at the end of ``bgm_replay.sv`` and ``bgm_replay_epoch.sv``, by
-  k-induction. Among them are the same ordering rules as in the order task (dlv indices strictly
+* prove: the assertions at the end of the writer, reader, rewind, record and epoch carry modules,
+  by k-induction. Among them are the same ordering rules as in the order task (dlv indices strictly
   increase, each sample taken follows the previous one unless it carries gap or rewind, pass 2
   reads in order from the target, no jump goes below the first undelivered sample, the level
   bound). The rest are the invariants

@@ -234,7 +234,9 @@ Missed targets and checks
   2 cores for commit a066fd4 (see Running), past the 90 minutes at which long cases must be
   shortened. The suite has grown since, and no case was shortened.
 - Split of the largest files: `bgm_framesync` is split into its search and lock part and its frame
-  part. `bgm_acq_ctrl` (about 800 lines of logic) and `bgm_replay` (about 900) are not split.
+  part. `bgm_replay` is split into its writer and RAM port, its reader, its rewind control (the
+  largest part, about 520 lines of logic) and its presence record. `bgm_acq_ctrl` (about 800 lines
+  of logic) is not split.
 
 Failing cases (`dv/known_issues.txt`)
 
