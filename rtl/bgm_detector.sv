@@ -115,13 +115,21 @@ module bgm_detector
   bgm_bit_t out_r;
   bgm_bit_t oldest;
   bgm_bit_t newest;
+  logic present_seen_r;  // a bit with present has entered since reset or clear
+  logic present_seen_nxt;
 
+  // A bit read without signal is flagged whatever the two tests say, because the loops can hold
+  // lock on noise long after the amplitude test has stopped. Until a present bit has been seen the
+  // flag is ignored, since a signal that was already there when the presence detector was cleared
+  // never raises it.
   always_comb begin
     since_nxt = since_r;
     if (low) since_nxt = '0;
     else if (since_r != '1) since_nxt = since_r + 1'b1;
+    present_seen_nxt = present_seen_r || bit_flags.present;
     oldest = line_r[DELAY-1];
     if (since_nxt <= SINCE_W'(DELAY + HANGOVER)) oldest.flags.lowq = 1'b1;
+    if (present_seen_nxt && !oldest.flags.present) oldest.flags.lowq = 1'b1;
     newest.soft_value = soft_value;
     newest.flags = bit_flags;
   end
@@ -130,11 +138,13 @@ module bgm_detector
     if (!i_rst_n || i_clear) begin
       fill_r <= '0;
       since_r <= '1;
+      present_seen_r <= 1'b0;
       out_valid_r <= 1'b0;
     end else begin
       out_valid_r <= bit_valid && fill_r == FILL_W'(DELAY);
       if (bit_valid) begin
         since_r <= since_nxt;
+        present_seen_r <= present_seen_nxt;
         if (fill_r != FILL_W'(DELAY)) fill_r <= fill_r + 1'b1;
       end
     end
@@ -156,6 +166,9 @@ module bgm_detector
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(o_bit));
   a_one_bit_per_strobe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) o_valid |-> $past(bit_valid));
+  a_absent_flagged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      o_valid && present_seen_r && !o_bit.flags.present |-> o_bit.flags.lowq);
 `endif
 
 endmodule

@@ -34,8 +34,12 @@ class DetConfig:
 
 
 class Detector:
-    def __init__(self, cfg):
+    """present_rule: "gated" flags a bit whose centre lacks present once a present bit has entered
+    since reset or clear, "always" flags it without waiting, and "off" leaves it to the two tests."""
+
+    def __init__(self, cfg, present_rule="gated"):
         self.cfg = cfg
+        self.present_rule = present_rule
         self.clear()
 
     def clear(self):
@@ -55,6 +59,8 @@ class Detector:
         self.epoch_pend = 0
         self.fill = 0
         self.since = SINCE_MAX
+        self.seen = 0
+        self.out_seen = 0  # seen as it stood for the last bit out
 
     def reset(self, cfg):
         self.cfg = cfg
@@ -140,11 +146,15 @@ class Detector:
 
         # output delay and quality window
         self.since = 0 if self.low or self.snr_low else min(self.since + 1, SINCE_MAX)
+        self.seen |= flags >> F_PRESENT & 1
         self.pending.append((soft, flags))
         out = []
         if self.fill == DELAY:
             osoft, oflags = self.pending.pop(0)
             if self.since <= DELAY + HANGOVER:
+                oflags |= 1 << F_LOWQ
+            self.out_seen = self.seen if self.present_rule == "gated" else int(self.present_rule == "always")
+            if self.out_seen and not oflags >> F_PRESENT & 1:
                 oflags |= 1 << F_LOWQ
             out.append((osoft, oflags))
         else:

@@ -18,6 +18,7 @@ ABSENT_BITS = (3000, 3400)  # the dropout, where presence is low
 FREEZE_BITS = (2900, 3600)  # HOLD around it
 TAIL_SIGNAL_BITS = 1000  # at 12 dB after the main stream
 TAIL_NOISE_BITS = 3000  # then noise alone, with presence low
+UNSEEN_BITS = ((0, 150), (900, 1000))  # presence low on the signal before any present bit
 CONST_BITS = (6400, 6500)
 BLANK_BITS = 3000  # exact zeros in the model check
 BLANK_COVER = 1000  # bits from the start of the zeros that lowq must cover without a break
@@ -79,15 +80,22 @@ def main():
     tail_rng = np.random.default_rng(SEED + 2)
     _, tail_i, tail_q, _ = c0_stream(tail_rng, TAIL_SIGNAL_BITS + TAIL_NOISE_BITS,
                                      [(0, 12.0), (TAIL_SIGNAL_BITS, None)])
+    # The same again with the signal-to-noise test off (third configuration), where only the
+    # present flag can cover the noise once the amplitude test has stopped.
+    last_rng = np.random.default_rng(SEED + 3)
+    _, last_i, last_q, _ = c0_stream(last_rng, TAIL_SIGNAL_BITS + TAIL_NOISE_BITS,
+                                     [(0, 12.0), (TAIL_SIGNAL_BITS, None)])
     main_n = ci.size
     tail_start = main_n + 4 * TAIL_SIGNAL_BITS
-    ci = np.concatenate([ci, tail_i])
-    cq = np.concatenate([cq, tail_q])
+    last_n = main_n + tail_i.size
+    last_start = last_n + 4 * TAIL_SIGNAL_BITS
+    ci = np.concatenate([ci, tail_i, last_i])
+    cq = np.concatenate([cq, tail_q, last_q])
     n = ci.size
     idx = np.arange(n)
 
     def draw(make):
-        return np.concatenate([make(rng, main_n), make(tail_rng, n - main_n)])
+        return np.concatenate([make(rng, main_n), make(tail_rng, last_n - main_n), make(last_rng, n - last_n)])
 
     flags = np.zeros(n, int)
     strobe = (idx >= 20) & ((idx - 20) % 4 == 0)
@@ -99,20 +107,27 @@ def main():
     flags[4 * 1800 + 3] |= 1 << 2  # epoch
     flags[main_n + 4 * 100 + 3] |= 1 << 2  # epoch back to the first configuration
     present = ((idx < 4 * ABSENT_BITS[0]) | (idx >= 4 * ABSENT_BITS[1])) & (idx < tail_start)
+    present |= (idx >= last_n) & (idx < last_start)
+    for first, last in UNSEEN_BITS:
+        present &= (idx < 4 * first) | (idx >= 4 * last)
     flags |= present << dm.F_PRESENT
     parity_rng = np.random.default_rng(SEED + 1)  # keeps the draws of the other checks
     flags |= (parity_rng.random(n) < np.where(present, 0.003, 0.02)) << dm.F_PARITY
     freeze = ((idx >= 4 * FREEZE_BITS[0]) & (idx < 4 * FREEZE_BITS[1])).astype(int)
 
     events = {4 * 900 + 1: EV_RESET, 4 * 1700: EV_NEXT_CFG, 4 * 2000 + 2: EV_CLEAR, 4 * 5000: EV_LOAD,
-              main_n: EV_FIRST_CFG}
+              main_n: EV_FIRST_CFG, last_n: EV_LOAD}
     gaps = np.where(draw(lambda g, k: g.random(k)) < 0.5, 0, draw(lambda g, k: g.integers(1, 4, k)))
     for s, ev in events.items():
         gaps[s] = 0 if ev == EV_RESET else 40
 
     model = dm.Detector(cfgs[0])
     unfrozen = dm.Detector(cfgs[0])  # the same stream without the freeze
+    # and without the present rule, or with it but not waiting for a present bit
+    variants = {rule: dm.Detector(cfgs[0], present_rule=rule) for rule in ("off", "always")}
     changed = 0
+    differ = {rule: [] for rule in variants}  # (seen, present, old lowq, new lowq) where they differ
+    tests_alone = []  # (stream part, present, seen, lowq without the present rule) of every bit
     rcfg = cfgs[0]
     seg = 0
     bits = []
@@ -125,7 +140,7 @@ def main():
                 ebn0_checks.append(f"{seg} {model.ebn0}")
             if ev in (EV_RESET, EV_CLEAR):
                 seg += 1
-            for m in (model, unfrozen):
+            for m in (model, unfrozen, *variants.values()):
                 if ev == EV_RESET:
                     m.reset(rcfg)
                 elif ev == EV_CLEAR:
@@ -141,11 +156,25 @@ def main():
             f.write(f"{gaps[k]} {ev} {ci[k] & 0xFFFF} {cq[k] & 0xFFFF} {flags[k] | freeze[k] << 13}\n")
             new_cfg = rcfg if flags[k] >> 2 & 1 else None
             plain = unfrozen.step(int(ci[k]), int(cq[k]), int(flags[k]), new_cfg)
-            for (soft, bf), (_, plain_bf) in zip(model.step(int(ci[k]), int(cq[k]), int(flags[k]),
-                                                           new_cfg, int(freeze[k])), plain):
+            other = {rule: m.step(int(ci[k]), int(cq[k]), int(flags[k]), new_cfg, int(freeze[k]))
+                     for rule, m in variants.items()}
+            # stream part of the bit centre, which lies 8 samples and the bit delay back
+            centre = k - dm.SPACING - 4 * dm.DELAY
+            part = 0 if centre < main_n else 1 if centre < last_n else 2
+            if any(4 * first <= centre < 4 * last for first, last in UNSEEN_BITS):
+                part = -1
+            for j, ((soft, bf), (_, plain_bf)) in enumerate(zip(model.step(int(ci[k]), int(cq[k]), int(flags[k]),
+                                                                           new_cfg, int(freeze[k])), plain)):
                 bits.append(f"{seg} {soft & 0xF} {bf}")
                 stats.append((soft, bf >> dm.F_LOWQ & 1))
                 changed += bf != plain_bf
+                here = bf >> dm.F_PRESENT & 1
+                if not here:
+                    assert not model.out_seen or bf >> dm.F_LOWQ & 1, "a bit without signal after a present bit lacks lowq"
+                for rule, alt in other.items():
+                    if alt[j][1] != bf:
+                        differ[rule].append((model.out_seen, here))
+                tests_alone.append((part, here, model.out_seen, other["off"][j][1] >> dm.F_LOWQ & 1))
     ebn0_checks.append(f"{seg} {model.ebn0}")
     # Each epoch sample sits between strobes and must still reach exactly one bit.
     epoch_bits = sum(int(b.split()[2]) >> 2 & 1 for b in bits)
@@ -154,15 +183,25 @@ def main():
         f.write(f"{len(bits)}\n" + "\n".join(bits) + "\n")
     with open(os.path.join(out, "exp_ebn0.txt"), "w") as f:
         f.write(f"{len(ebn0_checks)}\n" + "\n".join(ebn0_checks) + "\n")
-    # Every bit of the dropout and of the noise after the signal must carry lowq.
-    absent = [b for b in bits if not int(b.split()[2]) >> dm.F_PRESENT & 1]
-    unflagged = sum(1 for b in absent if not int(b.split()[2]) >> dm.F_LOWQ & 1)
-    assert len(absent) > TAIL_NOISE_BITS - 100, f"only {len(absent)} bits without signal"
-    assert unflagged == 0, f"{unflagged} of {len(absent)} bits without signal not flagged lowq"
+    # With the default configuration the two tests alone flag every bit of the dropout and of
+    # the noise after the signal.
+    covered = [low for part, here, _, low in tests_alone if part in (0, 1) and not here]
+    assert len(covered) > TAIL_NOISE_BITS, f"only {len(covered)} bits without signal"
+    assert all(covered), "the two tests miss noise bits of the default configuration"
+    # With the signal-to-noise test off they leave noise bits that only the present rule flags, and
+    # bits without present before any present bit must be left alone.
+    rule_only = [(seen, here) for seen, here in differ["off"]]
+    assert rule_only and all(seen and not here for seen, here in rule_only), "present rule not seen by the bench"
+    late = sum(1 for part, here, _, low in tests_alone if part == 2 and not here and not low)
+    assert late > 1000, f"only {late} noise bits left to the present rule"
+    early = differ["always"]
+    assert early and all(not seen and not here for seen, here in early), "present gate not seen by the bench"
     # Parity flags on samples without signal in HOLD must reach some bits unless frozen.
     assert changed > 0, "the parity freeze changes no expected bit"
-    print(f"detector gen: {n} samples, {len(bits)} bits, {len(absent)} without signal and all "
-          f"flagged lowq, {changed} changed by the parity freeze")
+    print(f"detector gen: {n} samples, {len(bits)} bits, {len(covered)} without signal in the default "
+          f"configuration, {changed} changed by the parity freeze, {len(rule_only)} flagged by the "
+          f"present rule alone ({late} of them noise with the signal-to-noise test off), {len(early)} "
+          f"left unflagged before the first present bit")
     accuracy(rng)
 
 
