@@ -224,7 +224,9 @@ abort is shorter, and its last beat is padded with soft value 0.
        beat has it
    * - 5
      - LOWQ
-     - The detector flagged low signal quality (fade or dropout)
+     - The detector flagged low signal quality (fade or dropout), or a bit was read from samples that
+       the presence detector, backdated by its latency, judged to be without signal. The presence
+       part applies once presence has been detected since the last reset, soft reset or disable
    * - 6
      - PARITY
      - The detector changed its arm parity near the frame

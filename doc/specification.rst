@@ -187,9 +187,12 @@ frame and the ``FLAG_LAG`` bits that follow it.
    * - parity, excursion
      - carrier
      - Arm parity changed, or the loop phase correction left its average
+   * - present
+     - replay
+     - Presence, backdated by its decision latency, at the sample that the ring read
    * - lowq
      - detector
-     - Low signal quality
+     - Low signal quality, or a bit read without ``present`` once a present bit has been seen
 
 Loops
 -----

@@ -1059,6 +1059,19 @@ Test plan
        noise of the same level for 1 ms, well past the 256 bits that ``lowq`` lasts. The strict raw
        check over the whole run, the first flagged bit at or before the first bit of the noise, and
        lock loss, HOLD and ``TIM_LOCK`` low within the six-window bound of the timing section.
+   * - Noise past ``lowq`` with a low quality floor
+     - ``lowq_floor_noise_10m``
+     - As ``lowq_carrier_noise_10m``, with ``TIM_LOCK_CFG.WINDOW`` 11 and ``QUAL_CFG.FLOOR`` 32
+       committed as well, so that timing lock holds for about 3,000 bits of noise and the
+       signal-to-noise test does not cover it. A noise trigger of 1 ms at 2 ms. No unflagged beat may
+       hold a bit sent in the noise, and the strict raw check covers the whole run. Without the
+       presence rule of the detector 10 beats about 1,850 bits into the noise went out unflagged.
+   * - Noise past ``lowq`` with the lock held to the return
+     - ``lowq_floor_return_10m``
+     - As ``lowq_floor_noise_10m`` with ``TIM_LOCK_CFG.WINDOW`` 12 and 200 µs of noise, so that the
+       controller stays in TRACK through the noise and the signal returns under the held lock. No
+       unflagged beat may hold a bit sent in the noise. Without the presence rule the bench stopped at
+       its tenth error, with beats over the last 80 bits of the noise out with wrong bits and no flag.
    * - Delivered bits in the settled band
      - every raw blank case, ``blank_raw_1m_s842``, the four replay head cases
      - After the bench, ``targets.py delivered`` reads the strobe record. Every strobe delivered in

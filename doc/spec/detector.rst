@@ -4,7 +4,7 @@ Bit detector
 The detector turns the C0 filter output into one soft bit per strobe. It equalizes the active arm with
 the three-tap Wiener filter of "Design of a Fully Digital GMSK Demodulator for Telemetry Space Link",
 takes the sign as the hard decision, scales a 4-bit soft decision by a running Eb/N0 estimate and flags
-dropouts, fast fades and stretches where too little signal is left. Bits leave 32 bits late so that the quality flag also covers the start of a fade.
+dropouts, fast fades, stretches where too little signal is left and bits read without signal. Bits leave 32 bits late so that the quality flag also covers the start of a fade.
 
 The unit is ``bgm_detector``. It contains the equalizer (``bgm_wiener``) and the estimator with the soft
 scaling and quality detector (``bgm_ebn0``).
@@ -154,11 +154,15 @@ Quality flag
 
 Two tests judge every bit, and a bit is judged low quality when either of them fires. The amplitude
 test catches dropouts and fades faster than the AGC. The signal-to-noise test catches a fade that the
-AGC follows but that leaves too little signal, which the amplitude test cannot see.
+AGC follows but that leaves too little signal, which the amplitude test cannot see. A third rule does
+not look at the signal at all. It flags every bit read where the presence detector saw no signal, so
+that noise after the signal ends is flagged whatever the tests and the lock detectors say.
 
 Bits pass a 32-bit delay. Output bit k gets ``flags.lowq`` when any bit from k−16 to k+32 was judged low
-quality, so the flag covers the whole fade, its onset and 16 bits after it. The first 32 bits after
-reset or ``i_clear`` fill the delay and come out when later bits arrive.
+quality, so the flag covers the whole fade, its onset and 16 bits after it. It also gets ``lowq`` when
+its own ``present`` flag is low and some bit up to k+32 with ``present`` high has entered since reset
+or ``i_clear`` (presence rule below). The first 32 bits after reset or ``i_clear`` fill the delay and
+come out when later bits arrive.
 
 Amplitude test
 """"""""""""""
@@ -187,18 +191,55 @@ Bits after the signal ends
 """"""""""""""""""""""""""
 
 The amplitude test alone covers only a few hundred bits after the signal ends. When the loops hold
-lock on the noise that follows (lock thresholds set low, for example) and the controller stays in
-TRACK, nothing sets ``notrack``, so the remaining bits must be flagged by the signal-to-noise test. On
-noise alone its ratio settles at 53/32, below the ``qual_floor`` of 67, and once fired it clears only at
+lock on the noise that follows (lock thresholds set low, or a long timing-lock window) and the
+controller stays in TRACK, nothing sets ``notrack``. On noise alone the ratio of the signal-to-noise
+test settles at 53/32, below the ``qual_floor`` of 67, and once fired the test clears only at
 (``qual_floor`` + ``qual_hyst``)/32 = 2.84, which noise does not reach. With the default configuration
-every bit after the signal ends therefore carries ``lowq``, the amplitude test taking the first 64 bits
-or so while the means of the other test move. Exact zeros take both tests to zero, but they also take
-the carrier lock detector below its fixed level floor, so those bits carry ``notrack``.
+the tests alone therefore flag every bit after the signal ends, the amplitude test taking the first 64
+bits or so while the means of the other test move. With ``qual_floor`` set below about 56, or to 0,
+they leave noise bits unflagged once the amplitude test stops, and those bits are flagged by the
+presence rule. Exact zeros take both tests to zero, but they also take the carrier lock detector
+below its fixed level floor, so those bits carry ``notrack`` as well.
 
-With ``qual_floor`` set below about 56, or to 0, noise after the signal goes without ``lowq`` once the
-amplitude test stops. In framed mode those bits are still flagged, because every marker is missed and
-the frames carry MISSED. In raw mode they go out unflagged while the lock holds, and the presence flag
-that the samples carry is not used for ``lowq``.
+Presence rule
+"""""""""""""
+
+``present`` is the presence decision of the front end as the replay ring stores it with each sample,
+backdated by the bound of the presence latency (``o_latency`` = 2^(w+1) + 16 samples, w =
+``pres_window``). The bit takes it from its centre sample, and ``lowq`` is added at the output of the
+32-bit delay. The rule waits for a bit with ``present`` high, counting the 32 bits still in the
+delay, and is reset with the rest of the unit. A signal that is already there when the presence
+detector is cleared never raises its flag, and the controller then acquires it through the blind
+retry with ``present`` low on every sample. The rule stays off for such a link, which relies on the
+two tests and ``notrack`` as before, until presence rises for the first time.
+
+The ring applies a presence edge to the samples it reads after the edge was decided, from the
+backdated index on. A sample read before the decision, as in live operation with the reader near the
+writer, takes the level that the presence detector showed at the time. With the signal ratio ρ of
+the presence section (1.6 to 2.0) and the recommended thresholds, a window decides on when at least
+0.375/(ρ−1) of it holds signal and off when less than 0.1875/(ρ−1) does. A window of 1,024 samples
+is 228 bits at 10 Mbps (D = 8), 182 bits at 1 and 4 Mbps and 256 bits at 90 Mbps, and the latency
+bound is twice that plus 16 samples. This gives four cases:
+
+- The replay after a lock reads the onset long after the decision. The rise lands 0.4 to 1.6 windows
+  before the onset and the replay mark lies at or after it, so no delivered bit of an acquisition is
+  flagged by the rule.
+- Read live, a loss of signal keeps ``present`` high until the fall is decided, 0.7 to 1.8 windows
+  after the loss (up to about 410 bits at 10 Mbps and 460 at 90 Mbps). The amplitude test covers
+  those bits, since it holds its long-term mean for 256 bits and then needs a few hundred more to
+  let go (about 850 bits at 12 dB in the model).
+- Read live, the signal after a return keeps ``present`` low until the rise is decided, 0.4 to 1.6
+  windows after the return, so up to about 370 good bits at 10 Mbps carry ``lowq``. HOLD returns to
+  TRACK only with ``present`` high, so this shows only where the loops held lock through the loss
+  and the controller stayed in TRACK.
+- Read more than the latency bound after the writer (a drain, or output backpressure), a fall lands
+  0.2 to 1.3 windows before the signal ends, up to about 300 bits ahead of the loss at 10 Mbps. The
+  bits from the loss to the backdated rise are flagged, and a frame that ends up to that far plus
+  the 256 bits of ``FLAG_LAG`` ahead of the loss is flagged. Where frames are longer than that, this
+  is at most one frame more than the tests alone flag.
+
+A fade deep enough to take the presence ratio below its off threshold (19/16 at the recommended
+settings, against 1.6 or more at 5 dB) is flagged by the rule as well.
 
 Signal-to-noise test
 """"""""""""""""""""
@@ -323,16 +364,27 @@ signal-to-noise test off, a reset in mid-traffic and ``i_clear``. Its last 7 dB 
 bits of exact zeros and then 100 bits of a constant input (5,000, −3,000). With the signal-to-noise test taken
 out of the model, 325 of the first 6,493 expected bits change, so the bench sees the test.
 
-The stream then returns to the first configuration through a second epoch sample and ends with 1,000
-bits at 12 dB and 3,000 bits of noise alone at the same level, drawn apart so that the stream before
-them is unchanged. ``present`` is low on the samples of the 400-bit dropout and of the final noise, and
+The stream then returns to the first configuration through a second epoch sample and goes on with
+1,000 bits at 12 dB and 3,000 bits of noise alone at the same level. A second ``i_cfg_load`` then
+brings back the third configuration, whose signal-to-noise test is off, for the same again. Both tails
+have their own draws, so the stream before them is unchanged. ``present`` is low on the samples of the
+400-bit dropout and of both stretches of noise, and on the signal of bits 0 to 149 and 900 to 999,
+which follow the power-on reset and the reset in mid-traffic, so that the presence rule has to wait.
 ``i_freeze`` is high from 100 bits before the dropout to 200 bits after it. ``parity`` is set at random
-on 0.3 % of the samples with signal and 2 % of those without. ``gen.py`` fails unless every output bit
-whose centre has ``present`` low carries ``lowq`` (3,366 bits), and unless the freeze changes some
-expected bits (113 of 10,493 lose ``parity``), so a detector that ignored ``i_freeze`` fails the bench.
-On the third configuration, whose signal-to-noise test is off, 2,333 of the final noise bits went
-without ``lowq`` in the model, which is the case that the previous section leaves to the frame
-synchronizer.
+on 0.3 % of the samples with signal and 2 % of those without.
+
+``gen.py`` runs two more copies of the model, one without the presence rule and one with the rule but
+without its wait, and fails unless:
+
+- without the rule, every bit of the dropout and of the first noise carries ``lowq`` (3,400 bits), so
+  the default configuration covers noise with the two tests alone;
+- the rule changes some bits, each without ``present`` and after a present bit (2,352, of which 2,288
+  are noise of the third configuration that the amplitude test no longer covers);
+- the wait changes some bits, each before the first present bit (180);
+- the freeze changes some expected bits (113 of 14,493 lose ``parity``).
+
+A detector without the rule fails the bench at the first bit that the rule flags, and so does one
+whose rule does not wait. Both were run against the bench.
 
 The model itself is checked against the transmitted data on 4,000 bits per point:
 
@@ -434,6 +486,34 @@ top-level bench:
    * - ``make top-random-6`` (fade leaving 9.4 dB)
      - fails as before. Frame 33 spans the fade onset and is good with every bit right, which this
        section allows and the bench does not.
+
+Top-level runs of the presence rule, each also run on the RTL without it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - result
+   * - ``lowq_floor_noise_10m`` (raw, ``QUAL_CFG.FLOOR`` 32, long lock windows, 1 ms of noise)
+     - passes, 913 of 3,003 beats flagged. Without the rule it fails with 10 unflagged beats of noise
+       about 1,850 bits into it, 9 of them with wrong bits.
+   * - ``lowq_floor_return_10m`` (as above, 200 µs of noise in TRACK)
+     - passes. Without the rule it fails with unflagged noise beats over the last 80 bits of the
+       noise, which the rule flags because the reader takes them before the rise is decided.
+   * - ``lowq_carrier_noise_10m``, ``los_level_raw_1ms_10m``, ``los_level_raw_300us_1m``
+     - pass, with the same flagged beats as without the rule (1,301, 1,323 and 166).
+   * - ``clean_1m``, ``clean_4m``, ``clean_10m``, ``clean_90m``
+     - pass, with the same 3, 8, 11 and 10 good frames.
+   * - ``dropout_4m``, ``hold_relock_10m``, ``fade_deep_10m``, ``backlog_dropouts_90m`` (reader
+       150 µs behind at both dropouts)
+     - pass, with the same good and flagged frames (6 and 3, 9 and 2, 12 and 3, 15 and 4).
+   * - ``los_level_300us_1m``, ``los_level_1ms_10m``, ``fade_shallow_10m``, ``fade_slow_10m``,
+       ``hold_relock_4m``, ``hold_relock_90m``, ``dropout_second_10m``, ``corner_phase_jump_10m``
+     - pass, with the same good and flagged frames as without the rule.
+   * - ``blank_raw_1m``, ``blank_raw_1m_s842``, ``acq_head_lost_4m``, ``hw_reset_10m``,
+       ``soft_reset_10m``, ``disable_10m``, ``backlog_dropouts_90m``, ``hold_relock_1m``,
+       ``corner_agc_burst_10m``
+     - pass. The reset cases reacquire through the blind retry, where the rule waits.
 
 Not run yet: a fade at the top level that leaves between −3 dB and 1 dB while the loops hold lock,
 the random seeds other than 2, 4, 6 and 16, and a gate-level check.

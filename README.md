@@ -185,12 +185,14 @@ Data integrity
 - In raw mode the up to 32 beats that wait for late flags leave at a close without ABORT, because in
   raw mode ABORT goes with TLAST. Raw mode adds 256 bits of latency, and with no close the waiting
   beats stay in the queue when bits stop.
-- Bits after the signal ends: `lowq` of the fast amplitude test lasts only while the detector holds its
-  long-term mean, up to 256 bits. With the default `QUAL_CFG` the signal-to-noise test keeps flagging
-  noise (`lowq_carrier_noise_10m`, carrier lock held 865 µs on noise with low lock thresholds, every
-  beat flagged). With `QUAL_CFG.FLOOR` set below about 56, noise bits in raw mode can go out without a
-  flag while carrier lock holds on noise, which the detector's unit model shows. Taking the present
-  flag into `lowq` would close this and is not built.
+- Bits after the signal ends: the two quality tests alone cover noise after the signal only with the
+  default `QUAL_CFG`. The detector therefore also sets `lowq` on every bit read where the present flag
+  is low, once presence has been seen since reset, soft reset or disable (`lowq_floor_noise_10m`, floor
+  32 and long lock windows, passes with it and fails without). Read live, the flag follows the
+  presence decision, so up to about 370 good bits at 10 Mbps after a return carry `lowq` where the
+  controller stayed in TRACK through the loss. Read more than the presence latency behind the writer,
+  the backdated fall lands up to 1.3 presence windows (about 300 bits at 10 Mbps) ahead of the loss.
+  No top-level case changed its good frames.
 - In the slow fades of `fade_slow_10m` and `fade_slow_90m`, frames whose residual Eb/N0 falls from
   9 to 4 dB come out good with wrong bits, within the channel bound. The worst is frame 27 of
   `fade_slow_90m`, with 65 wrong bits in 8,160 at 5.9 to 4.2 dB. The detector section allows this.
@@ -198,7 +200,7 @@ Data integrity
   allows either outcome. Its thresholds come from unit-model runs with an ideal AGC.
 - A signal already present at enable is acquired through the blind retry of PRESENCE with the presence
   detector low, so the present flag stays low. A HOLD on such a link freezes its loops and ends in
-  REACQUIRE (seen in `top-random-9`, which passes).
+  REACQUIRE (seen in `top-random-9`, which passes), and the presence rule of `lowq` stays off.
 - Two pure 180-degree channel phase steps inside one frame are not detected (see Limits).
 
 Missed targets and checks
