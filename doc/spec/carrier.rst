@@ -325,6 +325,14 @@ its slope for several τ. In the 4 Mbit/s run of the unit test (5 kHz of carrier
 dropout) the relock is flagged over 130 bits and nothing after. The model that keeps the references
 flags 1,419 bits, 944 of them in the last 1,200 bits of the run, with the deviation reaching 180°.
 
+HOLD relocks only a carrier that moved by far less than the pull-in range of the track loop. A step
+that leaves the held frequency a quarter of the bit rate from the carrier puts the loop on the
+false-lock point of the Costas detector, and neither the track detector in HOLD nor the pull-in
+detector in REACQUIRE leaves it. In ``corner_quarter_rate_1m`` (250 kHz at 1 Mbit/s, inside a 300 µs
+dropout) the NCO stayed within 300 Hz of the held −49,989 Hz from the return through HOLD and
+REACQUIRE, with carrier lock low, until the estimate after ``TO_REACQ`` loaded 200 kHz. Only an
+estimate finds such a step.
+
 ``flags.present`` travels with the samples, so the rule acts on the presence of the sample the loop
 works on, however far the reader lags the writer. Q covers a signal that is gone while the flag is
 still high. Noise in a dropout then moves no loop state and raises no excursion or parity flag.
