@@ -153,7 +153,10 @@ class Detector:
             osoft, oflags = self.pending.pop(0)
             if self.since <= DELAY + HANGOVER:
                 oflags |= 1 << F_LOWQ
-            self.out_seen = self.seen if self.present_rule == "gated" else int(self.present_rule == "always")
+            if self.present_rule == "gated":
+                self.out_seen = self.seen
+            else:
+                self.out_seen = int(self.present_rule == "always")
             if self.out_seen and not oflags >> F_PRESENT & 1:
                 oflags |= 1 << F_LOWQ
             out.append((osoft, oflags))

@@ -95,7 +95,8 @@ def main():
     idx = np.arange(n)
 
     def draw(make):
-        return np.concatenate([make(rng, main_n), make(tail_rng, last_n - main_n), make(last_rng, n - last_n)])
+        return np.concatenate([make(rng, main_n), make(tail_rng, last_n - main_n),
+                               make(last_rng, n - last_n)])
 
     flags = np.zeros(n, int)
     strobe = (idx >= 20) & ((idx - 20) % 4 == 0)
@@ -126,7 +127,7 @@ def main():
     # and without the present rule, or with it but not waiting for a present bit
     variants = {rule: dm.Detector(cfgs[0], present_rule=rule) for rule in ("off", "always")}
     changed = 0
-    differ = {rule: [] for rule in variants}  # (seen, present, old lowq, new lowq) where they differ
+    differ = {rule: [] for rule in variants}  # (seen, present) of the bits where a variant differs
     tests_alone = []  # (stream part, present, seen, lowq without the present rule) of every bit
     rcfg = cfgs[0]
     seg = 0
@@ -163,14 +164,14 @@ def main():
             part = 0 if centre < main_n else 1 if centre < last_n else 2
             if any(4 * first <= centre < 4 * last for first, last in UNSEEN_BITS):
                 part = -1
-            for j, ((soft, bf), (_, plain_bf)) in enumerate(zip(model.step(int(ci[k]), int(cq[k]), int(flags[k]),
-                                                                           new_cfg, int(freeze[k])), plain)):
+            out_bits = model.step(int(ci[k]), int(cq[k]), int(flags[k]), new_cfg, int(freeze[k]))
+            for j, ((soft, bf), (_, plain_bf)) in enumerate(zip(out_bits, plain)):
                 bits.append(f"{seg} {soft & 0xF} {bf}")
                 stats.append((soft, bf >> dm.F_LOWQ & 1))
                 changed += bf != plain_bf
                 here = bf >> dm.F_PRESENT & 1
-                if not here:
-                    assert not model.out_seen or bf >> dm.F_LOWQ & 1, "a bit without signal after a present bit lacks lowq"
+                if not here and model.out_seen:
+                    assert bf >> dm.F_LOWQ & 1, "a bit without signal after a present bit lacks lowq"
                 for rule, alt in other.items():
                     if alt[j][1] != bf:
                         differ[rule].append((model.out_seen, here))
@@ -190,12 +191,12 @@ def main():
     assert all(covered), "the two tests miss noise bits of the default configuration"
     # With the signal-to-noise test off they leave noise bits that only the present rule flags, and
     # bits without present before any present bit must be left alone.
-    rule_only = [(seen, here) for seen, here in differ["off"]]
-    assert rule_only and all(seen and not here for seen, here in rule_only), "present rule not seen by the bench"
+    rule_only = differ["off"]
+    assert rule_only and all(seen and not here for seen, here in rule_only), "present rule not seen"
     late = sum(1 for part, here, _, low in tests_alone if part == 2 and not here and not low)
     assert late > 1000, f"only {late} noise bits left to the present rule"
     early = differ["always"]
-    assert early and all(not seen and not here for seen, here in early), "present gate not seen by the bench"
+    assert early and all(not seen and not here for seen, here in early), "present wait not seen"
     # Parity flags on samples without signal in HOLD must reach some bits unless frozen.
     assert changed > 0, "the parity freeze changes no expected bit"
     print(f"detector gen: {n} samples, {len(bits)} bits, {len(covered)} without signal in the default "
