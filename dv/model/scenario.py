@@ -64,7 +64,7 @@ class Segment:
 def build(case):
     """Segments and channel of a case. All times in the case are in microseconds."""
     rng = np.random.default_rng(case["seed"])
-    duration = case["duration_us"] * 1e-6
+    duration = case.get("drawn_us", case["duration_us"]) * 1e-6
     frame_len = case.get("frame_len", 1024)
     marker = int(str(case.get("marker", hex(DEFAULT_MARKER))), 16)
     marker_len = case.get("marker_len", DEFAULT_MARKER_LEN)
@@ -125,8 +125,12 @@ def samples(case, segments, chan, chunk=channel.CHUNK, alone=False):
     """Yield (t, i, q, ovr) chunks of the stimulus at 360 MS/s. With alone set, each chunk is a list
     of three such tuples: the stimulus, the noise alone and the noise at the input level."""
     total = int(round(case["duration_us"] * 1e-6 * gmsk.F_CLK))
+    # A case cut short with drawn_us set keeps the payload and the noise chunks of the length it was
+    # drawn for, so its stimulus is the old one up to the new end.
+    drawn = int(round(case.get("drawn_us", case["duration_us"]) * 1e-6 * gmsk.F_CLK))
     for s0 in range(0, total, chunk):
-        n = np.arange(s0, min(total, s0 + chunk))
+        n = np.arange(s0, min(drawn, s0 + chunk))
+        keep = int(np.count_nonzero(n < total))
         t = n / gmsk.F_CLK
         base = np.zeros(t.size, dtype=complex)
         present = np.zeros(t.size)
@@ -136,11 +140,12 @@ def samples(case, segments, chan, chunk=channel.CHUNK, alone=False):
                 base[win] = seg.baseband(t[win])
                 present[win] = 1.0
         if alone:
-            yield [(n,) + channel.quantize(x) for x in chan.apply(base, t, present, alone=True)]
+            yield [(n[:keep],) + tuple(a[:keep] for a in channel.quantize(x))
+                   for x in chan.apply(base, t, present, alone=True)]
         else:
             x = chan.apply(base, t, present)
             i, q, ovr = channel.quantize(x)
-            yield n, i, q, ovr
+            yield n[:keep], i[:keep], q[:keep], ovr[:keep]
 
 
 # EVENT CHECKS
