@@ -83,6 +83,9 @@ module bgm_framesync
   logic        [ FILL_W-1:0] fill_r;  // bits since the last stream break
   logic                      epoch_pend_r;
   logic                      late_r;  // next bit is the late end of a recovery window
+  logic                      wide_r;  // next marker is also looked for one bit either side
+  logic                      stopped_r;  // the last bit taken was not delivered
+  logic        [  POS_W-1:0] resume_pos_r;  // position before the first bit a rewind delivers
 
   sync_state_e               state_nxt;
   logic        [        1:0] rotation_nxt;
@@ -92,6 +95,9 @@ module bgm_framesync
   logic        [ FILL_W-1:0] fill_nxt;
   logic                      epoch_pend_nxt;
   logic                      late_nxt;
+  logic                      wide_nxt;
+  logic                      stopped_nxt;
+  logic        [  POS_W-1:0] resume_pos_nxt;
 
   // EVENTS
   logic                      boundary_nxt;
@@ -109,6 +115,7 @@ module bgm_framesync
   logic        [AXIS_UW-1:0] start_user;
   logic                      check_hit;
   logic                      check_slip;
+  logic        [AXIS_UW-1:0] check_user;
   logic                      check_leave;
   logic                      check_false;
   logic                      held_skip;  // held frame unchecked, with SKIP
@@ -174,6 +181,13 @@ module bgm_framesync
   logic                              marker_whole;  // every marker bit arrived since the break
   logic                              in_window;
   logic                              moved;  // recovered off the flywheel position or rotation
+  logic                              notrack_bit;
+  logic                              wide;  // the marker window is three bits wide
+  logic                              early_hit;
+  logic                              on_time;
+  logic                              defer;  // wide miss on time, the late end follows
+  logic                              shifted;  // marker found one bit off its position
+  logic                              late_payload;  // late end missed, first payload bit
   logic [      POS_W-1:0]            pos_next;
 
   // SEARCH LENGTH
@@ -209,6 +223,9 @@ module bgm_framesync
     fill_nxt         = fill_r;
     epoch_pend_nxt   = epoch_pend_r;
     late_nxt         = late_r;
+    wide_nxt         = wide_r;
+    stopped_nxt      = stopped_r;
+    resume_pos_nxt   = resume_pos_r;
     skip_pend_nxt    = skip_pend_r;
 
     boundary_nxt     = 1'b0;
@@ -225,6 +242,7 @@ module bgm_framesync
     start_user       = '0;
     check_hit        = 1'b0;
     check_slip       = 1'b0;
+    check_user       = '0;
     check_leave      = 1'b0;
     check_false      = 1'b0;
 
@@ -238,6 +256,13 @@ module bgm_framesync
     marker_whole     = 1'b0;
     in_window        = 1'b0;
     moved            = 1'b0;
+    notrack_bit      = 1'b0;
+    wide             = 1'b0;
+    early_hit        = 1'b0;
+    on_time          = 1'b0;
+    defer            = 1'b0;
+    shifted          = 1'b0;
+    late_payload     = 1'b0;
 
     // STREAM STOP
     // A close request, or a bit that may not be delivered, ends the stream. The frame side
@@ -249,17 +274,25 @@ module bgm_framesync
       end
 
       // Bits still arrive while delivery is stopped, so the flywheel position is counted on
-      // through the stop and tried once delivery resumes. A settle pass means that the ring
-      // reader has jumped back by an unknown number of bits, which voids the position.
-      if ((locked || (state_r == SYNC_RECOVER && !late_r)) && !i_close_req
-          && !corr_bit.flags.settle) begin
+      // through the stop and tried once delivery resumes. A rewind target is never before the
+      // first undelivered sample, and a settle pass puts the position back to that sample.
+      // The target can lie later, at a mark set after the stop, and the window then misses.
+      if ((locked || (state_r == SYNC_RECOVER && !late_r)) && !i_close_req) begin
         state_nxt = SYNC_RECOVER;
-        pos_nxt   = pos_next;
+        if (corr_bit.flags.settle) begin
+          pos_nxt = stopped_r ? resume_pos_r : pos_r;
+        end else begin
+          pos_nxt = pos_next;
+          if (!stopped_r) begin
+            resume_pos_nxt = pos_r;
+          end
+        end
       end else begin
         state_nxt = SYNC_SEARCH;
       end
-      late_nxt = 1'b0;
-      fill_nxt = '0;
+      late_nxt    = 1'b0;
+      fill_nxt    = '0;
+      stopped_nxt = 1'b1;
     end
 
     // IMMEDIATE CONFIGURATION SWITCH
@@ -356,26 +389,37 @@ module bgm_framesync
         end
       end else if (framed_bit) begin
         // FRAME TIMING
-        payload = pos_r <= last_payload_r;
-        check   = pos_r == check_pos_r;
-        pos_nxt = pos_r + POS_W'(1);
-        if (payload) begin
-          skip_pend_nxt = 1'b0;
+        // After a hold indication the next marker is also looked for one bit either side of its
+        // position, the earliest match first. A miss on time waits for the late end, whose bit
+        // is the first payload bit when it misses as well.
+        wide         = locked && wide_r;
+        on_time      = pos_r == check_pos_r;
+        early_hit    = wide && (pos_r == early_pos_r) && corr_match;
+        defer        = wide && on_time && !corr_match;
+        shifted      = early_hit || (late_r && corr_match);
+        check        = early_hit || (on_time && !defer) || late_r;
+        payload      = (pos_r <= last_payload_r) && !(late_r && corr_match);
+        late_payload = late_r && !corr_match;
+        late_nxt     = defer;
+        pos_nxt      = pos_r + POS_W'(1);
+        if (defer) begin
+          pos_nxt = '0;
         end
 
         if (check) begin
-          pos_nxt        = '0;
+          pos_nxt        = late_payload ? POS_W'(1) : '0;
           boundary_nxt   = locked;
           // A marker found in SEARCH counts as the start of a frame only once its trailing
           // marker is found, so the bits of a CHECK that fails at once stay in the count.
           search_restart = corr_match || (state_r != SYNC_CHECK) || (hits_r != '0);
           lead_end       = search_restart;
           check_hit      = corr_match;
-          check_slip     = corr_form != rotation_r;
+          check_slip     = shifted || (corr_form != rotation_r);
           check_false    = !search_restart;
+          moved          = wide && corr_match && check_slip;
           if (corr_match) begin
             rotation_nxt = corr_form;
-            slip_nxt     = corr_form != rotation_r;
+            slip_nxt     = check_slip;
             misses_nxt   = '0;
             if (state_r == SYNC_CHECK) begin
               if (hits_r + 4'd1 >= cfg_r.check_count) begin
@@ -407,6 +451,17 @@ module bgm_framesync
           end
         end
       end
+
+      // HOLD INDICATION
+      // A marker found or checked takes only its own last bit, and a wide miss keeps the window.
+      notrack_bit = framed_bit && !corr_bit.flags.gap && bit_user[USER_NOTRACK];
+      if (check_hit || frame_start) begin
+        wide_nxt = notrack_bit;
+      end else begin
+        wide_nxt = wide_r || notrack_bit;
+      end
+      check_user = marker_user | (moved ? one_hot(USER_SLIP) : '0);
+      stopped_nxt = 1'b0;
 
       fill_nxt = (fill_nxt == FILL_W'(64)) ? fill_nxt : fill_nxt + FILL_W'(!corr_bit.flags.gap);
 
@@ -444,6 +499,14 @@ module bgm_framesync
           search_restart = 1'b1;
         end
       end
+
+      // A late end that misses opens the next frame only while the frame timing runs on
+      if (late_payload && (state_nxt != SYNC_LOCK) && (state_nxt != SYNC_FLYWHEEL)) begin
+        payload = 1'b0;
+      end
+      if (payload) begin
+        skip_pend_nxt = 1'b0;
+      end
     end
 
     // SEARCH LENGTH AFTER THIS BIT
@@ -470,7 +533,7 @@ module bgm_framesync
     end else begin
       lead_nxt = lead_r && !stop && !lead_end;
     end
-    if (state_nxt != SYNC_RECOVER) begin
+    if ((state_nxt == SYNC_SEARCH) || (state_nxt == SYNC_CHECK)) begin
       late_nxt = 1'b0;
     end
   end
@@ -502,6 +565,9 @@ module bgm_framesync
       fill_r         <= '0;
       epoch_pend_r   <= 1'b0;
       late_r         <= 1'b0;
+      wide_r         <= 1'b0;
+      stopped_r      <= 1'b0;
+      resume_pos_r   <= '0;
       lead_r         <= 1'b0;
       search_count_r <= '0;
       skip_done_r    <= 1'b0;
@@ -521,6 +587,9 @@ module bgm_framesync
       fill_r         <= fill_nxt;
       epoch_pend_r   <= epoch_pend_nxt;
       late_r         <= late_nxt;
+      wide_r         <= wide_nxt;
+      stopped_r      <= stopped_nxt;
+      resume_pos_r   <= resume_pos_nxt;
       lead_r         <= lead_nxt;
       search_count_r <= search_count_nxt;
       skip_done_r    <= skip_done_nxt;
@@ -576,7 +645,7 @@ module bgm_framesync
       .i_payload      (payload),
       .i_payload_last (pos_r == last_payload_r),
       .i_check        (check),
-      .i_check_user   (marker_user),
+      .i_check_user   (check_user),
       .i_check_hit    (check_hit),
       .i_check_slip   (check_slip),
       .i_check_leave  (check_leave),
@@ -611,9 +680,12 @@ module bgm_framesync
   a_skip_framed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     skip_event_nxt |-> framed_bit);
-  a_late_recover :
+  a_late_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    late_r |-> state_r == SYNC_RECOVER);
+    late_r |-> (state_r == SYNC_RECOVER) || (o_locked && wide_r && (pos_r == '0)));
+  a_pos_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    (state_r != SYNC_SEARCH) |-> pos_r <= check_pos_r);
   a_recover_not_raw :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     state_r == SYNC_RECOVER |-> !cfg_r.raw_mode);

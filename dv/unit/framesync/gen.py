@@ -77,8 +77,12 @@ class Model:
         self.gap_pend = False  # a gap with no frame open, reported on the next frame
         self.skip_pend = False  # a search passed the limit, reported on the next frame found
         self.lead = False  # first search after a settle pass, which may pass the replay lead
-        self.late = False  # the next bit ends a recovery window
+        self.late = False  # the next bit ends a recovery window or a wide check
+        self.wide = False  # a hold indication since the last marker, the next check is wide
+        self.stopped = False  # the last bit was not delivered
+        self.resume = 0  # position before the first bit that a rewind delivers
         self.recoveries = 0
+        self.wide_moves = 0
         self.restart_search()
         self.restart = False
 
@@ -159,13 +163,20 @@ class Model:
             self.release(U_ABORT)
         if loss and self.locked():
             self.events['loss'] += 1
-        # A bit without dlv still counts toward the flywheel position after a loss of lock.
-        recover = (loss and not settle
-                   and (self.locked() or (self.state == 'RECOVER' and not self.late)))
+        # A bit without dlv still counts toward the flywheel position after a loss of lock. A
+        # settle pass puts it back to the first undelivered bit.
+        recover = loss and (self.locked() or (self.state == 'RECOVER' and not self.late))
         self.break_stream()
         if recover:
             self.state = 'RECOVER'
-            self.step_pos()
+            if settle:
+                if self.stopped:
+                    self.pos = self.resume
+            else:
+                if not self.stopped:
+                    self.resume = self.pos
+                self.step_pos()
+        self.stopped = True
 
     def close(self):
         self.stop(loss=False)
@@ -213,12 +224,14 @@ class Model:
             if epoch or self.epoch_pend:
                 self.switch_now()
             return
+        self.stopped = False
         switched = False
         if epoch and not self.locked():
             self.switch_now()
             switched = True
         held_before = self.held
         check = False
+        late_payload = False
         cfg = self.cfg
         self.restart = False
         framed = not cfg.raw
@@ -256,9 +269,12 @@ class Model:
             self.hist = self.hist[-64:]
             self.fhist.append(user)
             self.fhist = self.fhist[-64:]
+            notrack = bool(user & U_NOTRACK)
             if self.state == 'SEARCH':
                 form = self.best_form()
+                self.wide = self.wide or notrack
                 if form is not None:
+                    self.wide = notrack
                     self.rot = form
                     self.pos = 0
                     self.hits = 0
@@ -277,32 +293,34 @@ class Model:
                     else:
                         self.state = 'CHECK'
             elif self.state == 'RECOVER':
-                self.recover_bit(over)
+                self.wide = self.wide or notrack
+                if self.recover_bit(over):
+                    self.wide = notrack
             else:
+                # After a hold indication the marker is also looked for one bit either side of
+                # its position, earliest first. A late end that misses is the first payload bit.
+                form = self.best_form()
+                wide = self.wide and self.locked()
+                late = self.late
+                self.late = False
                 self.pos += 1
-                payload_len = cfg.frame - cfg.length
-                if self.pos <= payload_len:
-                    j = self.pos - 1
-                    flip = (self.rot == 1 or (self.rot == 2 and j % 2 == 1)
-                            or (self.rot == 3 and j % 2 == 0))
-                    self.nibbles.append(negate(soft) if flip else soft)
-                    self.user |= user
-                    self.open = True
-                    self.gap_pend = False
-                    self.skip_pend = False
-                    if self.pos == payload_len:
-                        index = self.push(self.nibbles, 1, 0)
-                        self.held = dict(index=index, user=self.user | (self.rot << U_ROT_LSB),
-                                         lag=0, checked=False)
-                        self.open = False
-                        self.nibbles = []
-                        self.user = 0
-                    elif len(self.nibbles) == BITS_PER_BEAT:
-                        self.push(self.nibbles, 0, 0)
-                        self.nibbles = []
-                if self.pos == cfg.frame:
+                early_hit = wide and self.pos == cfg.frame - 1 and form is not None
+                on_time = self.pos == cfg.frame
+                defer = wide and on_time and form is None
+                if defer:
+                    self.pos = 0
+                    self.late = True
+                late_payload = late and form is None
+                if 1 <= self.pos <= cfg.frame - cfg.length and not late:
+                    self.payload_bit(soft, user)
+                self.wide = self.wide or notrack
+                if early_hit or (on_time and not defer) or late:
                     check = True
-                    self.check_marker(held_before)
+                    self.check_marker(held_before, wide, early_hit or (late and form is not None))
+                    if form is not None:
+                        self.wide = notrack
+                    if late_payload:
+                        self.pos = 1
         if epoch and not switched:
             self.epoch_pend = True
         if self.epoch_pend and (check or self.state in ('SEARCH', 'RECOVER')):
@@ -313,6 +331,8 @@ class Model:
             if restart:
                 self.break_stream()
                 self.restart = True
+        if late_payload and self.state in ('LOCK', 'FLYWHEEL'):
+            self.payload_bit(soft, user)
         if framed:
             self.search = count
         if self.restart or self.cfg.raw:
@@ -326,6 +346,27 @@ class Model:
             held_before['lag'] += 1
             if held_before['lag'] == FLAG_LAG and held_before['checked']:
                 self.release()
+
+    def payload_bit(self, soft, user):
+        payload_len = self.cfg.frame - self.cfg.length
+        j = self.pos - 1
+        flip = (self.rot == 1 or (self.rot == 2 and j % 2 == 1)
+                or (self.rot == 3 and j % 2 == 0))
+        self.nibbles.append(negate(soft) if flip else soft)
+        self.user |= user
+        self.open = True
+        self.gap_pend = False
+        self.skip_pend = False
+        if self.pos == payload_len:
+            index = self.push(self.nibbles, 1, 0)
+            self.held = dict(index=index, user=self.user | (self.rot << U_ROT_LSB),
+                             lag=0, checked=False)
+            self.open = False
+            self.nibbles = []
+            self.user = 0
+        elif len(self.nibbles) == BITS_PER_BEAT:
+            self.push(self.nibbles, 0, 0)
+            self.nibbles = []
 
     def recover_bit(self, over):
         """Look for the marker one bit either side of the flywheel position, earliest first."""
@@ -356,12 +397,14 @@ class Model:
                 self.skip_pend = True
             self.state = 'LOCK'
             self.events['lock'] += 1
-        elif late:
+            return True
+        if late:
             self.state = 'SEARCH'
         elif on_time and len(self.hist) >= cfg.length:
             self.late = True
+        return False
 
-    def check_marker(self, held):
+    def check_marker(self, held, wide=False, shifted=False):
         was_locked = self.locked()
         if was_locked:
             self.events['boundary'] += 1
@@ -375,10 +418,13 @@ class Model:
         self.user = self.marker_user()
         form = self.best_form()
         if form is not None:
-            if form != self.rot:
+            if form != self.rot or shifted:
                 self.events['slip'] += 1
                 if first_check:
                     held['user'] |= U_SLIP
+                if wide:
+                    self.user |= U_SLIP
+                    self.wide_moves += 1
             self.rot = form
             self.misses = 0
             if self.state == 'CHECK':
@@ -437,7 +483,7 @@ class Stream:
         if flip:
             soft = negate(soft)
         self.index += 1
-        self.ops.append(('B', ((soft & 0xF) << 12) | flags, self.spacing()))
+        self.ops.append(('B', ((soft & 0xF) << 16) | flags, self.spacing()))
 
     def noise(self, count, flags=DLV):
         for _ in range(count):
@@ -465,6 +511,29 @@ class Stream:
             flags = 0 if j in no_dlv else DLV
             flags |= flags_at.get(j, 0) if flags_at else 0
             self.send(hard, flags)
+
+    def rewind_frame(self, cfg, stop, live, settle, target):
+        """Frame whose delivery stops at payload bit stop and resumes after a rewind.
+
+        The live pass reads on without dlv up to payload bit live. A settle pass of settle bits
+        then replays from bit target, and delivery resumes there. The slip mark is set after the
+        frame aborted by the stop.
+        """
+        payload = [int(self.rng.integers(0, 2)) for _ in range(cfg.frame - cfg.length)]
+        for i in range(cfg.length):
+            self.send((cfg.marker >> (cfg.length - 1 - i)) & 1, marker=True)
+        base = self.index
+        for j in range(stop):
+            self.send(payload[j])
+        for j in range(stop, live):
+            self.send(payload[j], 0)
+        self.index = base + target
+        for j in range(settle):
+            self.send(payload[target + j], SETTLE)
+        self.control('S', None)
+        self.index = base + target
+        for j in range(target, len(payload)):
+            self.send(payload[j])
 
     def control(self, op, value=0):
         self.ops.append((op, value, 0))
@@ -769,13 +838,53 @@ def build(rng):
     s.control('S', (0, 1, False))
     s.control('Q', (0, 0))
 
-    # A settle pass after a stop voids the flywheel position, so lock comes back through the
-    # search even though the next marker lies at the old position.
+    # A settle pass puts the position back to the first undelivered bit. Delivery from there
+    # finds the next marker on time, and from one bit later finds it one bit early, a slip.
+    # Delivery that resumes 50 or 200 bits past the stop, from a mark set after it, misses the
+    # position, and the search that follows has lost the frame after the stop. The ABORT of the
+    # stopped frame reports it, and SKIP as well where the search count passes its limit.
+    for live, target, expect, skips in ((420, 300, (0, 1, False), 0), (420, 301, (1, 1, True), 0),
+                                        (420, 350, (0, 0, False), 1)):
+        for _ in range(3):
+            s.frame(cfg1)
+        s.rewind_frame(cfg1, 300, live, 30, target)
+        for _ in range(4):
+            s.frame(cfg1)
+        s.control('S', expect)
+        s.control('Q', (skips, skips))
     s.control('S', None)
     s.frame(cfg1, no_dlv=range(300, 500), flags_at={j: SETTLE for j in range(488, 500)})
     for _ in range(4):
         s.frame(cfg1)
     s.control('S', (0, 0, False))
+    s.control('Q', (0, 0))
+
+    # After a hold indication (NOTRACK) while locked, the next marker is looked for one bit
+    # either side of its position in every form. A dropped bit, a repeated bit and a rotation
+    # inside the hold are found there at once without a loss, and SLIP goes on the frame
+    # before the marker and the frame after it. A clean hold raises nothing, a marker missed
+    # after the hold keeps the window open for the next one, and a shift of three bits runs
+    # the flywheel out into the search.
+    hold = {j: NOTRACK for j in range(200, 320)}
+    for drop, insert, rot_at, errors, expect in (
+            ((250,), 0, None, (), (1, 0, True, True)),
+            ((), 1, None, (), (1, 0, True, True)),
+            ((), 0, {250: 2}, (), (1, 0, True, True)),
+            ((), 0, None, (), (0, 0, False, False)),
+            ((250,), 0, None, range(0, 32, 3), (1, 0, False, True)),
+            ((), 1, None, range(1, 32, 3), (1, 0, False, True)),
+            ((), 3, None, (), (0, 1, False, False))):
+        for _ in range(3):
+            s.frame(cfg1)
+        s.control('H', None)
+        s.frame(cfg1, flags_at=hold, lost=drop, rot_at=rot_at)
+        s.noise(insert)
+        s.frame(cfg1, marker_errors=errors)
+        for _ in range(4):
+            s.frame(cfg1)
+        s.control('H', expect)
+        s.rotation = 0
+        s.frame(cfg1)
 
     # Shortest frame with the longest marker and a margin longer than the payload. The first
     # search after a settle pass takes the margin, so its noise lead raises nothing. After a
@@ -843,6 +952,7 @@ def run_model(ops):
     skip_frames = 0
     gap_from = 0
     marks = (0, 0, 0)
+    hold_marks = (0, 0, 0)
     for op, value, _ in ops:
         if op == 'M':
             margin = value
@@ -866,6 +976,16 @@ def run_model(ops):
                        bool(closing and closing[0] & U_SLIP))
                 if got != value:
                     sys.exit(f'gen: slips, recoveries and SLIP {got} where {value} belong')
+        elif op == 'H':
+            # Slips, losses and SLIP on the first two frames closed since the mark
+            if value is None:
+                hold_marks = (model.events['slip'], model.events['loss'], len(model.out))
+            else:
+                closing = [user for _, last, user in model.out[hold_marks[2]:] if last]
+                got = (model.events['slip'] - hold_marks[0], model.events['loss'] - hold_marks[1],
+                       bool(closing[0] & U_SLIP), bool(closing[1] & U_SLIP))
+                if got != value:
+                    sys.exit(f'gen: slips, losses and SLIP {got} after a hold where {value} belong')
         elif op == 'G':
             # The first frame closed after the lost head must carry GAP
             if value == 0:
@@ -893,9 +1013,9 @@ def run_model(ops):
         elif op == 'K':
             model.clear()
         elif op == 'B':
-            soft = (value >> 12) & 0xF
+            soft = (value >> 16) & 0xF
             soft = soft - 16 if soft >= 8 else soft
-            model.bit(soft, value & 0xFFF)
+            model.bit(soft, value & 0x1FFF)
     return model
 
 
@@ -909,7 +1029,7 @@ def main():
 
     with open(os.path.join(folder, 'stim.txt'), 'w') as f:
         for op, value, spacing in ops:
-            if op not in ('Q', 'G', 'S'):
+            if op not in ('Q', 'G', 'S', 'H'):
                 f.write(f'{op} {value:x} {spacing:x}\n')
     with open(os.path.join(folder, 'expect.txt'), 'w') as f:
         for data, last, user in model.out:

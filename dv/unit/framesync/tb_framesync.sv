@@ -176,8 +176,8 @@ module tb_framesync;
         "B": begin
           valid             = 1'b1;
           bit_in            = '0;
-          bit_in.soft_value = value[15:12];
-          bit_in.flags      = bgm_flags_t'(value[11:0]);
+          bit_in.soft_value = value[19:16];
+          bit_in.flags      = bgm_flags_t'(value[12:0]);
           @(negedge clk);
           if (spacing != 0) begin
             valid = 1'b0;
