@@ -206,9 +206,10 @@ abort is shorter, and its last beat is padded with soft value 0.
        the frames up to the next one delivered are lost
    * - 1
      - SLIP
-     - The trailing marker was found in a different rotation than the leading one, or frame lock
-       was regained on the leading marker one bit off the flywheel position or in a new rotation.
-       Either is counted in ``CNT_SLIP``
+     - The trailing marker was found in a different rotation than the leading one or, after a hold,
+       one bit off its position, or the leading marker was found one bit off the flywheel position or
+       in a new rotation after a hold or a loss of frame lock. Each such marker counts once in
+       ``CNT_SLIP``
    * - 2
      - MISSED
      - The trailing marker was not found
@@ -317,12 +318,21 @@ distance from the onset to that frame's marker exceed the margin, since the limi
 search from a clean start. After a loss of frame lock the first frame lost is reported by ABORT on the
 frame before it and every later one by SKIP.
 
+While frame lock holds, the first marker after bits flagged NOTRACK (a HOLD, any other exit from
+TRACK, or a lock detector low) is looked for within one bit of the position where it is due, in any
+rotation, and so is each later marker until one is found. A marker found there one bit off or in a new
+rotation keeps frame lock, counts in ``CNT_SLIP``, sets ``IRQ_STATUS.SLIP`` and puts SLIP on the frame
+before it and the frame after it. A marker found exactly at the position in the old rotation counts
+nothing, so a dropout without a slip leaves ``CNT_SLIP`` unchanged.
+
 After a loss of frame lock, ``STATUS.FRAME_LOCK`` returns, with ``IRQ_STATUS.FRAME_LOCK``, on a single
 marker that ends within one bit of the position where the next marker is due, in any rotation.
 Otherwise it returns only after a new search has found ``CHECK_COUNT`` + 1 markers. The position is
-counted through a stop of delivery, but a lock that rewinds the replay voids it, which is the usual
-case after REACQUIRE. A return one bit off the position or in a new rotation counts in ``CNT_SLIP``,
-sets ``IRQ_STATUS.SLIP`` and puts SLIP on the first frame after it.
+counted through a stop of delivery. A rewind of the replay delivers again from the first sample not yet
+delivered, or from a later mark, and the position is taken up again from the last bit delivered, so it
+holds when the rewind starts at that sample and misses when it starts at a later mark. A return one
+bit off the position or in a new rotation counts in ``CNT_SLIP``, sets ``IRQ_STATUS.SLIP`` and puts SLIP
+on the first frame after it.
 
 Interrupt
 ---------

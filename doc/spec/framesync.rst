@@ -59,8 +59,9 @@ Ports
      - pulse when the pending configuration becomes active
    * - ``o_slip``
      - out
-     - pulse when a marker is found at its expected position in a new rotation, or when lock is
-       recovered off the flywheel position or in a new rotation
+     - pulse when a marker is found at its expected position in a new rotation, when a check after a
+       hold indication finds it one bit off the position, or when lock is recovered off the flywheel
+       position or in a new rotation
    * - ``o_frame_good``, ``o_frame_flagged``
      - out
      - pulse with the last beat of each framed packet, good or flagged
@@ -146,10 +147,10 @@ tolerance) or a miss.
      - LOCK after ``check_count`` consecutive hits, counting the hit that entered CHECK as none
      - SEARCH
    * - LOCK
-     - stay
+     - stay (after a hold indication, also on a marker one bit either side)
      - FLYWHEEL, or RECOVER with ``o_loss_event`` when ``flywheel`` is 0 or 1
    * - FLYWHEEL
-     - LOCK
+     - LOCK (after a hold indication, also on a marker one bit either side)
      - RECOVER after ``flywheel`` consecutive misses, with ``o_loss_event``
    * - RECOVER
      - LOCK on a marker one bit either side of the position, in any form
@@ -168,6 +169,43 @@ frame at that position, so the frames up to the next marker found are not delive
 ends is marked ABORT as well as MISSED, so the consumer sees the loss. Without it a frame lost after
 the first marker found, for instance to a fade over the next marker during the replay, would be
 reported by nothing more than MISSED, which a frame followed by a flywheel frame also carries.
+
+Check after a hold indication
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A 100 us dropout in TRACK sends the controller to HOLD, which relocks on the returning signal, and the
+flywheel holds frame lock over it. A bit that the transmitter drops or sends twice inside the dropout
+moves every later marker by one bit, and a check at the exact position would miss them until the
+flywheel runs out, which takes ``flywheel`` frames plus the RECOVER window. We therefore widen the first
+check after the loops saw the signal again.
+
+The hold indication is a delivered bit with ``notrack`` set. The ring sets it on every sample that it
+reads while the controller is not in TRACK or a lock detector is low, so it covers a HOLD entry, any
+other exit from TRACK and a lock that fell for a few bits. The unit keeps one flag for it:
+
+- Any delivered framed bit with ``notrack`` sets it.
+- A marker found in SEARCH or RECOVER and a check that hits clear it, and it then takes the
+  ``notrack`` of the last marker bit alone.
+- A check that misses keeps it, so a marker lost inside the dropout hands the wide check to the next
+  marker.
+
+With the flag set in LOCK or FLYWHEEL, the check looks for the marker in any of the four forms ending
+at position ``frame_len`` - 1, ``frame_len`` or ``frame_len`` + 1 and takes the earliest match, as
+RECOVER does. The check is made at the bit where the marker ends:
+
+- A match one bit early is checked at that bit.
+- When nothing matches on time, the decision waits one bit. A match there is checked at that bit.
+  When that bit misses as well, it counts as a miss at the position, and it is also the first payload
+  bit of the next frame, so the frame timing stays where it was.
+- A match off the position or in a new rotation keeps the lock, moves the frame timing to the marker
+  found and pulses ``o_slip``. SLIP goes on the held frame, which ends at that marker and spans the
+  dropout, and on the frame that the marker starts, as after RECOVER. ``CNT_SLIP`` therefore counts
+  one slip and no loss of lock.
+- A match on time in the old rotation is an ordinary hit, so a clean dropout counts no slip.
+- A miss counts toward ``flywheel`` like any other miss.
+
+``o_boundary`` and a pending boundary switch of the configuration go with the bit at which the check is
+made. The false match rates of RECOVER below apply to each widened check.
 
 Recovery after a loss of lock
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -196,10 +234,17 @@ last stream break, as in SEARCH.
 - A position that falls in a stream stop, or whose marker was cut by one, is passed over and the next
   one is tried.
 
-RECOVER ends in SEARCH on a gap, on a configuration switch that restarts the search, on a close
-request and on a bit with ``flags.settle``. A settle pass means that the ring reader has jumped back to
-a replay mark by a number of bits that the unit cannot know, so the position is void. After REACQUIRE
-this is the usual case, because a presence rise there sets a fresh mark and the next lock rewinds. One match suffices because the position is known. A 32-bit marker at a tolerance of 3 is at
+RECOVER ends in SEARCH on a gap, on a configuration switch that restarts the search and on a close
+request. A presence rise in REACQUIRE sets a fresh mark and the next lock rewinds the replay, so the
+bits of the live pass are followed by a settle pass (bits with ``flags.settle``) and then by delivery
+from the rewind target. The target is never before the first sample not yet delivered, and a mark that
+lies before that sample is clamped to it. The unit therefore keeps the position of the last delivered
+bit when a stop begins, returns to it at every settle bit and counts the delivery pass from there, so
+with a clamped target the marker comes at the position as it would without the rewind. A target at a
+mark set after the stop starts delivery later by a number of bits that the unit cannot know. The window
+then misses, and the search follows once the window has passed.
+
+One match suffices because the position is known. A 32-bit marker at a tolerance of 3 is at
 least 11 bits from any one-bit shift of itself in all four forms, so the earliest match cannot be the
 shifted copy of a marker at the position. On noise the three ends and four forms give a false match
 with a probability of about 1.5e-5 per position at the reset values, and the frame that such a match
@@ -298,8 +343,9 @@ TUSER is zero on all beats but the last of a packet. The last beat carries:
        trailing marker returned to SEARCH
    * - 1
      - SLIP
-     - the trailing marker was found in a rotation other than the leading one, or the leading marker
-       was recovered after a loss of lock off the flywheel position or in a new rotation
+     - the trailing marker was found in a rotation other than the leading one, or one bit off its
+       position by a check after a hold indication, or the leading marker was found off the flywheel
+       position or in a new rotation by such a check or after a loss of lock
    * - 2
      - MISSED
      - the trailing marker was not found, or the search restarted before it was checked
@@ -371,7 +417,8 @@ so far plus ABORT.
      - action
    * - bit with ``dlv`` clear
      - close the open frame and release the held one with ABORT. If locked, loss event and RECOVER,
-       else SEARCH. RECOVER stays in RECOVER.
+       else SEARCH. RECOVER stays in RECOVER, and a settle bit returns its position to the one kept
+       at the stop.
    * - ``i_close_req``
      - the same, without a loss event, and no further bit is taken while the request is high
    * - bit with ``gap`` (framed)
@@ -514,10 +561,10 @@ The recovery at the flywheel position has its own directed sections. After three
 lose lock, the next marker comes one bit late, one bit early, in a 90-degree rotation, unchanged, and
 five bits late. A stop of delivery while locked is followed once by a whole marker at the position,
 once by a marker that the stop cuts, so that the next position is taken, and once by a stop that
-ends in a settle pass. ``gen.py`` stops unless the model counts the slips and recoveries that each
-section expects and puts SLIP on the first frame after it: a slip, a recovery and SLIP for the three
-moved markers, a recovery alone for the unchanged one and both plain stops, and neither for the shift
-of five bits and the settle pass. A model without the settle rule stops at that section. The margin
+ends in a settle pass with delivery resuming 200 bits past the stop. ``gen.py`` stops unless the model
+counts the slips and recoveries that each section expects and puts SLIP on the first frame after it:
+a slip, a recovery and SLIP for the three moved markers, a recovery alone for the unchanged one and
+both plain stops, and neither for the shift of five bits and the late resumption. The margin
 rule is checked at the shortest frame with the longest marker (``frame_len`` 320, a 64-bit marker)
 and a margin of 260 bits. A settle pass and 570 bits of noise before the first marker raise nothing,
 and after a loss of lock with the flywheel position and the next marker both missed, one SKIP is
@@ -586,3 +633,94 @@ to 20 pass unchanged, and ``clean_10m``, ``backpressure_10m``, ``blank_raw_10m``
 ``dropout_markers_10m``, ``dropout_hold_return_10m`` and ``hold_freq_step_10m`` give the same
 verdicts, states and counters as before it. The other top-level cases have not been run on this
 change.
+
+The check after a hold indication and the position kept over a rewind have directed sections of
+their own. The unit bench now drives all 13 flag bits. Each hold section has three locked frames, a
+frame with ``notrack`` on payload bits 200 to 319 and then the next marker, and ``gen.py`` stops unless
+the model counts the slips and losses that the section expects and sets SLIP as expected on the first
+two frames closed after the hold:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 12 12 26
+
+   * - inside the hold
+     - slips
+     - losses
+     - SLIP on the two frames
+   * - bit 250 dropped
+     - 1
+     - 0
+     - both
+   * - one bit repeated before the marker
+     - 1
+     - 0
+     - both
+   * - 90-degree rotation at bit 250
+     - 1
+     - 0
+     - both
+   * - nothing
+     - 0
+     - 0
+     - neither
+   * - bit dropped, the next marker missed
+     - 1
+     - 0
+     - second only
+   * - bit repeated, the next marker missed
+     - 1
+     - 0
+     - second only
+   * - three bits repeated
+     - 0
+     - 1
+     - neither
+
+Three rewind sections stop delivery at payload bit 300, read on without ``dlv`` to bit 420, replay 30
+settle bits and deliver again from bit 300, 301 and 350. The first finds the next marker on time with
+no slip, the second finds it one bit early with a slip and SLIP, and the third misses the window and
+falls to the search, with one SKIP. ``make unit-framesync`` matches all 27,393 beats and event counts,
+and seeds 1 to 20 pass. The RTL with the wide check removed fails at beat 15,786 (MISSED where SLIP
+belongs), with the settle bits counted instead of returning to the kept position at beat 14,686, and
+without SLIP on the frame after a widened hit at beat 15,850. A model without the wide check or with
+the old settle rule stops at its section.
+
+Top-level runs with these changes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - case
+     - result
+     - notes
+   * - ``hold_bit_slip_10m``, ``hold_bit_repeat_10m``
+     - pass
+     - The marker after the dropout is found one bit off at the widened check, ``CNT_SLIP`` reads 1,
+       frame lock is kept and the relock on a good frame comes 217.5 us after the dropout, where it
+       took 630 us through RECOVER before.
+   * - ``hold_relock_1m``, ``hold_relock_4m``, ``hold_relock_10m``, ``hold_relock_90m``,
+       ``dropout_slip_count_10m``
+     - pass
+     - ``CNT_SLIP`` reads 0. Relock 360.6, 267.1, 217.5 and 66.9 us after the dropout.
+   * - ``hold_rotation_10m``, ``hold_phase_jump_10m``
+     - pass
+     - ``CNT_SLIP`` reads 1 in both.
+   * - ``dropout_hold_return_10m``, ``los_level_300us_1m``, ``los_level_300us_90m``,
+       ``los_level_1ms_10m``, ``clean_10m``, ``clean_90m``
+     - pass
+     - No rewind meets RECOVER in these runs except in ``los_level_1ms_10m``, where the replay head is
+       lost and the gap ends RECOVER.
+   * - ``los_level_300us_10m``
+     - fails
+     - The settle pass returns RECOVER to the kept position, and the rewind target is the first
+       undelivered sample, but the marker ends two bits before the position, outside the window. The
+       hard bits of the delivery pass equal those that the live pass read after the stop from the
+       second bit on, so one bit is lost at the rewind, and the count over the 300 us in HOLD is one bit
+       short as well. The search that follows the window gives no frame lock by the end of the run,
+       700 us after the return, where the search straight after the settle pass took 525 us before.
+   * - ``handover_dropout_track_45m``
+     - fails
+     - as before. Frame lock had not been reached when the dropout came, so there is no position to
+       check, and a new search needs three markers after the return, 540 us.
