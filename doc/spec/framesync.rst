@@ -707,6 +707,21 @@ Top-level runs with these changes:
    * - ``hold_rotation_10m``, ``hold_phase_jump_10m``
      - pass
      - ``CNT_SLIP`` reads 1 in both.
+   * - ``dropout_markers_10m``, ``blank_framed_10m``, ``blank_framed_90m``, ``corner_phase_jump_10m``,
+       ``hold_freq_step_10m``, ``dropout_freq_return_4m``, ``backpressure_lock_loss_10m``,
+       ``detect_los_10m``, ``detect_los_90m``, ``dropout_4m``, ``handover_dropout_track_4m``,
+       ``handover_dropout_track_29m``, ``dropout_second_10m``, ``dropout_second_90m``,
+       ``fade_deep_10m``, ``fade_slow_10m``, ``los_level_1ms_90m``, ``los_level_3ms_10m``,
+       ``rate_change_hold_10m``, ``drain_dropout_4m``, ``hold_commit_rate_change_4m``,
+       ``backlog_dropouts_90m``, ``clean_1m``, ``clean_4m``, ``acq_head_lost_4m``,
+       ``acq_head_lost_10m``, ``loop_fade_replay_4m``, ``backpressure_10m``,
+       ``corner_commit_rate_change_4m``, ``replay_dropout_4m``, ``replay_phase_jump_4m``,
+       ``soft_reset_10m``
+     - pass
+     -
+   * - ``dropout_markers_1m``, ``blank_framed_1m``
+     - fail
+     - as before, on the relock rule of the bench (see the known issues).
    * - ``dropout_hold_return_10m``, ``los_level_300us_1m``, ``los_level_300us_90m``,
        ``los_level_1ms_10m``, ``clean_10m``, ``clean_90m``
      - pass
