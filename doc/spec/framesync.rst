@@ -739,3 +739,6 @@ Top-level runs with these changes:
      - fails
      - as before. Frame lock had not been reached when the dropout came, so there is no position to
        check, and a new search needs three markers after the return, 540 us.
+
+The rest of the top-level suite, the random seeds, the coverage build and the mutants were not run on
+this change. No mutant row points at ``bgm_framesync.sv``.
