@@ -84,12 +84,14 @@ class bgm_injector;
   real           phase;
   real           step;
   bit            done;
+  bit            force_missed;  // self-check: every placed frame read as MISSED by the relock rule
 
   function new(bgm_case test_case, bgm_ring_trace ring_trace);
     int fd;
     string key;
     tc = test_case;
     trace = ring_trace;
+    force_missed = $test$plusargs("relock_missed");
     fd = tc.open_file("triggers.txt", "r");
     while ($fscanf(
         fd, "%s", key
@@ -249,11 +251,15 @@ class bgm_injector;
 
   // RELOCK
   // First poll from which the block tracks on a marker found after the signal returned at `back`.
-  // In framed mode either frame lock fell once the fault reached the loops and rose again after the
-  // return reached them, or a good frame whose leading marker was sent after the return was read by
-  // the ring before the poll. A flywheel that held frame lock through the fault satisfies neither.
-  // Raw mode has no frame synchronizer, so carrier and timing lock stand in for it, and a lock that
-  // never fell counts from the return.
+  // In framed mode one of these must come first:
+  // - frame lock fell once the fault reached the loops and rose again after the return reached them
+  // - a good frame whose leading marker was sent after the return was read by the ring
+  // - a frame whose trailing marker was sent after the return was read by the ring and later
+  //   delivered, in TRACK with all locks, with MISSED, SLIP and ABORT clear and the rotation of the
+  //   last frame before the fault
+  // A flywheel that held frame lock through the fault satisfies none of them, because a flywheel
+  // that finds no marker sets MISSED. Raw mode has no frame synchronizer, so carrier and timing lock
+  // stand in for it, and a lock that never fell counts from the return.
   function bit tracking(bgm_status_poll poll, int n);
     return poll.state(n) == ST_TRACK && poll.status[n][STATUS_CAR_LOCK] &&
         poll.status[n][STATUS_TIM_LOCK] && (tc.raw || poll.status[n][STATUS_FRAME_LOCK]);
@@ -264,6 +270,23 @@ class bgm_injector;
     return -1;
   endfunction
 
+  // Rotation of the last frame placed that ended before `from`, -1 where there is none
+  function int rotation_before(bgm_scoreboard sb, longint from);
+    int found = -1;
+    foreach (sb.placed_user[j])
+      if (tc.frames[j].stop + marker <= from) found = int'(sb.placed_user[j][USER_ROT_LSB+:2]);
+    return found;
+  endfunction
+
+  function bit trailing_found(bgm_status_poll poll, bgm_scoreboard sb, int j, int rotation);
+    logic [AXIS_UW-1:0] user = sb.placed_user[j];
+    int n = poll.last_before(sb.placed_at[j] + 1);
+    if (force_missed) user[USER_MISSED] = 1'b1;
+    if (user[USER_MISSED] || user[USER_SLIP] || user[USER_ABORT]) return 0;
+    if (int'(user[USER_ROT_LSB+:2]) != rotation) return 0;
+    return n >= 0 && tracking(poll, n);
+  endfunction
+
   function longint relock_at(bgm_status_poll poll, bgm_scoreboard sb, longint from, longint back,
                              longint upto);
     longint hit = trace.reach(from);
@@ -271,6 +294,10 @@ class bgm_injector;
     longint fell = -1;
     longint by_lock = -1;
     longint by_frame = -1;
+    longint by_trailing = -1;
+    longint found = -1;
+    int trailing = -1;
+    int rotation;
     if (hit < 0 || back_seen < 0) return -1;
     foreach (poll.at[n]) begin
       bit low = tc.raw ? !(poll.status[n][STATUS_CAR_LOCK] && poll.status[n][STATUS_TIM_LOCK]) :
@@ -291,10 +318,27 @@ class bgm_injector;
         if (read >= 0) by_frame = first_tracking(poll, (read > back) ? read : back, upto);
         break;
       end
+
+      // Trailing marker found after the return while the flywheel held
+      rotation = rotation_before(sb, from);
+      foreach (sb.placed_user[j]) begin
+        longint read;
+        if (tc.frames[j].stop < back || tc.frames[j].stop + marker > upto) continue;
+        if (!trailing_found(poll, sb, j, rotation)) continue;
+        read = trace.reach(tc.frames[j].stop + marker);
+        if (read >= 0) by_trailing = first_tracking(poll, (read > back) ? read : back, upto);
+        trailing = j;
+        break;
+      end
     end
-    if (by_lock < 0) return by_frame;
-    if (by_frame < 0) return by_lock;
-    return (by_lock < by_frame) ? by_lock : by_frame;
+    found = by_lock;
+    if (by_frame >= 0 && (found < 0 || by_frame < found)) found = by_frame;
+    if (by_trailing >= 0 && (found < 0 || by_trailing < found)) begin
+      found = by_trailing;
+      $display("relock after sample %0d: trailing marker of frame %0d found, status %04h", back,
+               trailing, sb.placed_user[trailing]);
+    end
+    return found;
   endfunction
 
   // VERDICTS

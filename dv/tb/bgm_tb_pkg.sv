@@ -762,6 +762,8 @@ package bgm_tb_pkg;
     int      worst_margin;  // fewest spare errors left under a good frame's bound
     int      first_index;
     int      matched_good[int];
+    logic    [AXIS_UW-1:0] placed_user[int];  // status and last beat of every frame placed
+    longint  placed_at[int];
     bit      exact;
     bit      bound;  // a good frame over its error bound is an error, not only counted
     int      over_bound;
@@ -939,6 +941,10 @@ package bgm_tb_pkg;
       end
       seen_any = 1;
       check_skip(rx, j);
+      if (!placed_user.exists(j)) begin
+        placed_user[j] = rx.user;
+        placed_at[j] = rx.at;
+      end
       if (numbered && j > last_numbered) last_numbered = j;
       if (j >= expected) expected = j + 1;
       licence = 0;
