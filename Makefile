@@ -182,7 +182,7 @@ TOP_RUN     = ../obj/Vtb_bgm_top +verilator+rand+reset+2 +case=.
 TOP_OPT    := -MAKEFLAGS "OPT_FAST=-O2" -CFLAGS -fno-tree-slp-vectorize
 JOBS       ?= $(shell nproc)
 
-.PHONY: top-all top-random top-targets top-acq top-falselock top-ber top-jitter top-recovery top-margins \
+.PHONY: top-all top-random top-relock-missed top-targets top-acq top-falselock top-ber top-jitter top-recovery top-margins \
         model-yardstick
 
 $(TOP_TB): $(TOP_F) $(TOP_SRCS) $(TOP_TB_F) $(filter %.sv,$(shell cat $(TOP_TB_F))) $(wildcard dv/tb/*.sv)
@@ -216,6 +216,16 @@ top-all: $(TOP_TB)
 	  '$(PYTHON) dv/model/case.py dv/tests/cases/{}.json $(BUILD)/top/{} > $(BUILD)/top-{}.log 2>&1 && \
 	   cd $(BUILD)/top/{} && { $(TOP_RUN) > run.log 2>&1; grep -q "TEST PASSED" run.log; } && \
 	   echo "PASS top-{}" || echo "FAIL top-{}"'
+
+# RELOCK SELF-CHECK
+# dropout_markers_1m relocks only on the clear MISSED bit of a frame whose trailing marker follows the
+# first dropout. With +relock_missed the bench reads every frame as MISSED, so the case must fail on
+# that relock and on nothing else.
+top-relock-missed: $(TOP_DEP)
+	$(PYTHON) dv/model/case.py dv/tests/cases/dropout_markers_1m.json $(BUILD)/top/relock-missed
+	cd $(BUILD)/top/relock-missed && $(TOP_RUN) +relock_missed > run.log 2>&1; \
+	  grep "^ERROR" run.log; [ "$$(grep -c '^ERROR' run.log)" -eq 1 ] && \
+	  grep -q "^ERROR: no TRACK with all locks on a marker found after" run.log
 
 # RANDOM SCENARIOS
 # top-random-<seed> draws a scenario in the bench from the seed, renders it with the model and runs
