@@ -321,8 +321,19 @@ synchronizer can hold frame lock through a dropout, so one poll in TRACK with fr
 nothing. The relock is the first poll in TRACK with carrier, timing and frame lock that comes
 
 - after a poll that showed frame lock low once the fault reached the loops, and after the ring read
-  of the return, or
-- after the ring read of the leading marker of the first good frame sent after the return.
+  of the return,
+- after the ring read of the leading marker of the first good frame sent after the return, or
+- after the ring read of the end of a trailing marker sent after the return, where the frame that
+  this marker ends is delivered in TRACK with all three locks, without ``MISSED``, ``SLIP`` or
+  ``ABORT``, and with the ``ROT`` of the last frame delivered before the fault.
+
+The third form covers a flywheel that holds through the fault and then finds its next marker. The
+frames around the return span the fault and are flagged, so the only sign of that marker is the
+clear ``MISSED`` bit of the frame it ends, which is read ``FLAG_LAG`` bits later. A flywheel that
+holds without finding its markers sets ``MISSED`` on those frames and meets none of the forms. The
+trailing marker must be sent before the next loss of signal. With ``+relock_missed`` the bench reads
+every delivered frame as ``MISSED``, and ``make top-relock-missed`` runs ``dropout_markers_1m`` this
+way, which must then fail on its relock alone.
 
 In raw mode there is no frame lock, so carrier and timing lock stand in for it, and where they never
 fell the relock is the first poll in TRACK after the ring read of the return. The relock checks of
