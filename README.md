@@ -217,9 +217,11 @@ Missed targets and checks
   `TO_HOLD`, because the rewind after REACQUIRE voids the flywheel position.
 - `handover_dropout_track_45m`: a dropout 10 µs into TRACK, before the first frame lock, relocks on a
   new marker 540 µs after the return against 500 µs.
-- `blank_framed_1m` and `dropout_markers_1m` fail the bench's stricter relock rule (a frame lock that
-  fell and rose again, or a good frame whose leading marker follows the event), which their second
-  event leaves no room to meet. No frame is passed on bad or missing without a flag in either.
+- `dropout_markers_1m`: frame lock holds through the first dropout, which ends inside marker 9, and
+  the relock is shown by the trailing marker of frame 9, found without `MISSED`. With 512-bit frames
+  at 1 Mbps that marker ends 527.5 µs after the return, so the relock is read at 530.7 µs against
+  500 µs. No marker sent wholly after the return can end sooner. No frame is passed on bad or missing
+  without a flag.
 - Lock loss while the reader drains: the lock-loss bound counts from the clock at which the first
   affected sample reaches the loops (controller and timing sections), and a loss is acted on only
   once the reader passes the write index of the VERIFY to TRACK step.
@@ -241,7 +243,7 @@ Missed targets and checks
 Failing cases (`dv/known_issues.txt`)
 
 - `blank_raw_50us_29m_s2`, `doppler_1m`, `corner_quarter_rate_1m`, `hold_bit_slip_10m`,
-  `hold_bit_repeat_10m`, `los_level_300us_10m`, `handover_dropout_track_45m`, `blank_framed_1m` and
+  `hold_bit_repeat_10m`, `los_level_300us_10m`, `handover_dropout_track_45m` and
   `dropout_markers_1m`, each above.
 
 Weaknesses found by review, probes and reading
