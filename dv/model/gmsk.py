@@ -85,6 +85,11 @@ def read_seq(bits):
     return word >> 16 if crc16(word >> 16) == word & 0xFFFF else None
 
 
+# Pattern added to a marker that a case corrupts. Every rotation of the marker then differs from it in
+# half of its bits.
+BAD_MARKER = np.tile(np.array([1, 1, 0, 0], dtype=np.uint8), 16)
+
+
 def make_frames(rng, marker, marker_len, frame_len, count, first=0):
     """Frames of [marker][payload], numbered from `first`; returns the bit stream and the payload of
     each frame."""

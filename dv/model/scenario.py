@@ -15,7 +15,7 @@ class Segment:
     """One stretch of transmission at a fixed bit rate, with its frames."""
 
     def __init__(self, rate, onset, end, frame_len, marker, marker_len, first_frame, start_bit, rng,
-                 timing_offset=0.0, rate_ppm=0.0, slips=()):
+                 timing_offset=0.0, rate_ppm=0.0, slips=(), bad_markers=()):
         self.rate = rate
         self.onset = onset
         self.end = end
@@ -27,6 +27,10 @@ class Segment:
         nbits = int(np.ceil((end - onset) / self.bit_period)) + 2 * gmsk.SPAN + 2
         count = (start_bit + nbits) // frame_len + 2
         stream, self.payload = gmsk.make_frames(rng, marker, marker_len, frame_len, count, first_frame)
+        for f in bad_markers:
+            if 0 <= f - first_frame < count:
+                at = (f - first_frame) * frame_len
+                stream[at:at + marker_len] ^= gmsk.BAD_MARKER[:marker_len]
         self.slips = []
         bits = stream[start_bit:]
         for at, step in sorted(slips):
@@ -87,7 +91,8 @@ def build(case):
             slips = [(s["at_us"] * 1e-6, s["bits"]) for s in case.get("bit_slips", [])
                      if edges[i] <= s["at_us"] * 1e-6 < edges[i + 1]]
             seg = Segment(rate, edges[i], edges[i + 1], seg_frame_len, seg_marker, seg_marker_len, first,
-                          start_bit, rng, case.get("timing_offset", 0.0), case.get("rate_ppm", 0.0), slips)
+                          start_bit, rng, case.get("timing_offset", 0.0), case.get("rate_ppm", 0.0), slips,
+                          case.get("bad_markers", []))
             segments.append(seg)
             first += len(seg.payload)
     place_on_markers(case, segments)
