@@ -218,14 +218,17 @@ top-all: $(TOP_TB)
 	   echo "PASS top-{}" || echo "FAIL top-{}"'
 
 # RELOCK SELF-CHECK
-# dropout_markers_1m relocks only on the clear MISSED bit of a frame whose trailing marker follows the
-# first dropout. With +relock_missed the bench reads every frame as MISSED, so the case must fail on
-# that relock and on nothing else.
+# dropout_markers_1m relocks only on the clear MISSED bit of frame 9, whose trailing marker follows the
+# first dropout. The case must fail on that relock, and on nothing else, when the bench reads every
+# frame as MISSED (+relock_missed), and fail on it as well when the model corrupts that marker.
 top-relock-missed: $(TOP_DEP)
 	$(PYTHON) dv/model/case.py dv/tests/cases/dropout_markers_1m.json $(BUILD)/top/relock-missed
 	cd $(BUILD)/top/relock-missed && $(TOP_RUN) +relock_missed > run.log 2>&1; \
 	  grep "^ERROR" run.log; [ "$$(grep -c '^ERROR' run.log)" -eq 1 ] && \
 	  grep -q "^ERROR: no TRACK with all locks on a marker found after" run.log
+	$(PYTHON) dv/model/case.py dv/tests/selfcheck/dropout_bad_marker_1m.json $(BUILD)/top/relock-bad-marker
+	cd $(BUILD)/top/relock-bad-marker && $(TOP_RUN) > run.log 2>&1; \
+	  grep "^ERROR" run.log; grep -q "^ERROR: no TRACK with all locks on a marker found after" run.log
 
 # RANDOM SCENARIOS
 # top-random-<seed> draws a scenario in the bench from the seed, renders it with the model and runs

@@ -331,9 +331,14 @@ The third form covers a flywheel that holds through the fault and then finds its
 frames around the return span the fault and are flagged, so the only sign of that marker is the
 clear ``MISSED`` bit of the frame it ends, which is read ``FLAG_LAG`` bits later. A flywheel that
 holds without finding its markers sets ``MISSED`` on those frames and meets none of the forms. The
-trailing marker must be sent before the next loss of signal. With ``+relock_missed`` the bench reads
-every delivered frame as ``MISSED``, and ``make top-relock-missed`` runs ``dropout_markers_1m`` this
-way, which must then fail on its relock alone.
+trailing marker must be sent before the next loss of signal.
+
+``make top-relock-missed`` checks that the rule refuses a missed marker. ``dropout_markers_1m``
+relocks only on the trailing marker of frame 9. The target runs it with ``+relock_missed``, which
+makes the bench read every delivered frame as ``MISSED``, and the case must then fail on that relock
+alone. It also runs ``dv/tests/selfcheck/dropout_bad_marker_1m.json``, the same case with that
+marker corrupted by the model (``bad_markers`` lists frames whose leading marker is sent with half of
+its bits inverted), which must fail on the relock as well.
 
 In raw mode there is no frame lock, so carrier and timing lock stand in for it, and where they never
 fell the relock is the first poll in TRACK after the ring read of the return. The relock checks of
