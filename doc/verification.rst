@@ -333,13 +333,6 @@ clear ``MISSED`` bit of the frame it ends, which is read ``FLAG_LAG`` bits later
 holds without finding its markers sets ``MISSED`` on those frames and meets none of the forms. The
 trailing marker must be sent before the next loss of signal.
 
-``make top-relock-missed`` checks that the rule refuses a missed marker. ``dropout_markers_1m``
-relocks only on the trailing marker of frame 9. The target runs it with ``+relock_missed``, which
-makes the bench read every delivered frame as ``MISSED``, and the case must then fail on that relock
-alone. It also runs ``dv/tests/selfcheck/dropout_bad_marker_1m.json``, the same case with that
-marker corrupted by the model (``bad_markers`` lists frames whose leading marker is sent with half of
-its bits inverted), which must fail on the relock as well.
-
 In raw mode there is no frame lock, so carrier and timing lock stand in for it, and where they never
 fell the relock is the first poll in TRACK after the ring read of the return. The relock checks of
 time-placed dropouts (``relock_within_us``, ``recovery_within_us`` and ``recover_within_us``) and
@@ -351,6 +344,13 @@ The verify fallback case shows the form:
 
    "triggers": [{"kind": "dropout", "state": "VERIFY", "after_us": 40, "length_us": 100,
                  "expect": {"state_within": [["REACQUIRE", 100], ["TRACK", 2500]]}}]
+
+``make top-relock-missed`` checks that the rule refuses a missed marker. ``dropout_markers_1m``
+relocks only on the trailing marker of frame 9. The target runs it with ``+relock_missed``, which
+makes the bench read every delivered frame as ``MISSED``, and the case must then fail on that relock
+alone. It also runs ``dv/tests/selfcheck/dropout_bad_marker_1m.json``, the same case with that
+marker corrupted by the model (``bad_markers`` lists frames whose leading marker is sent with half of
+its bits inverted), which must fail on the relock as well.
 
 With ``+phase_dump=FILE`` the bench writes the ring read index and NCO phase of every sample that
 carries ``probe_nco_phase_valid``. The jitter target compares this phase with the true carrier phase of
