@@ -1485,6 +1485,37 @@ At the time of these runs the relock check took any poll in TRACK with frame loc
 ``hold_freq_step_10m`` it passed on 7 µs of TRACK in which the flywheel still held frame lock from
 before the dropout. It now needs a marker found after the return.
 
+The trailing-marker form of the relock rule was run on the RTL of commit ff18000, on every case
+with a relock or return check (31 framed, 23 raw), each alone or two at once. No verdict fell. Two
+changed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Case
+     - Result
+     - Seen
+   * - ``blank_framed_1m``
+     - pass
+     - Frame lock holds through the 100 µs blank. Frame 7, which spans it, is delivered with
+       ``LOWQ`` and ``OVR`` but without ``MISSED``, and its trailing marker gives the relock
+       133.6 µs after the blank. It failed before for want of evidence
+   * - ``dropout_markers_1m``
+     - fail
+     - Frame 9, delivered without ``MISSED``, gives the relock 530.7 µs after the first dropout
+       against 500 µs. Its trailing marker is the first one sent wholly after the return and ends
+       527.5 µs after it, so no marker found after the return can meet the bound at 512-bit frames
+       and 1 Mbps. It failed before for want of evidence
+
+The form also gave the relock in ``dropout_4m`` (17.8 µs against 268.8 µs before),
+``hold_relock_4m`` (14.2 against 267.1 µs) and ``hold_relock_10m`` (27.9 against 217.5 µs). The
+earlier times were measured with ``+relock_missed``, which turns the form off. ``make
+top-relock-missed`` passes. With the marker corrupted, frame 9 of ``dropout_bad_marker_1m`` carries
+``MISSED``, frame lock holds on the flywheel, and the case fails on the relock of the first dropout.
+It also fails because frame 11 is lost after the third missed marker, which ``ABORT`` on frame 10
+reports but the stretch check of the case does not allow.
+
 Results of the cases placed by state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
