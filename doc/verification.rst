@@ -321,8 +321,17 @@ synchronizer can hold frame lock through a dropout, so one poll in TRACK with fr
 nothing. The relock is the first poll in TRACK with carrier, timing and frame lock that comes
 
 - after a poll that showed frame lock low once the fault reached the loops, and after the ring read
-  of the return, or
-- after the ring read of the leading marker of the first good frame sent after the return.
+  of the return,
+- after the ring read of the leading marker of the first good frame sent after the return, or
+- after the ring read of the end of a trailing marker sent after the return, where the frame that
+  this marker ends is delivered in TRACK with all three locks, without ``MISSED``, ``SLIP`` or
+  ``ABORT``, and with the ``ROT`` of the last frame delivered before the fault.
+
+The third form covers a flywheel that holds through the fault and then finds its next marker. The
+frames around the return span the fault and are flagged, so the only sign of that marker is the
+clear ``MISSED`` bit of the frame it ends, which is read ``FLAG_LAG`` bits later. A flywheel that
+holds without finding its markers sets ``MISSED`` on those frames and meets none of the forms. The
+trailing marker must be sent before the next loss of signal.
 
 In raw mode there is no frame lock, so carrier and timing lock stand in for it, and where they never
 fell the relock is the first poll in TRACK after the ring read of the return. The relock checks of
@@ -335,6 +344,13 @@ The verify fallback case shows the form:
 
    "triggers": [{"kind": "dropout", "state": "VERIFY", "after_us": 40, "length_us": 100,
                  "expect": {"state_within": [["REACQUIRE", 100], ["TRACK", 2500]]}}]
+
+``make top-relock-missed`` checks that the rule refuses a missed marker. ``dropout_markers_1m``
+relocks only on the trailing marker of frame 9. The target runs it with ``+relock_missed``, which
+makes the bench read every delivered frame as ``MISSED``, and the case must then fail on that relock
+alone. It also runs ``dv/tests/selfcheck/dropout_bad_marker_1m.json``, the same case with that
+marker corrupted by the model (``bad_markers`` lists frames whose leading marker is sent with half of
+its bits inverted), which must fail on the relock as well.
 
 With ``+phase_dump=FILE`` the bench writes the ring read index and NCO phase of every sample that
 carries ``probe_nco_phase_valid``. The jitter target compares this phase with the true carrier phase of
@@ -1481,6 +1497,37 @@ earlier cases did not reach:
 At the time of these runs the relock check took any poll in TRACK with frame lock, and in
 ``hold_freq_step_10m`` it passed on 7 µs of TRACK in which the flywheel still held frame lock from
 before the dropout. It now needs a marker found after the return.
+
+The trailing-marker form of the relock rule was run on the RTL of commit ff18000, on every case
+with a relock or return check (31 framed, 23 raw), each alone or two at once. No verdict fell. Two
+changed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Case
+     - Result
+     - Seen
+   * - ``blank_framed_1m``
+     - pass
+     - Frame lock holds through the 100 µs blank. Frame 7, which spans it, is delivered with
+       ``LOWQ`` and ``OVR`` but without ``MISSED``, and its trailing marker gives the relock
+       133.6 µs after the blank. It failed before for want of evidence
+   * - ``dropout_markers_1m``
+     - fail
+     - Frame 9, delivered without ``MISSED``, gives the relock 530.7 µs after the first dropout
+       against 500 µs. Its trailing marker is the first one sent wholly after the return and ends
+       527.5 µs after it, so no marker found after the return can meet the bound at 512-bit frames
+       and 1 Mbps. It failed before for want of evidence
+
+The form also gave the relock in ``dropout_4m`` (17.8 µs against 268.8 µs before),
+``hold_relock_4m`` (14.2 against 267.1 µs) and ``hold_relock_10m`` (27.9 against 217.5 µs). The
+earlier times were measured with ``+relock_missed``, which turns the form off. ``make
+top-relock-missed`` passes. With the marker corrupted, frame 9 of ``dropout_bad_marker_1m`` carries
+``MISSED``, frame lock holds on the flywheel, and the case fails on the relock of the first dropout.
+It also fails because frame 11 is lost after the third missed marker, which ``ABORT`` on frame 10
+reports but the stretch check of the case does not allow.
 
 Results of the cases placed by state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
