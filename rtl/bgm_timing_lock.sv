@@ -67,77 +67,9 @@ module bgm_timing_lock
   assign sum_w = 20'(diag_sum_scaled);
   assign dif_w = 20'(diag_dif_scaled);
 
-  always_comb begin
-    unique case (step)
-      3'd0: begin
-        a_re = re_w;
-        a_im = im_w;
-      end
-      3'd1: begin
-        a_re = sum_w;
-        a_im = -dif_w;
-      end
-      3'd2: begin
-        a_re = im_w;
-        a_im = -re_w;
-      end
-      3'd3: begin
-        a_re = -dif_w;
-        a_im = -sum_w;
-      end
-      3'd4: begin
-        a_re = -re_w;
-        a_im = -im_w;
-      end
-      3'd5: begin
-        a_re = -sum_w;
-        a_im = dif_w;
-      end
-      3'd6: begin
-        a_re = -im_w;
-        a_im = re_w;
-      end
-      default: begin
-        a_re = dif_w;
-        a_im = sum_w;
-      end
-    endcase
-
-    unique case (step)
-      3'd0: begin
-        b_re = re_w;
-        b_im = im_w;
-      end
-      3'd1: begin
-        b_re = dif_w;
-        b_im = sum_w;
-      end
-      3'd2: begin
-        b_re = -im_w;
-        b_im = re_w;
-      end
-      3'd3: begin
-        b_re = -sum_w;
-        b_im = dif_w;
-      end
-      3'd4: begin
-        b_re = -re_w;
-        b_im = -im_w;
-      end
-      3'd5: begin
-        b_re = -dif_w;
-        b_im = -sum_w;
-      end
-      3'd6: begin
-        b_re = im_w;
-        b_im = -re_w;
-      end
-      default: begin
-        b_re = sum_w;
-        b_im = -dif_w;
-      end
-    endcase
-  end
+  // The lower line turns by the conjugate, which is the upper line's table read at -n.
+  assign {a_re, a_im} = rotate_octant(step, re_w, im_w, sum_w, dif_w);
+  assign {b_re, b_im} = rotate_octant(3'(-step), re_w, im_w, sum_w, dif_w);
 
   logic rot_valid_r;
   logic rot_hold_r;
