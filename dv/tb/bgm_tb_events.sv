@@ -155,21 +155,10 @@ class bgm_event_board;
   // Each run of unflagged beats is placed on the transmitted bits in one rotation, and every
   // beat of the run that does not fit is a wrong beat without a flag. The position carries
   // across flagged beats, with a small slip allowed, and restarts after a close.
-  function bit expected_bit(longint k, int form);
-    bit inv = 0;
-    case (form)
-      1: inv = 1;
-      2: inv = tc.stream_parity(k);
-      3: inv = !tc.stream_parity(k);
-      default: ;
-    endcase
-    return tc.stream_bits[k] ^ inv;
-  endfunction
-
   function bit beat_fits(int b, longint pos, int form);
     if (pos < 0 || pos + BITS_PER_BEAT > longint'(tc.stream_bits.size())) return 0;
     for (int k = 0; k < BITS_PER_BEAT; k++)
-    if (rb_bits[b][k] != expected_bit(pos + k, form)) return 0;
+    if (rb_bits[b][k] != tc.stream_bit(pos + k, form)) return 0;
     return 1;
   endfunction
 

@@ -266,6 +266,18 @@ package bgm_tb_pkg;
       return 1'((k - first) & 1);
     endfunction
 
+    // Stream bit k as read in one form of the raw board
+    function bit stream_bit(longint k, int form);
+      bit inv = 0;
+      case (form)
+        1: inv = 1;
+        2: inv = stream_parity(k);
+        3: inv = !stream_parity(k);
+        default: ;
+      endcase
+      return stream_bits[k] ^ inv;
+    endfunction
+
     function bit has_check(string key, output bgm_check found);
       foreach (checks[i]) begin
         if (checks[i].key == key) begin
@@ -461,17 +473,6 @@ package bgm_tb_pkg;
       broken = 1;
     endfunction
 
-    function bit expected_bit(longint k, int f);
-      bit inv = 0;
-      case (f)
-        1: inv = 1;
-        2: inv = tc.stream_parity(k);
-        3: inv = !tc.stream_parity(k);
-        default: ;
-      endcase
-      return tc.stream_bits[k] ^ inv;
-    endfunction
-
     function void drop_held();
       unchecked += (longint'(held.size()) + longint'(pending.size())) / BEAT_BITS;
       held.delete();
@@ -501,7 +502,7 @@ package bgm_tb_pkg;
           continue;
         end
         for (longint k = 0; k < BEAT_BITS; k++)
-          errs += int'(held[b+k] != expected_bit(base + b + k, form));
+          errs += int'(held[b+k] != tc.stream_bit(base + b + k, form));
         if (errs != 0)
           tb_error($sformatf(
                    "[%0d] raw beat at stream bit %0d has %0d wrong bits without a flag",
@@ -519,7 +520,7 @@ package bgm_tb_pkg;
       for (longint k = last_good; k <= last; k++) begin
         for (int f = 0; f < 4; f++) begin
           longint n = 0;
-          while (n < ALIGN_BITS && expected_bit(k + n, f) == pending[n]) n++;
+          while (n < ALIGN_BITS && tc.stream_bit(k + n, f) == pending[n]) n++;
           if (n == ALIGN_BITS) begin
             pos = k + ALIGN_BITS;
             form = f;
@@ -554,7 +555,7 @@ package bgm_tb_pkg;
         int errs = 0;
         if (pos + BEAT_BITS <= longint'(tc.stream_bits.size()))
           for (longint k = 0; k < BEAT_BITS; k++)
-            errs += int'(data[SOFT_W*k+SOFT_W-1] != expected_bit(pos + k, form));
+            errs += int'(data[SOFT_W*k+SOFT_W-1] != tc.stream_bit(pos + k, form));
         else errs = BITS_PER_BEAT;
         if (errs == 0) begin
           verified.push_back(pos);
