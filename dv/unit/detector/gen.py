@@ -166,6 +166,23 @@ def main():
     accuracy(rng)
 
 
+def strobe_flags(k):
+    """Flags of sample k: a strobe on every fourth sample from 20 on, the arm alternating."""
+    if k < 20 or (k - 20) % 4 != 0:
+        return 0
+    return 1 << dm.F_STROBE | (((k - 20) // 4) % 2 == 0) << dm.F_ARM
+
+
+def lowq_bits(cfg, ci, cq):
+    """lowq of every output bit of the detector model."""
+    model = dm.Detector(cfg)
+    low = []
+    for k in range(ci.size):
+        for _, bf in model.step(int(ci[k]), int(cq[k]), strobe_flags(k)):
+            low.append(bf >> dm.F_LOWQ & 1)
+    return np.array(low)
+
+
 def accuracy(rng):
     """Model-level checks: sign convention, Eb/N0 estimate and the quality flag on a dropout."""
     cfg = dm.DetConfig(W_OUTER, W_CENTRE, W_OUTER, 154, 8, 0)
@@ -177,10 +194,7 @@ def accuracy(rng):
         softs = []
         est = []
         for k in range(ci.size):
-            fl = 0
-            if k >= 20 and (k - 20) % 4 == 0:
-                fl = 1 << dm.F_STROBE | (((k - 20) // 4) % 2 == 0) << dm.F_ARM
-            for soft, _ in model.step(int(ci[k]), int(cq[k]), fl):
+            for soft, _ in model.step(int(ci[k]), int(cq[k]), strobe_flags(k)):
                 softs.append(soft)
                 est.append(model.ebn0)
         softs = np.array(softs)
@@ -211,15 +225,7 @@ def blanked(rng, cfg):
     d, ci, cq, _ = c0_stream(rng, 2000 + BLANK_BITS + 2000, [(0, 5.0)])
     ci[4 * 2000:4 * (2000 + BLANK_BITS)] = 0
     cq[4 * 2000:4 * (2000 + BLANK_BITS)] = 0
-    model = dm.Detector(cfg)
-    low = []
-    for k in range(ci.size):
-        fl = 0
-        if k >= 20 and (k - 20) % 4 == 0:
-            fl = 1 << dm.F_STROBE | (((k - 20) // 4) % 2 == 0) << dm.F_ARM
-        for _, bf in model.step(int(ci[k]), int(cq[k]), fl):
-            low.append(bf >> dm.F_LOWQ & 1)
-    low = np.array(low)
+    low = lowq_bits(cfg, ci, cq)
     zeros = low[2000:2000 + BLANK_BITS]
     cover = int(np.argmin(zeros)) if not zeros.all() else BLANK_BITS
     after = low[2000 + BLANK_BITS:]
@@ -234,15 +240,8 @@ def blanked(rng, cfg):
 def flagged(rng, cfg, nbits, regions):
     """lowq of every output bit (output bit j is input bit j) and the true Eb/N0 per bit."""
     d, ci, cq, truth = c0_stream(rng, nbits, regions)
-    model = dm.Detector(cfg)
-    low = []
-    for k in range(ci.size):
-        fl = 0
-        if k >= 20 and (k - 20) % 4 == 0:
-            fl = 1 << dm.F_STROBE | (((k - 20) // 4) % 2 == 0) << dm.F_ARM
-        for _, bf in model.step(int(ci[k]), int(cq[k]), fl):
-            low.append(bf >> dm.F_LOWQ & 1)
-    return np.array(low), truth[:len(low)]
+    low = lowq_bits(cfg, ci, cq)
+    return low, truth[:len(low)]
 
 
 def fade_regions(start_db, depth_db, first, ramp, hold, step=8):
