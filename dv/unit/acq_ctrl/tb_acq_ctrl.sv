@@ -758,6 +758,15 @@ module tb_acq_ctrl;
     tim_lock = value;
   endtask
 
+  // Rate change taken at a timing epoch in the same clock
+  task automatic rate_epoch();
+    rate_change = 1'b1;
+    tim_epoch   = 1'b1;
+    step();
+    tim_epoch   = 1'b0;
+    rate_change = 1'b0;
+  endtask
+
   task automatic default_inputs();
     clear       = 1'b0;
     enable      = 1'b0;
@@ -807,8 +816,8 @@ module tb_acq_ctrl;
     return product[55:24];
   endfunction
 
-  // Reach TRACK from enable with a given estimate
-  task automatic acquire(input logic signed [31:0] freq);
+  // Reach PULLIN from enable with a given estimate
+  task automatic reach_pullin(input logic signed [31:0] freq);
     presence = 1'b0;
     set_lock(1'b0);
     enable = 1'b1;
@@ -818,6 +827,11 @@ module tb_acq_ctrl;
     wait_state(ST_ESTIMATE, 3);
     run_estimate(1'b1, freq);
     wait_state(ST_PULLIN, 3);
+  endtask
+
+  // Reach TRACK from enable with a given estimate
+  task automatic acquire(input logic signed [31:0] freq);
+    reach_pullin(freq);
     nco_freq = to_word(freq, nco_scale);
     step(4);
     set_lock(1'b1);
@@ -1123,15 +1137,7 @@ module tb_acq_ctrl;
   // VERIFY FREQUENCY CHECK
   // Reach VERIFY with the NCO a given distance from the loaded estimate.
   task automatic reach_verify(input logic signed [31:0] freq, input logic [31:0] offset);
-    presence = 1'b0;
-    set_lock(1'b0);
-    enable = 1'b1;
-    wait_state(ST_PRESENCE, 5);
-    step(3);
-    presence = 1'b1;
-    wait_state(ST_ESTIMATE, 3);
-    run_estimate(1'b1, freq);
-    wait_state(ST_PULLIN, 3);
+    reach_pullin(freq);
     nco_freq = to_word(freq, nco_scale) + offset;
     step(REF_AT);  // reference ready before VERIFY
     set_lock(1'b1);
@@ -1219,11 +1225,7 @@ module tb_acq_ctrl;
     // not against the old word
     rate_ratio  = 32'h8000_0000;
     held        = nco_freq;
-    rate_change = 1'b1;
-    tim_epoch   = 1'b1;
-    step();
-    tim_epoch   = 1'b0;
-    rate_change = 1'b0;
+    rate_epoch();
     if (state != ST_REACQUIRE || !nco_rescale) $fatal(1, "rate change");
     nco_freq = rescaled(held, rate_ratio) + thresh;
     set_lock(1'b0);
@@ -1237,11 +1239,7 @@ module tb_acq_ctrl;
     cfg.verify_window = 16'd0;
     rate_ratio  = 32'h2000_0000;
     held        = nco_freq;
-    rate_change = 1'b1;
-    tim_epoch   = 1'b1;
-    step();
-    tim_epoch   = 1'b0;
-    rate_change = 1'b0;
+    rate_epoch();
     set_lock(1'b0);
     step(20);
     set_lock(1'b1);
@@ -1256,11 +1254,7 @@ module tb_acq_ctrl;
     count       = false_locks;
     rate_ratio  = 32'h5555_5555;
     held        = nco_freq;
-    rate_change = 1'b1;
-    tim_epoch   = 1'b1;
-    step();
-    tim_epoch   = 1'b0;
-    rate_change = 1'b0;
+    rate_epoch();
     set_lock(1'b0);
     step(20);
     if (state != ST_REACQUIRE) $fatal(1, "left REACQUIRE without lock");
@@ -1279,11 +1273,7 @@ module tb_acq_ctrl;
     acquire(-32'sd300_000_000);
     rate_ratio  = 32'h6000_0000;
     held        = nco_freq;
-    rate_change = 1'b1;
-    tim_epoch   = 1'b1;
-    step();
-    tim_epoch   = 1'b0;
-    rate_change = 1'b0;
+    rate_epoch();
     set_lock(1'b0);
     step(20);
     nco_freq = rescaled(held, rate_ratio) - thresh;
@@ -1476,11 +1466,7 @@ module tb_acq_ctrl;
     wait_state(ST_PULLIN, 3);
     expect_pulse("nco_est_load", nco_est_load);
     step(4);
-    rate_change = 1'b1;
-    tim_epoch   = 1'b1;
-    step();
-    tim_epoch   = 1'b0;
-    rate_change = 1'b0;
+    rate_epoch();
     for (int n = 5; n < LOAD_AT; n++) begin
       if (nco_rescale || state != ST_PULLIN)
         $fatal(1, "rate epoch taken %0d cycles after the estimate load", n);
@@ -1526,11 +1512,7 @@ module tb_acq_ctrl;
       $fatal(1, "no ramp sequence running at the rate epoch");
     rate_ratio  = 32'h8000_0000;
     held        = nco_freq;
-    rate_change = 1'b1;
-    tim_epoch   = 1'b1;
-    step();
-    tim_epoch   = 1'b0;
-    rate_change = 1'b0;
+    rate_epoch();
     if (state != ST_REACQUIRE || !nco_rescale) $fatal(1, "rate epoch during the check");
     cfg.false_lock_thresh = 32'd2_147_484;
     nco_freq = rescaled(held, rate_ratio);
@@ -1561,11 +1543,7 @@ module tb_acq_ctrl;
     acquire(32'sd715_827_883);
     rate_ratio  = 32'h8000_0000;
     held        = nco_freq;
-    rate_change = 1'b1;
-    tim_epoch   = 1'b1;
-    step();
-    tim_epoch   = 1'b0;
-    rate_change = 1'b0;
+    rate_epoch();
     if (state != ST_REACQUIRE || !nco_rescale) $fatal(1, "rate epoch in TRACK");
     nco_freq = rescaled(held, rate_ratio);
     wait_state(ST_VERIFY, 3);
@@ -1580,11 +1558,7 @@ module tb_acq_ctrl;
     expect_pulse("ev_lock", ev_lock);
 
     // two fallbacks per epoch: the third loss after the next epoch runs the estimate
-    rate_change = 1'b1;
-    tim_epoch   = 1'b1;
-    step();
-    tim_epoch   = 1'b0;
-    rate_change = 1'b0;
+    rate_epoch();
     wait_state(ST_VERIFY, 3);
     for (int n = 0; n < 2; n++) begin
       step(2);
@@ -1718,11 +1692,7 @@ module tb_acq_ctrl;
     nco_freq = word + 32'd50_000_000;
     rate_ratio  = 32'h8000_0000;
     step(2);
-    rate_change = 1'b1;
-    tim_epoch   = 1'b1;
-    step();
-    tim_epoch   = 1'b0;
-    rate_change = 1'b0;
+    rate_epoch();
     if (state != ST_REACQUIRE || !nco_held_load || nco_rescale || tim_rate_load || !mark_clear ||
         nco_ramp !== ramp)
       $fatal(1, "held load on a rate epoch in HOLD");
@@ -1738,11 +1708,7 @@ module tb_acq_ctrl;
     nco_freq = word - 32'd1234;
     tim_rate_now = 32'h3000_0001;
     step(2);
-    rate_change = 1'b1;
-    tim_epoch   = 1'b1;
-    step();
-    tim_epoch   = 1'b0;
-    rate_change = 1'b0;
+    rate_epoch();
     if (state != ST_REACQUIRE || !nco_rescale || nco_held_load || tim_rate_load ||
         nco_held_freq !== {word - 32'd1234, frac} || tim_rate_held !== 32'h3000_0001)
       $fatal(1, "held state on a rate epoch in TRACK");
