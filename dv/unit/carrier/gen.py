@@ -306,6 +306,14 @@ def strobes(n):
     return (((idx % 4) == 2) << cm.F_STROBE).astype(int)
 
 
+def geared_config(taps, pull_bl_t, kd, lock_on, lock_off):
+    """Pull-in gains for the every-sample detector at pull_bl_t, track gains at a BL*T of 0.005."""
+    kp_pull, ki_pull = lg.design(pull_bl_t, lg.EVERY_SLOPE * kd, per_bit=False, zeta=lg.PULL_ZETA)
+    kp, ki = lg.design(0.005, kd)
+    return cm.Config(taps, lg.to_gain(kp_pull), lg.to_gain(ki_pull), lg.to_gain(kp), lg.to_gain(ki),
+                     (0, 0), 0, 6, lock_on, lock_off, EXC_THRESH, EXC_SHIFT)
+
+
 def write_loop(path, xi, xq, flags, phases, out_flags, mode=None, gear=None, freeze=None):
     n = len(xi)
     mode = np.ones(n, int) if mode is None else mode
@@ -501,11 +509,7 @@ def doppler_loop(out, rng, cfg_loop):
     """The 1 Mbit/s Doppler case of the top level. The loop pulls in with the every-sample
     detector from a 37 degree phase error and switches to track after 150 bits, while its
     frequency is still settling, on a -3 kHz/s ramp. No sample may be flagged."""
-    kp_pull, ki_pull = lg.design(lg.PULL_BL_T, lg.EVERY_SLOPE * KD_CLEAN, per_bit=False,
-                                 zeta=lg.PULL_ZETA)
-    kp, ki = lg.design(0.005, KD_CLEAN)
-    cfg = cm.Config(cfg_loop.taps, lg.to_gain(kp_pull), lg.to_gain(ki_pull), lg.to_gain(kp),
-                    lg.to_gain(ki), (0, 0), 0, 6, cfg_loop.lock_on, cfg_loop.lock_off, EXC_THRESH, EXC_SHIFT)
+    cfg = geared_config(cfg_loop.taps, lg.PULL_BL_T, KD_CLEAN, cfg_loop.lock_on, cfg_loop.lock_off)
     write_cfg(os.path.join(out, "cfg_doppler.txt"), cfg)
     _, x = gm.gmsk(DOPPLER_BITS, rng, 30.0)
     n = x.size
@@ -540,11 +544,7 @@ def restart_loop(out, rng, cfg_loop):
     bit 800 on, because the loop has long settled. Without the warm-up restart the transient
     stays in the reference slope while the time constant grows, and the flag lasts past bit
     3,000."""
-    kp_pull, ki_pull = lg.design(lg.PULL_BL_T, lg.EVERY_SLOPE * KD_CLEAN, per_bit=False,
-                                 zeta=lg.PULL_ZETA)
-    kp, ki = lg.design(0.005, KD_CLEAN)
-    cfg = cm.Config(cfg_loop.taps, lg.to_gain(kp_pull), lg.to_gain(ki_pull), lg.to_gain(kp),
-                    lg.to_gain(ki), (0, 0), 0, 6, cfg_loop.lock_on, cfg_loop.lock_off, EXC_THRESH, EXC_SHIFT)
+    cfg = geared_config(cfg_loop.taps, lg.PULL_BL_T, KD_CLEAN, cfg_loop.lock_on, cfg_loop.lock_off)
     write_cfg(os.path.join(out, "cfg_restart.txt"), cfg)
     _, x = gm.gmsk(RESTART_BITS, rng, 20.0)
     n = x.size
@@ -586,10 +586,7 @@ def parity_loop(out, rng, cfg_loop):
     locked contrast is then about 0.15, so the arm parity must move on a contrast that small
     or carrier lock is never declared. Default lock settings, 100 Hz residual at 1 Mbit/s."""
     kd = PARITY_ENVELOPE * KD_CLEAN
-    kp_pull, ki_pull = lg.design(0.002, lg.EVERY_SLOPE * kd, per_bit=False, zeta=lg.PULL_ZETA)
-    kp, ki = lg.design(0.005, kd)
-    cfg = cm.Config(cfg_loop.taps, lg.to_gain(kp_pull), lg.to_gain(ki_pull), lg.to_gain(kp),
-                    lg.to_gain(ki), (0, 0), 0, 6, 32, 16, EXC_THRESH, EXC_SHIFT)
+    cfg = geared_config(cfg_loop.taps, 0.002, kd, 32, 16)
     write_cfg(os.path.join(out, "cfg_parity.txt"), cfg)
     _, x = gm.gmsk(PARITY_BITS, rng, PARITY_EBN0)
     n = x.size
@@ -629,10 +626,7 @@ def pull_loops(out, rng, cfg_loop):
     residuals of 500 Hz and 1 kHz at 1 Mbit/s and 10 dB. At the end of the PULLIN timeout the loop
     frequency must match the residual and the phase error must have stopped slipping."""
     kd = PULL_ENVELOPE * KD_CLEAN
-    kp_pull, ki_pull = lg.design(lg.PULL_BL_T, lg.EVERY_SLOPE * kd, per_bit=False, zeta=lg.PULL_ZETA)
-    kp, ki = lg.design(0.005, kd)
-    cfg = cm.Config(cfg_loop.taps, lg.to_gain(kp_pull), lg.to_gain(ki_pull), lg.to_gain(kp),
-                    lg.to_gain(ki), (0, 0), 0, 6, 32, 16, EXC_THRESH, EXC_SHIFT)
+    cfg = geared_config(cfg_loop.taps, lg.PULL_BL_T, kd, 32, 16)
     write_cfg(os.path.join(out, "cfg_pull.txt"), cfg)
     for k, (offset, phase) in enumerate(PULL_CASES):
         _, x = gm.gmsk(PULL_BITS, rng, PULL_EBN0)
