@@ -548,8 +548,24 @@ module tb_timing;
   localparam int CHECK_AFTER_HOLD = 1000;
   localparam int REPLAY_MARKS[4] = '{9002, 9004, 9005, 9008};
 
+  // Samples and settings of a closed-loop case, with the pull-in gains loaded. The track gains
+  // go back to the caller, which loads them at its own time.
+  task automatic read_loop_case(string stem, output int n, output int kpt_m, output int kpt_s,
+                                output int kit_m, output int kit_s);
+    int fd, fixed, kp_m, kp_s, ki_m, ki_s;
+    read_samples({stem, "_in.txt"}, in_count);
+    fd = $fopen({stem, "_cfg.txt"}, "r");
+    void'($fscanf(fd, "%d %d %d %d %d %d", fixed, kp_m, kp_s, ki_m, ki_s, n));
+    void'($fscanf(fd, "%f %f", bit_t0, bit_sps));
+    void'($fscanf(fd, "%d %d %d %d %d %d %d", kpt_m, kpt_s, kit_m, kit_s, arm_phase, rot_cos, rot_sin));
+    $fclose(fd);
+    derotate = 1'b0;
+    rcfg.farrow_ratio = 32'(fixed);
+    set_gains(kp_m, kp_s, ki_m, ki_s);
+  endtask
+
   task automatic loop_case(string stem, int mark, int settle, bit with_ovr = 1'b0, int hold = 0);
-    int fd, fixed, kp_m, kp_s, ki_m, ki_s, n, part_a, p2_start;
+    int n, part_a, p2_start;
     int kpt_m, kpt_s, kit_m, kit_s, switch_at;
     real mean_before, mean_after;
     logic [31:0] rate_switch;
@@ -562,15 +578,7 @@ module tb_timing;
     logic [31:0] rate_hold;
     logic [31:0] rate_handover;
     logic [31:0] rate_ovr;
-    read_samples({stem, "_in.txt"}, in_count);
-    fd = $fopen({stem, "_cfg.txt"}, "r");
-    void'($fscanf(fd, "%d %d %d %d %d %d", fixed, kp_m, kp_s, ki_m, ki_s, n));
-    void'($fscanf(fd, "%f %f", bit_t0, bit_sps));
-    void'($fscanf(fd, "%d %d %d %d %d %d %d", kpt_m, kpt_s, kit_m, kit_s, arm_phase, rot_cos, rot_sin));
-    $fclose(fd);
-    derotate = 1'b0;
-    rcfg.farrow_ratio = 32'(fixed);
-    set_gains(kp_m, kp_s, ki_m, ki_s);
+    read_loop_case(stem, n, kpt_m, kpt_s, kit_m, kit_s);
     gear = 1'b0;
     strobe_err.delete();
     strobe_src.delete();
@@ -758,19 +766,11 @@ module tb_timing;
   localparam int COAST_LAG = 150;  // reads from a sample to the correction that it makes
 
   task automatic hold_case(string stem);
-    int fd, fixed, kp_m, kp_s, ki_m, ki_s, n, kpt_m, kpt_s, kit_m, kit_s, strobes_before;
+    int n, kpt_m, kpt_s, kit_m, kit_s, strobes_before;
     logic [31:0] rate_run, rate_before, ratio_old, ratio_new;
     real rel_before, rel_after, mean_after, worst_spacing;
     int count;
-    read_samples({stem, "_in.txt"}, in_count);
-    fd = $fopen({stem, "_cfg.txt"}, "r");
-    void'($fscanf(fd, "%d %d %d %d %d %d", fixed, kp_m, kp_s, ki_m, ki_s, n));
-    void'($fscanf(fd, "%f %f", bit_t0, bit_sps));
-    void'($fscanf(fd, "%d %d %d %d %d %d %d", kpt_m, kpt_s, kit_m, kit_s, arm_phase, rot_cos, rot_sin));
-    $fclose(fd);
-    derotate = 1'b0;
-    rcfg.farrow_ratio = 32'(fixed);
-    set_gains(kp_m, kp_s, ki_m, ki_s);
+    read_loop_case(stem, n, kpt_m, kpt_s, kit_m, kit_s);
     rcfg.tim_kp_track = '{mant: 8'(kpt_m), shift: 5'(kpt_s)};
     rcfg.tim_ki_track = '{mant: 8'(kit_m), shift: 5'(kit_s)};
     rcfg.tim_lock = '{on: 8'd192, off: 8'd128, window: 4'd8};
