@@ -641,6 +641,25 @@ module tb_regs;
     #2;
   endtask
 
+  // One-cycle frame boundary
+  task automatic pulse_boundary();
+    @(posedge clk);
+    #2;
+    boundary = 1'b1;
+    @(posedge clk);
+    #2;
+    boundary = 1'b0;
+  endtask
+
+  // Every C0 tap at its reset value, the tap index left at 0
+  task automatic expect_c0_reset();
+    for (int n = 0; n < C0_COEFS; n++) begin
+      write(REG_C0_ADDR, n);
+      expect_read(REG_C0_DATA, 32'(c0_reset[n]));
+    end
+    write(REG_C0_ADDR, 0);
+  endtask
+
   task automatic do_reset();
     @(posedge clk);
     #2;
@@ -710,11 +729,7 @@ module tb_regs;
           );
       end
     end
-    for (int n = 0; n < C0_COEFS; n++) begin
-      write(REG_C0_ADDR, n);
-      expect_read(REG_C0_DATA, 32'(c0_reset[n]));
-    end
-    write(REG_C0_ADDR, 0);
+    expect_c0_reset();
   endtask
 
   // FREQ and FREQ_FRAC read as one F_ext sample while the loop word moves every cycle.
@@ -827,11 +842,7 @@ module tb_regs;
     write(REG_C0_ADDR, 25);
     write(REG_C0_DATA, 32'h0000_7777);
     expect_read(REG_C0_DATA, '0);
-    for (int n = 0; n < C0_COEFS; n++) begin
-      write(REG_C0_ADDR, n);
-      expect_read(REG_C0_DATA, 32'(c0_reset[n]));
-    end
-    write(REG_C0_ADDR, 0);
+    expect_c0_reset();
   endtask
 
   task automatic check_errors();
@@ -1005,12 +1016,7 @@ module tb_regs;
     if (!enable) $fatal(1, "refused write changed ENABLE");
     idle(5);
     if (wcfg.agc_target != 12'h200 || epoch_mark) $fatal(1, "applied before a boundary");
-    @(posedge clk);
-    #2;
-    boundary = 1'b1;
-    @(posedge clk);
-    #2;
-    boundary = 1'b0;
+    pulse_boundary();
     if (!epoch_mark || wcfg.agc_target != 12'h321) $fatal(1, "not applied at the boundary");
     idle(3);
     expect_read(REG_CTRL, (32'(1) << CTRL_ENABLE) | (32'(1) << CTRL_COMMIT));
@@ -1044,12 +1050,7 @@ module tb_regs;
     if (wcfg.agc_target != 12'h456 && wcfg.agc_target != 12'h321)
       $fatal(1, "unexpected writer field");
     if (wcfg.agc_target == 12'h654) $fatal(1, "applied at the commit boundary");
-    @(posedge clk);
-    #2;
-    boundary = 1'b1;
-    @(posedge clk);
-    #2;
-    boundary = 1'b0;
+    pulse_boundary();
     if (wcfg.agc_target != 12'h654) $fatal(1, "not applied at the next boundary");
     fcfg_done = 1'b1;
     @(posedge clk);
@@ -1072,12 +1073,7 @@ module tb_regs;
     frame_locked = 1'b1;
     write(REG_AGC_TARGET, 32'h0000_0300);
     write(REG_CTRL, (32'(1) << CTRL_ENABLE) | (32'(1) << CTRL_COMMIT));
-    @(posedge clk);
-    #2;
-    boundary = 1'b1;
-    @(posedge clk);
-    #2;
-    boundary = 1'b0;
+    pulse_boundary();
     @(posedge clk);
     #2;
     psel      = 1'b1;
