@@ -211,6 +211,11 @@ def judge_count(folder, names, need):
     return passed >= need
 
 
+def decimation(case):
+    """D of a case, from its dlog2 when it sets one and otherwise the model's choice for its rate."""
+    return program.rate_plan(case["rate_bps"], case.get("dlog2"))["d"]
+
+
 def decimator_delay(d):
     """Group delay of the decimator in input samples (frontend section, table of delays)."""
     return {1: 0.0, 2: 5.0, 4: 13.0}.get(d, 16.5 * d / 4 + 0.5)
@@ -220,7 +225,7 @@ def strobe_seconds(rec, case):
     """Time of each recorded strobe instant on the input, in seconds. Ring sample j holds the
     decimator output completed by input sample j*D + D - 1, and its content lies the group delay
     before that."""
-    d = program.rate_plan(case["rate_bps"])["d"]
+    d = decimation(case)
     ring = rec[:, 0] + rec[:, 1] * 2.0 ** 32 + rec[:, 2] / 2.0 ** 16
     return (ring * d + d - 1 - decimator_delay(d)) / program.F_CLK
 
@@ -341,7 +346,7 @@ def tracked(polls, samples):
 
 def delivered_strobes(rec, case, polls):
     """Strobes delivered in TRACK (replayed or live) and whether they may go out unflagged."""
-    d = program.rate_plan(case["rate_bps"])["d"]
+    d = decimation(case)
     index = rec[:, 0].astype(np.int64) + (rec[:, 1].astype(np.int64) << 32)
     written = index * d + d - 1
     replay = np.zeros(index.size, dtype=bool)
@@ -487,7 +492,7 @@ def judge_jitter(folder):
         rec = np.fromfile(path, dtype="<u4").reshape(-1, 2)
         index = rec[:, 0].astype(np.int64)
         phase = rec[:, 1].astype(np.float64) * 2.0 * np.pi / 2.0 ** 32
-        d = program.rate_plan(case["rate_bps"])["d"]
+        d = decimation(case)
         text = open(os.path.join(sub, "run.log")).read()
         changes = re.findall(r"^\[(\d+)\] STATUS (ST_\w+)", text, re.M)
         track = next((n for n, (_, state) in enumerate(changes) if state == "ST_TRACK"), None)
