@@ -330,10 +330,26 @@ FLAG_LAG = 256  # bits after a bit whose flags reach it (interface, output)
 BEAT_BITS = 8
 
 
+STATUS_LINE = r"^\[(\d+)\] STATUS (ST_\w+) presence (\d) carrier (\d) timing (\d) frame (\d)"
+
+
 def status_polls(text):
-    """Sample, state and lock levels of every status change that the bench printed."""
-    rows = re.findall(r"^\[(\d+)\] STATUS (ST_\w+) presence \d carrier (\d) timing (\d)", text, re.M)
-    return [(int(at), state, int(car), int(tim)) for at, state, car, tim in rows]
+    """Sample, state and carrier and timing lock of every STATUS line of the bench. The bench prints
+    a line whenever a field of it changes, so the last line before a sample holds at that sample."""
+    rows = re.findall(STATUS_LINE, text, re.M)
+    return [(int(at), state, int(car), int(tim)) for at, state, _, car, tim, _ in rows]
+
+
+def state_changes(text):
+    """Sample and state of the STATUS lines that change the state, presence or frame lock, leaving
+    out those that change only the carrier or timing lock."""
+    changes = []
+    last = None
+    for at, state, presence, _, _, frame in re.findall(STATUS_LINE, text, re.M):
+        if (state, presence, frame) != last:
+            changes.append((at, state))
+            last = (state, presence, frame)
+    return changes
 
 
 def tracked(polls, samples):
@@ -493,8 +509,7 @@ def judge_jitter(folder):
         index = rec[:, 0].astype(np.int64)
         phase = rec[:, 1].astype(np.float64) * 2.0 * np.pi / 2.0 ** 32
         d = decimation(case)
-        text = open(os.path.join(sub, "run.log")).read()
-        changes = re.findall(r"^\[(\d+)\] STATUS (ST_\w+)", text, re.M)
+        changes = state_changes(open(os.path.join(sub, "run.log")).read())
         track = next((n for n, (_, state) in enumerate(changes) if state == "ST_TRACK"), None)
         if track is None or track == 0:
             print("%s: %s: FAIL" % (name, "never in TRACK" if track is None else "TRACK at the first poll"))

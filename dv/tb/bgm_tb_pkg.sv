@@ -1275,7 +1275,10 @@ package bgm_tb_pkg;
         #(longint'(tc.poll) * CLOCK_PS);
         if (finished) break;
         apb.read(REG_STATUS, status);
-        if (poll.status.size() == 0 || {poll.status[$][6], poll.status[$][3:0]} != {status[6], status[3:0]})
+        // Print on a change of any field of the line, the lock bits included, because the delivered
+        // band judge takes the lock levels at each bit from the last line before it.
+        if (poll.status.size() == 0 ||
+            poll.status[$][STATUS_FRAME_LOCK:STATUS_STATE_LSB] != status[STATUS_FRAME_LOCK:STATUS_STATE_LSB])
           $display(
               "[%0d] STATUS %s presence %0d carrier %0d timing %0d frame %0d",
               smp.index,
