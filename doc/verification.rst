@@ -113,6 +113,11 @@ classes and one interface with a clocking block, and it reads the case folder gi
 - A status monitor polls ``STATUS`` and ``IRQ_STATUS`` every 5 µs and records the controller state,
   and the estimate and NCO frequency at the first PULLIN and the first TRACK. The bench enables every
   interrupt and never clears one, so ``o_irq`` must be high once any status bit is.
+- The log gets a ``STATUS`` line at the first poll and at every poll that changes one of its fields
+  (state, ``PRESENCE``, ``CAR_LOCK``, ``TIM_LOCK`` and ``FRAME_LOCK``), with the sample index of the
+  poll. The last line before a sample therefore gives every field at that sample to within one poll.
+  The checks of the bench work on the record of every poll, and the judges after the bench read these
+  lines.
 - A case without a signal can set ``lock_poll_us`` under ``bench``. A second poller then reads
   ``STATUS`` at that interval through the whole run, and every ``STATUS`` read of either poller must
   show ``CAR_LOCK`` and ``TIM_LOCK`` clear. The run prints the first 20 reads that show a lock bit and
@@ -1078,8 +1083,10 @@ Test plan
        TRACK on the signal, away from blanks, dropouts and fades and the 256 bits after them, whose
        own timing lock and that of the 256 bits delivered after it were high, must lie within
        ±0.125 bit of where the loop settles at the end of the run. A strobe read live counts as
-       delivered in TRACK when the polls around its write time show TRACK with both locks, and a
-       replayed one is told from the settle pass by the reader's two jumps to one target. ``blank_raw_1m_s842`` is
+       delivered in TRACK when the last ``STATUS`` line before its write time, and the last one 2 µs
+       later, show TRACK with both locks. A replayed one is told from the settle pass by the reader's
+       two jumps to one target. Strobes are placed with the D that the case sets in ``dlog2``, or
+       the model's D for the rate, and fewer than 1,000 judged strobes fail the case. ``blank_raw_1m_s842`` is
        ``blank_raw_1m`` with seed 842, whose second rewind starts a delivery pass about 0.3 bit off
        under the held timing lock.
    * - Frames passed over in a search
@@ -1793,7 +1800,7 @@ The judge reads each seed's folder and fails the seed unless all of these hold:
 The strobe record is written by ``dv/tb/bgm_tb_timlock.sv``, which the bench binds into ``bgm_top``
 under ``BGM_TIM_RECORD`` (set in ``dv/tb/files.f``). It holds ``probe_tim_index``, ``probe_tim_frac``
 and ``probe_tim_lock`` for every strobe. The judge places each strobe on the input time axis as
-(index + frac/2^16)·D + D − 1 − g, with g the group delay of the decimator from the frontend section
+(index + frac/2^16)·D + D − 1 − g, with D the case's decimation and g the group delay of the decimator from the frontend section
 (66.5 input samples at D = 16), and takes its distance to the nearest bit centre of the model. The
 convention that ring sample j is completed by input sample j·D + D − 1 is ours, and the specification
 does not give the origin of the ring index. In the 14 seeds of set 0 that reached TRACK, the mean
