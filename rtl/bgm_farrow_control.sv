@@ -41,6 +41,7 @@ module bgm_farrow_control
   localparam int NU_SHIFT = NU_W - FRAC_W - 2;  // integrator fraction bits below FRAC_W
   localparam logic signed [POS_W-1:0] ONE = POS_W'(1) <<< FRAC_W;
   localparam logic signed [POS_W-1:0] HALF = POS_W'(1) <<< (FRAC_W - 1);
+  localparam logic signed [RESTART_W-1:0] EARLIEST = -(RESTART_W'(9) <<< (FRAC_W - 1));  // -4.5
 
   typedef logic signed [POS_W-1:0] pos_t;
   typedef logic signed [RESTART_W-1:0] restart_t;
@@ -159,6 +160,8 @@ module bgm_farrow_control
   // how far the counter has moved on, which puts its strobes on the same instants.
   logic [1:0] lead;
   restart_t lead_offset;
+  restart_t target_lead;
+  logic before_mark;
   restart_t target;
   logic signed [SHIFT_W-1:0] shift_int;
   logic signed [SHIFT_W-1:0] shift_clamp;
@@ -174,7 +177,12 @@ module bgm_farrow_control
     endcase
   end
 
-  assign target = replay_r + lead_offset;
+  // A settle pass that slid back by more than four samples would put the first output before
+  // the mark, where the window holds no samples of this pass. The start then moves on by four
+  // outputs, one bit, so the strobes stay on the settle pass instants.
+  assign target_lead = replay_r + lead_offset;
+  assign before_mark = target_lead < EARLIEST;
+  assign target = before_mark ? target_lead + (restart_t'(rate_r) <<< 2) : target_lead;
   assign shift_int = SHIFT_W'((target + restart_t'(HALF)) >>> FRAC_W);
 
   always_comb begin
