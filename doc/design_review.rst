@@ -21,7 +21,7 @@ to 13.
 
 The rows after C7 did not come from a review. They record faults found by top-level runs, random
 draws and measurements, and the changes made for them: Q1 in the detector, L1 and L2 in the timing
-lock detector, FS1 to FS4 in the frame synchronizer, R1 to R5 in the replay ring, and A1 and A2 in
+lock detector, FS1 to FS4 in the frame synchronizer, R1 to R6 in the replay ring, and A1 and A2 in
 acquisition at 1 Mbps.
 
 .. list-table::
@@ -337,12 +337,27 @@ acquisition at 1 Mbps.
      - high
      - The restart position, the rate times three and the lead offset are two integer bits wider
        than mu, and the restart shift is clamped to −4 to +23 samples, the most its sample count
-       holds. Below the old range every result is unchanged. Timing section.
+       holds. Below the old range every result is unchanged. The clamp at −4 is now reached only
+       after the move of row R6. Timing section.
      - ``make top-replay_restart_wrap_22m``, ``make top-farrow_window_29m`` and ``_s2``,
        ``make top-blank_raw_50us_29m`` with ``_s2`` and ``_s3``, ``make top-blank_raw_jump_29m``
        (all failed before), ``make unit-timing``, ``make top-random-10``. Every seeded target (145 runs) gave
        logs identical to those of the RTL before the change, and the 16 seeds of ``make top-acq``
        also identical strobe records and output streams.
+   * - R6
+     - A settle pass can slide back by more than four input samples. In
+       ``drain_farrow_window_25m`` (25 Mbps, ratio 1.8) carrier lock was low for about 4,400 clocks
+       at its start, and the strobe moved 0.83 bit the wrong way through the half-bit point, a net
+       correction of −6.01 samples. The first delivery output fell 2.28 samples before the rewind
+       sample, the restart shift was clamped at −4, which left mu at −2.28, and ``a_mu_window``
+       stopped the run before the first delivery strobe.
+     - high
+     - A start more than half a sample before the rewind sample is moved on by four outputs
+       (4·rate, one bit), which keeps the strobes on the settle-pass instants and drops the bit
+       before the mark. The NCO still restarts with the head start k, so its phase starts four
+       increments short after a move. Timing section.
+     - ``make unit-timing`` (fails on the RTL before the change), ``make
+       top-drain_farrow_window_25m`` (failed before)
    * - A1
      - The programmed estimate lead never applies. The controller sends ``o_est_start`` in the first
        cycle of ESTIMATE, when ``o_est_collect`` has already fallen, and the estimator clears its fill

@@ -765,9 +765,25 @@ ratio near 2, and a position held as wide as mu wrapped there (row R5 of the des
 later than 23 samples, the most that the restart's sample count holds, is clamped there.
 
 The delivery pass can start at most four input samples earlier than the settle pass did, which puts
-its first output on the mark itself. A larger negative net correction is clamped there, and the first
-outputs may then use a sample from before the rewind. This needs a settle-pass timing error of about a
-bit and has not been seen in simulation.
+its first output on the mark itself. When the first output would lie more than half a sample before
+the rewind sample, the start is moved on by four outputs (4·rate input samples, one bit), so the
+delivery strobes stay on the settle-pass instants and the pass begins with the first bit after the
+mark. A start that is still too early after the move (a settle pass that slid back by more than a bit
+and four samples) is clamped at the mark, where mu lies below its window and ``a_mu_window`` fires.
+
+Such a slide was seen in ``top-drain_farrow_window_25m`` (25 Mbps, ratio 1.8). Carrier lock fell
+within 460 clocks of the start of the settle pass and stayed low for about 4,400 clocks. The
+active-arm slope goes as cos 2φ (see Error detectors), so the loop had little or no restoring force
+there. The strobe started 0.13 bit early and
+moved 0.83 bit further the same way, through the half-bit point, before it settled on the next bit.
+The net correction was −6.01 samples, which put the first delivery output 2.28 samples before the
+rewind sample. The clamp that was used before kept that instant with mu at −2.28, outside its window,
+and stopped the run on ``a_mu_window``. The move puts the first output 4.92 samples after the rewind
+sample, with mu at −0.08.
+
+The NCO is still given the head start k, not k + 4, so after a move its phase starts four increments
+of its frequency word short of the settle-pass phase at that instant (1.0° in that case, up to 72° at
+1 Mbps with a 200 kHz residual). This has not been run at low rates.
 
 Hold
 ^^^^
@@ -867,7 +883,7 @@ of the RTL without the coasting, without the lock hold on samples without signal
 held on samples with signal, without the rescale, and with the replay check ended at once in a
 settle pass each made the bench fail.
 
-Two further checks stand apart from the loop:
+Three further checks stand apart from the loop:
 
 - A second ``bgm_ted`` in track takes derotated C0 samples of the replica at timing offsets of −0.1, 0
   and +0.1 bit, with gaps, seven samples flagged ``ovr``, ten strobes flagged ``parity`` and a rewind
@@ -877,6 +893,13 @@ Two further checks stand apart from the loop:
 - At every output the bench forms the correction of the gains formula above from the entry pushed K
   entries earlier, with the gains held when the entry leaves the FIFO, and requires the unit's step
   and rate to match exactly. A FIFO primed one entry long fails at the first nonzero correction.
+- A second ``bgm_farrow_control`` at ratio 1.8 runs eight rewinds whose settle passes (600 to 607
+  samples) take 64 corrections of −1/8 sample, so the start lies before the mark for some counter
+  leads and after it for others. The bench measures every output instant from the samples taken and
+  mu. Settle outputs must lie rate + p apart, the first delivery output must lie at the start of the
+  rule above (moved on by 4·rate when it is more than half a sample before the rewind sample), every
+  delivery strobe must lie a whole number of bits from the last settle strobe, and every delivery mu
+  must lie in its window. The RTL before the move fails on the first start before the mark.
 
 .. list-table:: Results of the last run
    :header-rows: 1
@@ -958,6 +981,11 @@ Two further checks stand apart from the loop:
        mean of the first 40 strobe errors
      - 0.06 bit
      - 0.015 bit worst
+   * - delivery starts before and after the mark, ratio 1.8: first delivery output against the
+       rule, delivery strobes on the settle strobe grid
+     - 1e-6 sample
+     - 4 moved on by a bit (first outputs at −3.8 and −2.0 before the move), 4 kept (−0.2 and
+       1.6), all exact
    * - replay check: both passes under a replay hold of 1,000 reads (zeros up to 100 reads before
        its end), track loop at B_L·T = 0.001, delivery passes starting −0.48, −0.05, +0.17 and
        −0.18 bit off: escape jumps
@@ -1088,4 +1116,4 @@ The ``present`` flag still reads 0 at the top level, because the ring does not s
 does, the timing loop coasts through every HOLD and the lock detector keeps its level there.
 
 Not run yet: signals with noise through ``bgm_timing`` at the unit level, the clamp of the
-delivery-pass start, HOLD at the top level with the ``present`` flag set, and synthesis timing.
+delivery-pass start after a move by one bit, HOLD at the top level with the ``present`` flag set, and synthesis timing.
