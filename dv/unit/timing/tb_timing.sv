@@ -895,70 +895,68 @@ module tb_timing;
   // DELIVERY RESTART BEFORE THE MARK
   // A standalone Farrow control runs a settle pass whose corrections pull the strobe back by
   // eight input samples, as a settle pass that slid on a lost carrier does, at a ratio of 1.8.
-  localparam int RS_LIVE = 400;
-  localparam int RS_PASS = 700;
-  localparam int RS_STEPS = 64;  // settle pass corrections of -1/8 sample
-  localparam logic [31:0] RS_RATIO = 32'd1932735283;  // 1.8
+  localparam int RESTART_LIVE = 400;
+  localparam int RESTART_PASS = 700;
+  localparam int RESTART_STEPS = 64;  // settle pass corrections of -1/8 sample
+  localparam logic [31:0] RESTART_RATIO = 32'd1932735283;  // 1.8
 
-  logic rs_rst_n = 1'b0;
-  logic [1:0] rs_count;
-  bgm_ring_smp_t rs_smp0;
-  bgm_ring_smp_t rs_smp1;
-  logic [1:0] rs_take;
-  logic rs_issue;
-  logic signed [31:0] rs_step;
-  logic [31:0] rs_rate;
-  logic rs_strobe;
-  logic signed [33:0] rs_mu;
-  int rs_pos;
-  int rs_len;
-  int rs_settle_len;
-  int rs_phase;  // 0 live, 1 settle pass, 2 delivery pass
-  int rs_outputs;  // outputs of the current pass
-  int rs_moved = 0;
-  int rs_kept = 0;
+  logic restart_rst_n = 1'b0;
+  logic [1:0] restart_count;
+  bgm_ring_smp_t restart_smp0;
+  bgm_ring_smp_t restart_smp1;
+  logic [1:0] restart_take;
+  logic restart_issue;
+  logic signed [31:0] restart_step;
+  logic [31:0] restart_rate;
+  logic restart_strobe;
+  logic signed [33:0] restart_mu;
+  int restart_pos;
+  int restart_len;
+  int restart_settle_len;
+  int restart_phase;  // 0 live, 1 settle pass, 2 delivery pass
+  int restart_outputs;  // outputs of the current pass
+  int restart_moved = 0;
+  int restart_kept = 0;
 
-  function automatic bgm_ring_smp_t rs_sample(int k);
+  function automatic bgm_ring_smp_t restart_sample(int k);
     bgm_ring_smp_t s;
     s = '0;
-    s.i = RING_W'(k % 97);
-    s.q = RING_W'(k % 53);
-    s.flags.settle = (k >= RS_LIVE) && (k < RS_LIVE + rs_settle_len);
-    s.flags.rewind = (k == RS_LIVE) || (k == RS_LIVE + rs_settle_len);
+    s.flags.settle = (k >= RESTART_LIVE) && (k < RESTART_LIVE + restart_settle_len);
+    s.flags.rewind = (k == RESTART_LIVE) || (k == RESTART_LIVE + restart_settle_len);
     return s;
   endfunction
 
-  assign rs_count = (rs_len - rs_pos >= 2) ? 2'd2 : 2'(rs_len - rs_pos);
-  assign rs_smp0 = rs_sample(rs_pos);
-  assign rs_smp1 = rs_sample(rs_pos + 1);
-  assign rs_step = (rs_phase == 1 && rs_outputs >= 8 && rs_outputs < 8 + RS_STEPS) ?
-      -(32'sd1 <<< 27) : 32'sd0;
+  assign restart_count = (restart_len - restart_pos >= 2) ? 2'd2 : 2'(restart_len - restart_pos);
+  assign restart_smp0 = restart_sample(restart_pos);
+  assign restart_smp1 = restart_sample(restart_pos + 1);
+  assign restart_step = (restart_phase == 1 && restart_outputs >= 8 &&
+                         restart_outputs < 8 + RESTART_STEPS) ? -(32'sd1 <<< 27) : 32'sd0;
 
   /* verilator lint_off PINCONNECTEMPTY */
   bgm_farrow_control u_restart_check (
       .i_clk         (clk),
-      .i_rst_n       (rs_rst_n),
+      .i_rst_n       (restart_rst_n),
       .i_clear       (1'b0),
-      .i_ratio       (RS_RATIO),
+      .i_ratio       (RESTART_RATIO),
       .i_rate_reset  (1'b0),
       .i_nu_load     (1'b0),
       .i_nu          ('0),
-      .i_rd_count    (rs_count),
-      .i_rd_smp0     (rs_smp0),
-      .i_rd_smp1     (rs_smp1),
-      .o_rd_take     (rs_take),
+      .i_rd_count    (restart_count),
+      .i_rd_smp0     (restart_smp0),
+      .i_rd_smp1     (restart_smp1),
+      .o_rd_take     (restart_take),
       .o_epoch_take  (),
-      .o_issue       (rs_issue),
-      .i_corr_step   (rs_step),
+      .o_issue       (restart_issue),
+      .i_corr_step   (restart_step),
       .i_corr_rate   (32'sd0),
       .o_tap_i       (),
       .o_tap_q       (),
       .o_tap_frac    (),
       .o_tap_flags   (),
-      .o_rate        (rs_rate),
+      .o_rate        (restart_rate),
       .o_lead        (),
-      .o_probe_strobe(rs_strobe),
-      .o_probe_mu    (rs_mu)
+      .o_probe_strobe(restart_strobe),
+      .o_probe_mu    (restart_mu)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -971,52 +969,55 @@ module tb_timing;
     real last_settle_strobe;
     real rate_now, at, mu, net, start, expected;
     int taken, count, took, lead, phase, outputs;
-    rs_settle_len = settle_len;
-    rs_len = RS_LIVE + settle_len + RS_PASS;
-    rs_pos = 0;
-    rs_phase = 0;
-    rs_outputs = 0;
+    restart_settle_len = settle_len;
+    restart_len = RESTART_LIVE + settle_len + RESTART_PASS;
+    restart_pos = 0;
+    restart_phase = 0;
+    restart_outputs = 0;
     taken = 0;
     last_settle_strobe = 0.0;
     @(negedge clk);
-    rs_rst_n = 1'b0;
+    restart_rst_n = 1'b0;
     repeat (2) @(negedge clk);
-    rs_rst_n = 1'b1;
-    while (rs_pos < rs_len - 2 && deliver_at.size() < 300) begin
+    restart_rst_n = 1'b1;
+    while (restart_pos < restart_len - 2 && deliver_at.size() < 300) begin
       @(posedge clk);
-      if (rs_take != 2'd0 && rs_smp0.flags.rewind) begin
-        phase = rs_phase + 1;
+      if (restart_take != 2'd0 && restart_smp0.flags.rewind) begin
+        phase = restart_phase + 1;
         outputs = 0;
-        count = int'(rs_take);
+        count = int'(restart_take);
       end else begin
-        phase = rs_phase;
-        outputs = rs_outputs;
-        count = taken + int'(rs_take);
+        phase = restart_phase;
+        outputs = restart_outputs;
+        count = taken + int'(restart_take);
       end
-      if (rs_issue) begin
-        mu = real'(rs_mu) / FRAC;
+      if (restart_issue) begin
+        mu = real'(restart_mu) / FRAC;
         at = real'(count - 4) + mu;
         if (phase == 1) begin
           settle_at.push_back(at);
-          settle_step.push_back(real'(rs_step) / FRAC);
-          if (rs_strobe) last_settle_strobe = at;
+          settle_step.push_back(real'(restart_step) / FRAC);
+          if (restart_strobe) last_settle_strobe = at;
         end else if (phase == 2) begin
           if (mu < -0.5 || mu >= 1.5)
             $fatal(1, "restart: delivery mu %.4f outside its window at output %0d", mu,
                    deliver_at.size());
           deliver_at.push_back(at);
-          if (rs_strobe) deliver_strobe.push_back(at);
+          if (restart_strobe) deliver_strobe.push_back(at);
         end
         outputs++;
       end
-      took = int'(rs_take);
+      took = int'(restart_take);
       @(negedge clk);
-      rs_phase = phase;
-      rs_outputs = outputs;
+      restart_phase = phase;
+      restart_outputs = outputs;
       taken = count;
-      rs_pos = rs_pos + took;
+      restart_pos = restart_pos + took;
     end
-    rate_now = real'(rs_rate) / FRAC;
+    rate_now = real'(restart_rate) / FRAC;
+    if (settle_at.size() < 100 || deliver_strobe.size() < 50)
+      $fatal(1, "restart: %0d settle outputs and %0d delivery strobes", settle_at.size(),
+             deliver_strobe.size());
 
     // Settle pass spacing, then the start the timing section gives the delivery pass
     net = 0.0;
@@ -1037,8 +1038,8 @@ module tb_timing;
       if (fabs(bits - real'($rtoi(bits + (bits < 0 ? -0.5 : 0.5)))) > 1e-6)
         $fatal(1, "restart: delivery strobe %.6f off the settle pass strobes", deliver_strobe[m]);
     end
-    if (start < -0.5) rs_moved++;
-    else rs_kept++;
+    if (start < -0.5) restart_moved++;
+    else restart_kept++;
   endtask
 
   // ACTIVE-ARM DETECTOR ON ITS OWN
@@ -1156,8 +1157,8 @@ module tb_timing;
     rst_n = 1'b1;
     ted_case();
     for (int k = 0; k < 8; k++) restart_case(600 + k);
-    $display("restart: %0d delivery starts moved on by a bit, %0d kept", rs_moved, rs_kept);
-    if (rs_moved < 2 || rs_kept < 1) $fatal(1, "restart: too few starts before and after the mark");
+    $display("restart: %0d delivery starts moved on by a bit, %0d kept", restart_moved, restart_kept);
+    if (restart_moved < 2 || restart_kept < 1) $fatal(1, "restart: too few starts before and after the mark");
 
     fd = $fopen("farrow_exp.txt", "r");
     farrow_case(fd, 1, 1'b0, 1'b0);  // ratio 1.0, one input per clock
