@@ -267,6 +267,13 @@ The rewind runs when TRACK is entered and has two passes:
   N·F + N(N-1)/2·R for the N samples it saw in the settle pass, and the Farrow restarts at its settle-pass
   start position plus the net timing correction of that pass. Bits are delivered from here.
 
+The step-back returns the NCO to its settle-pass start phase plus the phase corrections of that pass.
+Because F is held, every correction after the loop has settled also makes up the error of F, and the
+whole sum would start the delivery pass that error times the pass length off. When the pass makes more
+than 4,096 corrections, the sum over the first P corrections less twice the sum over the last P/2 of
+them is taken instead, with P the largest power of two below their count, so only the pull-in of the
+settle pass remains.
+
 In both passes the controller holds the loop integrators and both lock detectors while the reader is
 before the presence decision point, the write index at which the mark was set. That stretch starts with
 noise before the onset, and the loops coast through it on the frequency and rate of the live lock.

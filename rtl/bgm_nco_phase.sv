@@ -28,6 +28,8 @@ module bgm_nco_phase
 );
 
   localparam int RATIO_FRAC = 30;
+  localparam int SPLIT_MIN = 4096;  // shortest settle span split for the restart estimate
+  localparam int COUNT_W = 17;
 
   typedef logic signed [FREQ_EXT_W-1:0] freq_t;
   typedef logic signed [RAMP_EXT_W-1:0] ramp_t;
@@ -43,6 +45,14 @@ module bgm_nco_phase
   logic [2:0][PHASE_W-1:0] head_nxt;
   logic [1:0] head_count_r;  // settle samples after the first, up to 3
   logic [1:0] head_count_nxt;
+  logic [COUNT_W-1:0] count_r;  // settle corrections summed into replay_r, saturated
+  logic [COUNT_W-1:0] count_nxt;
+  logic [PHASE_W-1:0] half_r;  // replay_r when count_r last reached a power of two
+  logic [PHASE_W-1:0] half_nxt;
+  logic [PHASE_W-1:0] split_r;  // restart phase with the held frequency error taken out
+  logic [PHASE_W-1:0] split_nxt;
+  logic split_valid_r;
+  logic split_valid_nxt;
   freq_t freq_r;
   freq_t freq_nxt;
   ramp_t ramp_r;
@@ -53,7 +63,14 @@ module bgm_nco_phase
   // plus the loop corrections made during that pass. The Farrow starts that pass i_lead
   // outputs into the settle pass timing, so the increments of the first i_lead settle
   // samples after the start are added back.
+  // The frequency word is held through the settle pass, so once the loop has settled each
+  // correction also makes up the held word's error, and the plain sum would start the delivery
+  // pass that error times the pass length off (43 degrees for 1.2 kHz over 0.1 ms). From
+  // SPLIT_MIN on, the sum over the longest power-of-two span P that the pass ran past is taken
+  // instead, less twice the sum over its second half, which holds that error for P/2 samples.
   logic [PHASE_W-1:0] freq_word;
+  logic [PHASE_W-1:0] restart_base;
+  logic split_point;
   logic [PHASE_W-1:0] head;
   logic [PHASE_W-1:0] head_prev;
   logic pass2;
@@ -64,7 +81,9 @@ module bgm_nco_phase
   assign pass2 = i_rewind && prev_settle_r;
   assign head = (i_lead == 2'd0) ? '0 : head_r[i_lead-2'd1];
   assign head_prev = (head_count_r == 2'd0) ? '0 : head_r[head_count_r-2'd1];
-  assign phase_base = pass2 ? replay_r + head : phase_r + freq_word;
+  assign restart_base = split_valid_r ? split_r : replay_r;
+  assign phase_base = pass2 ? restart_base + head : phase_r + freq_word;
+  assign split_point = (count_r != '0) && ((count_r & (count_r - COUNT_W'(1))) == '0);
   assign phase_now = phase_base + i_corr_phase;
 
   // WORD LOADS
@@ -209,6 +228,10 @@ module bgm_nco_phase
     prev_settle_nxt = prev_settle_r;
     head_nxt = head_r;
     head_count_nxt = head_count_r;
+    count_nxt = count_r;
+    half_nxt = half_r;
+    split_nxt = split_r;
+    split_valid_nxt = split_valid_r;
     freq_nxt = freq_r;
     ramp_nxt = ramp_r;
 
@@ -220,8 +243,21 @@ module bgm_nco_phase
       if (i_rewind && !pass2) begin
         replay_nxt = phase_now;
         head_count_nxt = '0;
+        count_nxt = '0;
+        split_valid_nxt = 1'b0;
       end else if (i_settle) begin
         replay_nxt = replay_r + i_corr_phase;
+        if (count_r != '1) begin
+          count_nxt = count_r + COUNT_W'(1);
+        end
+        // Split at P once the pass runs past it: start + 2 * sum(1..P/2) - sum(1..P)
+        if (split_point) begin
+          half_nxt = replay_r;
+          if (32'(count_r) >= SPLIT_MIN) begin
+            split_nxt = (half_r << 1) - replay_r;
+            split_valid_nxt = 1'b1;
+          end
+        end
         if (head_count_r != 2'd3) begin
           head_nxt[head_count_r] = freq_word + head_prev;
           head_count_nxt = head_count_r + 2'd1;
@@ -252,6 +288,10 @@ module bgm_nco_phase
       prev_settle_r <= 1'b0;
       head_r        <= '0;
       head_count_r  <= '0;
+      count_r       <= '0;
+      half_r        <= '0;
+      split_r       <= '0;
+      split_valid_r <= 1'b0;
       freq_r        <= '0;
       ramp_r        <= '0;
     end else begin
@@ -260,6 +300,10 @@ module bgm_nco_phase
       prev_settle_r <= prev_settle_nxt;
       head_r        <= head_nxt;
       head_count_r  <= head_count_nxt;
+      count_r       <= count_nxt;
+      half_r        <= half_nxt;
+      split_r       <= split_nxt;
+      split_valid_r <= split_valid_nxt;
       freq_r        <= freq_nxt;
       ramp_r        <= ramp_nxt;
     end
@@ -291,6 +335,9 @@ module bgm_nco_phase
   a_phase_continuous :
   assert property (@(posedge i_clk) !i_rst_n || !chk_armed_r || chk_rewind_r
     || phase_r == chk_expect_r);
+
+  a_split_past_span :
+  assert property (@(posedge i_clk) !i_rst_n || !split_valid_r || (32'(count_r) > SPLIT_MIN));
 
   a_head_recorded :
   assert property (@(posedge i_clk) !i_rst_n || !(i_valid && pass2) || i_lead <= head_count_r);
