@@ -49,18 +49,22 @@ with open(OUT / "nco_rewind.txt", "w") as fh:
 
 # DELIVERY RESTART AT THE LINK EXTREMES
 # A settle pass of about 0.1 ms and a delivery pass at 200 kHz and 3 kHz/s, for every Farrow
-# head start k. The restart phase is the settle start phase, plus every phase correction of the
-# settle pass, plus the words that settle samples 1 to k received.
+# head start k. The restart phase is the settle start phase, plus the phase corrections of the
+# settle pass, plus the words that settle samples 1 to k received. The corrections are summed
+# over every settle sample after the first, except that a pass longer than P >= SPLIT_MIN
+# corrections, P the largest such power of two, counts 2 * sum(1..P/2) - sum(1..P) instead.
 SETTLE_SECONDS = 1e-4
 OFFSET_HZ = 200e3
 RAMP_HZ_S = 3e3
 PLAIN = 60
 AFTER = 40
+SPLIT_MIN = 4096
 
 
 def restart_cases():
     rng = np.random.default_rng(7)
-    links = [(1e6, OFFSET_HZ, RAMP_HZ_S), (4e6, -OFFSET_HZ, -RAMP_HZ_S), (10e6, OFFSET_HZ, -RAMP_HZ_S)]
+    links = [(1e6, OFFSET_HZ, RAMP_HZ_S), (4e6, -OFFSET_HZ, -RAMP_HZ_S),
+             (10e6, OFFSET_HZ, -RAMP_HZ_S), (28.925e6, -OFFSET_HZ, RAMP_HZ_S)]
     for rate, offset, ramp_hz in links:
         scale = round(2**24 * 150e3 / rate)
         est = round(offset * 2**32 / 600e3)
@@ -85,6 +89,7 @@ with open(OUT / "nco_restart.txt", "w") as fh:
         phase = 0
         start = 0
         settle_sum = 0
+        sums = []
         words = []
         stream = [(0, 0, corrections(rng, PLAIN, True))]
         stream.append((1, 1, corrections(rng, settle, False)))
@@ -95,7 +100,11 @@ with open(OUT / "nco_restart.txt", "w") as fh:
                 word = (freq >> 24) % 2**32
                 if rewind and not settle_flag:
                     head = sum(words[:lead])
-                    now = (start + settle_sum + head + int(cp[m])) % 2**32
+                    total = settle_sum
+                    split = 1 << (len(sums) - 1).bit_length() - 1 if len(sums) > 1 else 0
+                    if split >= SPLIT_MIN:
+                        total = 2 * sums[split // 2 - 1] - sums[split - 1]
+                    now = (start + total + head + int(cp[m])) % 2**32
                     angle = 360 * wrap(head, 32) / 2**32
                     print(f"{rate / 1e6:4.0f} Mbps, {offset / 1e3:+.0f} kHz, settle {settle}, "
                           f"head start {lead}: {angle:+6.1f} deg")
@@ -105,6 +114,7 @@ with open(OUT / "nco_restart.txt", "w") as fh:
                     start = now
                 elif settle_flag:
                     settle_sum += int(cp[m])
+                    sums.append(settle_sum)
                     words.append(word)
                 fh.write(f"S {settle_flag} {int(rewind)} {int(cp[m])} {int(cf[m])} {int(cr[m])} {now}\n")
                 phase = now

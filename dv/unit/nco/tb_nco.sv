@@ -2,8 +2,13 @@
 module tb_nco;
   import bgm_pkg::*;
 
-  localparam int WATCHDOG = 400000;
+  localparam int WATCHDOG = 800000;
   localparam int SFDR_N = 4096;
+  localparam int SETTLE_N = 11570;  // 0.1 ms at 4 samples per bit, 28.925 Mbps
+  localparam int PULL_N = 600;
+  localparam int FREQ_ERR = 44546;  // 1.2 kHz in 2^-32 turn per sample
+  localparam int PULL_STEP = -596523;  // 30 degrees over PULL_N samples
+  localparam int TOLERANCE = 11930465;  // 1 degree
   localparam real PI = 3.14159265358979;
 
   logic clk = 1'b0;
@@ -64,6 +69,10 @@ module tb_nco;
   bit m_prev_settle;
   int unsigned m_head[4];
   int m_settled;
+  int m_count;  // settle corrections summed into m_replay
+  int unsigned m_half;
+  int unsigned m_split;
+  bit m_split_valid;
   int unsigned exp_phase_q[$];
   bgm_bb_smp_t exp_in_q[$];
   longint m_scale;
@@ -85,6 +94,10 @@ module tb_nco;
     m_prev_settle = 1'b0;
     m_head = '{default: 0};
     m_settled = 0;
+    m_count = 0;
+    m_half = 0;
+    m_split = 0;
+    m_split_valid = 0;
     exp_phase_q.delete();
     exp_in_q.delete();
   endtask
@@ -95,12 +108,23 @@ module tb_nco;
     bit pass2;
     c = corr;
     pass2 = s.flags.rewind && m_prev_settle;
-    if (pass2) now = m_replay + m_head[lead] + c.phase;
+    if (pass2) now = (m_split_valid ? m_split : m_replay) + m_head[lead] + c.phase;
     else now = m_phase + 32'(m_freq >>> 24) + c.phase;
     if (s.flags.rewind && !pass2) begin
-      m_replay  = now;
+      m_replay = now;
       m_settled = 0;
+      m_count = 0;
+      m_split_valid = 0;
     end else if (s.flags.settle) begin
+      // Sums over P and P/2 settle corrections, P the last power of two the pass ran past
+      if (m_count > 0 && (m_count & (m_count - 1)) == 0) begin
+        if (m_count >= 4096) begin
+          m_split = 2 * m_half - m_replay;
+          m_split_valid = 1;
+        end
+        m_half = m_replay;
+      end
+      m_count++;
       m_replay = m_replay + c.phase;
       if (m_settled < 3) begin
         m_settled++;
@@ -133,6 +157,7 @@ module tb_nco;
   // OUTPUT CHECKER
   int checked = 0;
   int unsigned file_phase_q[$];  // expected phases from gen.py, checked when present
+  int unsigned last_out_phase;
   int worst_iq = 0;
   logic capture = 1'b0;
   int cap_i[$];
@@ -158,6 +183,7 @@ module tb_nco;
           $fatal(1, "sample %0d: phase %0d, NumPy model %0d", checked, phase, from_file);
       end
       if (out_smp.flags != src.flags) $fatal(1, "sample %0d: flags changed", checked);
+      last_out_phase = phase;
       step = int'((longint'(want) + 64'd524288) >>> 20) & 4095;
       angle = 2.0 * PI * real'(step) / 4096.0;
       ideal_i = real'(src.i) * $cos(angle) + real'(src.q) * $sin(angle);
@@ -419,7 +445,7 @@ module tb_nco;
     end
     $fclose(fd);
 
-    // Delivery restart against the NumPy model, 200 kHz and 3 kHz/s at 1, 4 and 10 Mbps
+    // Delivery restart against the NumPy model, 200 kHz and 3 kHz/s at 1, 4, 10 and 28.925 Mbps
     fd = $fopen("nco_restart.txt", "r");
     if (fd == 0) $fatal(1, "cannot open nco_restart.txt");
     file_corr = 1'b1;
@@ -470,13 +496,54 @@ module tb_nco;
           if (file_phase_q.size() != 0) $fatal(1, "restart phases left unchecked");
         end
       end
-      if (restarts != 12) $fatal(1, "%0d delivery restarts in nco_restart.txt, expected 12", restarts);
+      if (restarts != 16)
+        $fatal(1, "%0d delivery restarts in nco_restart.txt, expected 16", restarts);
       $display("delivery restart: %0d restarts, %0d phases equal to the NumPy model", restarts,
                checked - checked_before);
     end
     $fclose(fd);
-    file_corr = 1'b0;
     lead = '0;
+
+    // Delivery restart with the held frequency 1.2 kHz off at 28.925 Mbps
+    // The loop takes out a 30 degree start error over its first 600 settle samples and then
+    // makes up the frequency error on every sample. The delivery pass must start at the settle
+    // start phase plus the 30 degrees, whatever the pass length.
+    begin
+      int unsigned start, want;
+      int miss;
+      bgm_bb_smp_t s;
+      reset_mid_traffic(1'b1);
+      rcfg.nco_scale = 32'd87004;
+      load_cfg();
+      load_est(-31'd1431655765);
+      corr = '0;
+      send_stream(50, 0, 1'b0, 1'b0);
+      s = '0;
+      s.i = 16'sd9000;
+      s.flags.settle = 1'b1;
+      s.flags.rewind = 1'b1;
+      send(s);
+      drain();
+      start = last_out_phase;
+      s.flags.rewind = 1'b0;
+      for (int k = 1; k < SETTLE_N; k++) begin
+        corr.phase = 32'(FREQ_ERR + ((k <= PULL_N) ? PULL_STEP : 0));
+        send(s);
+      end
+      corr = '0;
+      s.flags.settle = 1'b0;
+      s.flags.rewind = 1'b1;
+      s.flags.dlv = 1'b1;
+      send(s);
+      drain();
+      want = start + 32'(PULL_N * PULL_STEP);
+      miss = int'(last_out_phase - want);
+      $display("restart with a held frequency error: %.2f degrees off the pulled-in start phase",
+               real'(miss) * 360.0 / 2.0 ** 32);
+      if (miss > TOLERANCE || miss < -TOLERANCE)
+        $fatal(1, "delivery restart %0d from the pulled-in start phase", miss);
+    end
+    file_corr = 1'b0;
 
     // Spectral purity
     reset_mid_traffic(1'b0);
