@@ -157,18 +157,11 @@ earlier RTL are not repeated here. Layout results name their own copies in `syn/
 
 Each item is a missed target, a weakness found by a test, a probe, a review or by reading, or a part not
 yet built. Failing test cases are listed with their reasons in `dv/known_issues.txt`, and the review
-and later cases are in `doc/design_review.rst`. The block is not ready for release: a raw-mode case
-passes wrong bits without a flag, most layout units must be rerun on this RTL, the estimate lead
+and later cases are in `doc/design_review.rst`. The block is not ready for release: most layout units must be rerun on this RTL, the estimate lead
 costs `doppler_1m` its first frame, and the CI on 2 cores runs past its aim.
 
 Data integrity
 
-- `blank_raw_50us_29m_s2` (raw mode, 28.9 Mbps, 12 dB) sends two raw beats with 3 wrong bits and no
-  flag in the delivery drain, about 620 µs of signal after the onset. Every delivered strobe is within
-  the settled timing band there. The RTL of commit 5b6dab4 passes the case. The controller change
-  alone shows it (the estimate lead moves the acquisition), and with the lead taken out of this RTL one
-  unflagged wrong bit appears elsewhere in the drain, so the lead is not the cause itself. The cause
-  was not found.
 - In `doppler_1m` frame 1 is lost inside the search margin after the replay mark, so no SKIP reports
   it. SKIP reports a frame passed over in the first search after a settle pass only when the search
   runs past FRAME_LEN plus the margin of 2^(PRES_CFG.WINDOW − 2) + 4 bits (260 at reset). Every other
@@ -238,8 +231,7 @@ Missed targets and checks
 
 Failing cases (`dv/known_issues.txt`)
 
-- `blank_raw_50us_29m_s2`, `doppler_1m`, `corner_quarter_rate_1m`, `hold_bit_slip_10m`,
-  `hold_bit_repeat_10m`, `los_level_300us_10m`, `handover_dropout_track_45m`, `blank_framed_1m` and
+- `doppler_1m`, `corner_quarter_rate_1m`, `hold_bit_slip_10m`, `hold_bit_repeat_10m`, `los_level_300us_10m`, `handover_dropout_track_45m`, `blank_framed_1m` and
   `dropout_markers_1m`, each above.
 
 Weaknesses found by review, probes and reading
@@ -248,6 +240,11 @@ Weaknesses found by review, probes and reading
   56-bit add), `bgm_farrow_control` (three adds of 34 bits or more chained from the rate integrator),
   `bgm_ted` and `bgm_costas` (three-input adds), found by reading. Synthesis meets timing, and the
   layouts of these units on earlier RTL met it.
+- The Farrow starts the delivery pass at its settle-pass start position plus the net timing
+  correction of that pass. With the rate held, that correction also holds the rate error times the
+  pass length, as the NCO phase step-back did before it took out the frequency error (found by
+  reading). The delivered strobes of the 28.9 Mbps blank cases are within the settled band, but the
+  start error of the delivery pass is not measured.
 - Duplicates left after a run of `duplicates` on `rtl/` and `dv/`: module headers and instance
   wiring, reset blocks, the ripple-add wrappers of `bgm_wiener` and `bgm_ebn0`, and bench headers.
 - No unit bench drives the held-state loads of the NCO and the timing unit. The timing loop restarts
