@@ -245,6 +245,14 @@ Weaknesses found by review, probes and reading
   pass length, as the NCO phase step-back did before it took out the frequency error (found by
   reading). The delivered strobes of the 28.9 Mbps blank cases are within the settled band, but the
   start error of the delivery pass is not measured.
+- No flag covers a carrier phase error at the start of a delivery pass (found by a probe in
+  `blank_raw_50us_29m_s2`, where the NCO restart was 44 degrees off). The phase lock average still
+  holds the settle pass there, and the excursion detector restarts its references on the new pass,
+  so a pull-back in its warm-up restarts them again instead of raising a flag. The NCO restart keeps
+  the plain correction sum up to 4,096 settle corrections, which leaves the held frequency error
+  times that length (about 7 degrees at the spread of 580 Hz rms that the frequency word showed in
+  TRACK at 28.9 Mbps), and the split sum assumes the loop has pulled in within the first quarter of
+  the settle pass.
 - Duplicates left after a run of `duplicates` on `rtl/` and `dv/`: module headers and instance
   wiring, reset blocks, the ripple-add wrappers of `bgm_wiener` and `bgm_ebn0`, and bench headers.
 - No unit bench drives the held-state loads of the NCO and the timing unit. The timing loop restarts
