@@ -1105,6 +1105,15 @@ Test plan
        the model's D for the rate, and fewer than 1,000 judged strobes fail the case. ``blank_raw_1m_s842`` is
        ``blank_raw_1m`` with seed 842, whose second rewind starts a delivery pass about 0.3 bit off
        under the held timing lock.
+   * - Carrier phase at the start of a delivery pass
+     - ``blank_raw_50us_29m_s2``, ``restart_phase_29m``, ``restart_phase_settle200_29m``
+     - Raw mode at 28.9 Mbps, D = 2, with the head lost, so that the delivery pass starts about 50,000
+       ring samples behind the writer. The held frequency is one draw from the loop's wander, and
+       before the NCO took its error out of the restart phase, a draw about 1.2 kHz off started the
+       delivery pass about 45° off in carrier phase, and bits 8 to 112 of the pass went out wrong
+       without a flag. ``restart_phase_29m`` has onset 100 µs and seed 1606 (one wrong beat before the
+       change), and ``restart_phase_settle200_29m`` has seed 1209 with ``SETTLE_LEN`` at 200 µs (ten or
+       more wrong beats before the change). Strict raw check and the delivered-band judge.
    * - Frames passed over in a search
      - every framed case
      - Every missing frame reported by ``SKIP``, ``GAP`` or ``ABORT``, ``CNT_FRAME_SKIP`` at most one
