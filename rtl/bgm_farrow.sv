@@ -23,7 +23,7 @@ module bgm_farrow
     output logic                     o_valid,
     output bgm_bb_smp_t              o_smp,
     output logic          [    31:0] o_rate,
-    output logic          [     1:0] o_lead,          // head start of the delivery pass in outputs
+    output bgm_lead_t                o_lead,          // head start of the delivery pass in outputs
     output logic                     o_probe_strobe,  // strobe instant issued, mu in o_probe_mu
     output logic signed   [    33:0] o_probe_mu
 );

@@ -25,7 +25,7 @@ module bgm_farrow_control
     output logic [15:0] o_tap_frac,
     output bgm_flags_t o_tap_flags,
     output logic [31:0] o_rate,
-    output logic [1:0] o_lead,  // outputs the delivery pass starts into the settle pass
+    output bgm_lead_t o_lead,  // outputs the delivery pass starts into the settle pass
     output logic o_probe_strobe,  // strobe instant issued, mu in o_probe_mu
     output logic signed [33:0] o_probe_mu
 );
@@ -42,6 +42,7 @@ module bgm_farrow_control
   localparam logic signed [POS_W-1:0] ONE = POS_W'(1) <<< FRAC_W;
   localparam logic signed [POS_W-1:0] HALF = POS_W'(1) <<< (FRAC_W - 1);
   localparam logic signed [RESTART_W-1:0] EARLIEST = -(RESTART_W'(9) <<< (FRAC_W - 1));  // -4.5
+  localparam bgm_lead_t LEAD_BIT = LEAD_W'(4);  // outputs per bit
 
   typedef logic signed [POS_W-1:0] pos_t;
   typedef logic signed [RESTART_W-1:0] restart_t;
@@ -80,8 +81,8 @@ module bgm_farrow_control
   // restart position is kept two integer bits wider than mu.
   restart_t replay_r;  // settle pass start plus its net correction
   restart_t replay_nxt;
-  logic [1:0] lead_r;
-  logic [1:0] lead_nxt;
+  bgm_lead_t lead_r;
+  bgm_lead_t lead_nxt;
 
   // INTAKE
   logic smp1_plain;
@@ -179,10 +180,14 @@ module bgm_farrow_control
 
   // A settle pass that slid back by more than four samples would put the first output before
   // the mark, where the window holds no samples of this pass. The start then moves on by four
-  // outputs, one bit, so the strobes stay on the settle pass instants.
+  // outputs, one bit, so the strobes stay on the settle pass instants. The lead reported to
+  // the NCO includes those four outputs.
+  bgm_lead_t lead_total;
+
   assign target_lead = replay_r + lead_offset;
   assign before_mark = target_lead < EARLIEST;
   assign target = before_mark ? target_lead + (restart_t'(rate_r) <<< 2) : target_lead;
+  assign lead_total = LEAD_W'(lead) + (before_mark ? LEAD_BIT : '0);
   assign shift_int = SHIFT_W'((target + restart_t'(HALF)) >>> FRAC_W);
 
   always_comb begin
@@ -296,7 +301,7 @@ module bgm_farrow_control
         need_nxt = NEED_W'(FILL + int'(shift_clamp)) - NEED_W'(take);
         mu_nxt = pos_t'(target - (restart_t'(shift_clamp) <<< FRAC_W));
         pass1_nxt = 1'b0;
-        lead_nxt = lead;
+        lead_nxt = lead_total;
       end else begin
         need_nxt = NEED_W'(FILL) - NEED_W'(take);
         bit_phase_start_nxt = bit_phase_r;
@@ -377,6 +382,21 @@ module bgm_farrow_control
 
   a_advance_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> advance <= NEED_W'(3));
+
+  // The lead goes out with the four outputs of a move added, and only with a move.
+  logic chk_restart_r;
+  logic chk_moved_r;
+  logic [1:0] chk_lead_r;
+
+  always_ff @(posedge i_clk) begin
+    chk_restart_r <= pass2 && !i_clear;
+    chk_moved_r   <= before_mark;
+    chk_lead_r    <= lead;
+  end
+
+  a_lead_moved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_restart_r
+    |-> (o_lead >= LEAD_BIT) == chk_moved_r && o_lead[1:0] == chk_lead_r);
 `endif
 
 endmodule

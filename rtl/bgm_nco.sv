@@ -15,7 +15,7 @@ module bgm_nco
     output logic                            o_valid,
     output bgm_bb_smp_t                     o_smp,
     input  bgm_car_corr_t                   i_corr,
-    input  logic          [            1:0] i_lead,        // Farrow head start of the delivery pass
+    input  bgm_lead_t                       i_lead,        // Farrow head start of the delivery pass
     input  logic                            i_est_load,
     input  logic signed   [           31:0] i_est_freq,
     input  logic                            i_rescale,

@@ -8,7 +8,7 @@ module bgm_nco_phase
     input  logic                         i_valid,
     input  logic                         i_rewind,
     input  logic                         i_settle,
-    input  logic        [           1:0] i_lead,        // Farrow head start of the delivery pass
+    input  bgm_lead_t                    i_lead,        // Farrow head start of the delivery pass
     input  logic signed [   PHASE_W-1:0] i_corr_phase,
     input  logic signed [          47:0] i_corr_dfreq,
     input  logic signed [          39:0] i_corr_dramp,
@@ -30,6 +30,7 @@ module bgm_nco_phase
   localparam int RATIO_FRAC = 30;
   localparam int SPLIT_MIN = 4096;  // shortest settle span split for the restart estimate
   localparam int COUNT_W = 17;
+  localparam int HEAD_N = (1 << LEAD_W) - 1;  // largest head start
 
   typedef logic signed [FREQ_EXT_W-1:0] freq_t;
   typedef logic signed [RAMP_EXT_W-1:0] ramp_t;
@@ -41,10 +42,10 @@ module bgm_nco_phase
   logic [PHASE_W-1:0] replay_nxt;
   logic prev_settle_r;
   logic prev_settle_nxt;
-  logic [2:0][PHASE_W-1:0] head_r;  // increments of settle samples 1 to 3, summed
-  logic [2:0][PHASE_W-1:0] head_nxt;
-  logic [1:0] head_count_r;  // settle samples after the first, up to 3
-  logic [1:0] head_count_nxt;
+  logic [HEAD_N-1:0][PHASE_W-1:0] head_r;  // increments of settle samples 1 to 7, summed
+  logic [HEAD_N-1:0][PHASE_W-1:0] head_nxt;
+  logic [LEAD_W-1:0] head_count_r;  // settle samples after the first, up to 7
+  logic [LEAD_W-1:0] head_count_nxt;
   logic [COUNT_W-1:0] count_r;  // settle corrections summed into replay_r, saturated
   logic [COUNT_W-1:0] count_nxt;
   logic [PHASE_W-1:0] half_r;  // replay_r when count_r last reached a power of two
@@ -62,7 +63,8 @@ module bgm_nco_phase
   // At the first sample of the delivery pass the phase restarts from the settle pass start
   // plus the loop corrections made during that pass. The Farrow starts that pass i_lead
   // outputs into the settle pass timing, so the increments of the first i_lead settle
-  // samples after the start are added back.
+  // samples after the start are added back. The lead is 4 to 7 when the Farrow moved the
+  // start on by a bit.
   // The frequency word is held through the settle pass, so once the loop has settled each
   // correction also makes up the held word's error, and the plain sum would start the delivery
   // pass that error times the pass length off (43 degrees for 1.2 kHz over 0.1 ms). From
@@ -79,8 +81,8 @@ module bgm_nco_phase
 
   assign freq_word = PHASE_W'(freq_r >>> FREQ_FRAC_W);
   assign pass2 = i_rewind && prev_settle_r;
-  assign head = (i_lead == 2'd0) ? '0 : head_r[i_lead-2'd1];
-  assign head_prev = (head_count_r == 2'd0) ? '0 : head_r[head_count_r-2'd1];
+  assign head = (i_lead == '0) ? '0 : head_r[i_lead-LEAD_W'(1)];
+  assign head_prev = (head_count_r == '0) ? '0 : head_r[head_count_r-LEAD_W'(1)];
   assign restart_base = split_valid_r ? split_r : replay_r;
   assign phase_base = pass2 ? restart_base + head : phase_r + freq_word;
   assign split_point = (count_r != '0) && ((count_r & (count_r - COUNT_W'(1))) == '0);
@@ -258,9 +260,9 @@ module bgm_nco_phase
             split_valid_nxt = 1'b1;
           end
         end
-        if (head_count_r != 2'd3) begin
+        if (head_count_r != LEAD_W'(HEAD_N)) begin
           head_nxt[head_count_r] = freq_word + head_prev;
-          head_count_nxt = head_count_r + 2'd1;
+          head_count_nxt = head_count_r + LEAD_W'(1);
         end
       end
     end

@@ -20,6 +20,7 @@ package bgm_pkg;
   // The timing loop closes through the NCO, the C0 filter and the detector, which take more than
   // 32 clocks at one sample per clock, so its fixed delay is longer.
   localparam int TIM_LOOP_DELAY = 64;
+  localparam int LEAD_W = 3;  // delivery head start, 0 to 3 outputs plus 4 after a move by a bit
   localparam int FLAG_LAG = 256;  // bits by which a late flag may trail the bit it marks
   localparam int C0_TAPS = 21;  // C0 filter length at 4 samples per bit
   localparam int C0_COEFS = 11;  // programmable taps of the symmetric filter, centre last
@@ -59,6 +60,8 @@ package bgm_pkg;
   } bgm_flags_t;
 
   localparam int FLAGS_W = $bits(bgm_flags_t);
+
+  typedef logic [LEAD_W-1:0] bgm_lead_t;
 
   // STREAM TYPES
   typedef struct packed {

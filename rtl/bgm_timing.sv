@@ -27,7 +27,7 @@ module bgm_timing
     input  logic          [31:0] i_rate,          // held rate, UQ2.30 as o_rate
     output logic                 o_lock,
     output logic          [31:0] o_rate,
-    output logic          [ 1:0] o_lead,          // head start of the delivery pass in outputs
+    output bgm_lead_t            o_lead,          // head start of the delivery pass in outputs
     output logic                 o_epoch,         // unit bench only
     output logic                 o_probe_strobe,  // top-level probe only
     output logic signed   [33:0] o_probe_mu       // top-level probe only

@@ -105,7 +105,7 @@ module bgm_top
   logic [31:0]            nco_ramp;
   logic [PHASE_W-1:0]     nco_phase;
   logic                   nco_phase_valid;
-  logic [1:0]             tim_lead;
+  bgm_lead_t              tim_lead;
   logic [15:0]            ebn0;
 
   // FRAME AND OUTPUT STATUS

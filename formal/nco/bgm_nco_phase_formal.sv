@@ -8,7 +8,7 @@ module bgm_nco_phase_formal
     input logic                      i_valid,
     input logic                      i_rewind,
     input logic                      i_settle,
-    input logic        [        1:0] i_lead,
+    input bgm_lead_t                 i_lead,
     input logic signed [PHASE_W-1:0] i_corr_phase,
     input logic signed [       39:0] i_corr_dfreq,
     input logic signed [       31:0] i_corr_dramp,
@@ -60,7 +60,7 @@ module bgm_nco_phase_formal
   // first, which the harness counts as the unit does.
   logic started_r = 1'b0;
   logic prev_settle_r;
-  logic [1:0] settled_r;
+  logic [LEAD_W-1:0] settled_r;
 
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
@@ -73,7 +73,7 @@ module bgm_nco_phase_formal
     end else if (i_valid) begin
       prev_settle_r <= i_settle;
       if (i_rewind && !prev_settle_r) settled_r <= '0;
-      else if (i_settle && settled_r != 2'd3) settled_r <= settled_r + 2'd1;
+      else if (i_settle && settled_r != '1) settled_r <= settled_r + LEAD_W'(1);
     end
   end
 
