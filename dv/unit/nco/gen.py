@@ -49,7 +49,7 @@ with open(OUT / "nco_rewind.txt", "w") as fh:
 
 # DELIVERY RESTART AT THE LINK EXTREMES
 # A settle pass of about 0.1 ms and a delivery pass at 200 kHz and 3 kHz/s, for every Farrow
-# head start k. The restart phase is the settle start phase, plus the phase corrections of the
+# head start k from 0 to 7 (4 to 7 after a move by a bit). The restart phase is the settle start phase, plus the phase corrections of the
 # settle pass, plus the words that settle samples 1 to k received. The corrections are summed
 # over every settle sample after the first, except that a pass longer than P >= SPLIT_MIN
 # corrections, P the largest such power of two, counts 2 * sum(1..P/2) - sum(1..P) instead.
@@ -59,6 +59,7 @@ RAMP_HZ_S = 3e3
 PLAIN = 60
 AFTER = 40
 SPLIT_MIN = 4096
+HEAD_STARTS = 8
 
 
 def restart_cases():
@@ -69,8 +70,8 @@ def restart_cases():
         scale = round(2**24 * 150e3 / rate)
         est = round(offset * 2**32 / 600e3)
         ramp = round(ramp_hz / (4 * rate) ** 2 * 2**56)
-        for lead in range(4):
-            settle = 4 * round(SETTLE_SECONDS * 4 * rate / 4) + lead
+        for lead in range(HEAD_STARTS):
+            settle = 4 * round(SETTLE_SECONDS * 4 * rate / 4) + lead % 4
             yield rate, offset, est, scale, ramp, lead, settle, rng
 
 

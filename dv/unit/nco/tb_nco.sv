@@ -9,6 +9,8 @@ module tb_nco;
   localparam int FREQ_ERR = 44546;  // 1.2 kHz in 2^-32 turn per sample
   localparam int PULL_STEP = -596523;  // 30 degrees over PULL_N samples
   localparam int TOLERANCE = 11930465;  // 1 degree
+  localparam int HEAD_N = (1 << LEAD_W) - 1;  // largest head start
+  localparam int HELD_LEADS[2] = '{0, HEAD_N};
   localparam real PI = 3.14159265358979;
 
   logic clk = 1'b0;
@@ -21,7 +23,7 @@ module tb_nco;
   logic out_valid;
   bgm_bb_smp_t out_smp;
   bgm_car_corr_t corr;
-  logic [1:0] lead = '0;
+  bgm_lead_t lead = '0;
   logic est_load = 1'b0;
   logic signed [31:0] est_freq = '0;
   logic rescale = 1'b0;
@@ -67,7 +69,7 @@ module tb_nco;
   int unsigned m_phase;
   int unsigned m_replay;
   bit m_prev_settle;
-  int unsigned m_head[4];
+  int unsigned m_head[HEAD_N+1];
   int m_settled;
   int m_count;  // settle corrections summed into m_replay
   int unsigned m_half;
@@ -126,7 +128,7 @@ module tb_nco;
       end
       m_count++;
       m_replay = m_replay + c.phase;
-      if (m_settled < 3) begin
+      if (m_settled < HEAD_N) begin
         m_settled++;
         m_head[m_settled] = m_head[m_settled-1] + 32'(m_freq >>> 24);
       end
@@ -445,7 +447,8 @@ module tb_nco;
     end
     $fclose(fd);
 
-    // Delivery restart against the NumPy model, 200 kHz and 3 kHz/s at 1, 4, 10 and 28.925 Mbps
+    // Delivery restart against the NumPy model, 200 kHz and 3 kHz/s at 1, 4, 10 and 28.925 Mbps,
+    // head starts 0 to 7
     fd = $fopen("nco_restart.txt", "r");
     if (fd == 0) $fatal(1, "cannot open nco_restart.txt");
     file_corr = 1'b1;
@@ -463,7 +466,7 @@ module tb_nco;
           load_cfg();
           load_est(est);
           load_ramp(ramp_value);
-          lead = 2'(lead_value);
+          lead = LEAD_W'(lead_value);
         end else if (kind == "S") begin
           int settle_flag, rewind_flag, corr_phase, corr_dfreq, corr_dramp;
           longint unsigned expected;
@@ -496,8 +499,8 @@ module tb_nco;
           if (file_phase_q.size() != 0) $fatal(1, "restart phases left unchecked");
         end
       end
-      if (restarts != 16)
-        $fatal(1, "%0d delivery restarts in nco_restart.txt, expected 16", restarts);
+      if (restarts != 32)
+        $fatal(1, "%0d delivery restarts in nco_restart.txt, expected 32", restarts);
       $display("delivery restart: %0d restarts, %0d phases equal to the NumPy model", restarts,
                checked - checked_before);
     end
@@ -507,8 +510,9 @@ module tb_nco;
     // Delivery restart with the held frequency 1.2 kHz off at 28.925 Mbps
     // The loop takes out a 30 degree start error over its first 600 settle samples and then
     // makes up the frequency error on every sample. The delivery pass must start at the settle
-    // start phase plus the 30 degrees, whatever the pass length.
-    begin
+    // start phase plus the 30 degrees, whatever the pass length, plus the held words of the
+    // head start (none, or seven after a move by a bit).
+    foreach (HELD_LEADS[n]) begin
       int unsigned start, want;
       int miss;
       bgm_bb_smp_t s;
@@ -516,6 +520,7 @@ module tb_nco;
       rcfg.nco_scale = 32'd87004;
       load_cfg();
       load_est(-31'd1431655765);
+      lead = LEAD_W'(HELD_LEADS[n]);
       corr = '0;
       send_stream(50, 0, 1'b0, 1'b0);
       s = '0;
@@ -536,13 +541,15 @@ module tb_nco;
       s.flags.dlv = 1'b1;
       send(s);
       drain();
-      want = start + 32'(PULL_N * PULL_STEP);
+      want = start + 32'(PULL_N * PULL_STEP) + 32'(HELD_LEADS[n]) * 32'(m_freq >>> 24);
       miss = int'(last_out_phase - want);
-      $display("restart with a held frequency error: %.2f degrees off the pulled-in start phase",
-               real'(miss) * 360.0 / 2.0 ** 32);
+      $display("restart with a held frequency error, head start %0d: %.2f degrees off the pulled-in start phase",
+               HELD_LEADS[n], real'(miss) * 360.0 / 2.0 ** 32);
       if (miss > TOLERANCE || miss < -TOLERANCE)
-        $fatal(1, "delivery restart %0d from the pulled-in start phase", miss);
+        $fatal(1, "delivery restart %0d from the pulled-in start phase, head start %0d", miss,
+               HELD_LEADS[n]);
     end
+    lead = '0;
     file_corr = 1'b0;
 
     // Spectral purity
