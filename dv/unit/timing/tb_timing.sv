@@ -894,10 +894,11 @@ module tb_timing;
 
   // DELIVERY RESTART BEFORE THE MARK
   // A standalone Farrow control runs a settle pass whose corrections pull the strobe back by
-  // eight input samples, as a settle pass that slid on a lost carrier does, at a ratio of 1.8.
+  // up to eleven input samples, as a settle pass that slid on a lost carrier does, at a ratio
+  // of 1.8.
   localparam int RESTART_LIVE = 400;
   localparam int RESTART_PASS = 700;
-  localparam int RESTART_STEPS = 64;  // settle pass corrections of -1/8 sample
+  localparam int RESTART_SLIDES[3] = '{0, 64, 88};  // settle pass corrections of -1/8 sample
   localparam logic [31:0] RESTART_RATIO = 32'd1932735283;  // 1.8
 
   logic restart_rst_n = 1'b0;
@@ -910,6 +911,7 @@ module tb_timing;
   logic [31:0] restart_rate;
   logic restart_strobe;
   logic signed [33:0] restart_mu;
+  bgm_lead_t restart_lead;
   int restart_pos;
   int restart_len;
   int restart_settle_len;
@@ -917,6 +919,8 @@ module tb_timing;
   int restart_outputs;  // outputs of the current pass
   int restart_moved = 0;
   int restart_kept = 0;
+  int restart_steps;
+  bit restart_leads_sent[8];
 
   function automatic bgm_ring_smp_t restart_sample(int k);
     bgm_ring_smp_t s;
@@ -930,7 +934,7 @@ module tb_timing;
   assign restart_smp0 = restart_sample(restart_pos);
   assign restart_smp1 = restart_sample(restart_pos + 1);
   assign restart_step = (restart_phase == 1 && restart_outputs >= 8 &&
-                         restart_outputs < 8 + RESTART_STEPS) ? -(32'sd1 <<< 27) : 32'sd0;
+                         restart_outputs < 8 + restart_steps) ? -(32'sd1 <<< 27) : 32'sd0;
 
   /* verilator lint_off PINCONNECTEMPTY */
   bgm_farrow_control u_restart_check (
@@ -954,7 +958,7 @@ module tb_timing;
       .o_tap_frac    (),
       .o_tap_flags   (),
       .o_rate        (restart_rate),
-      .o_lead        (),
+      .o_lead        (restart_lead),
       .o_probe_strobe(restart_strobe),
       .o_probe_mu    (restart_mu)
   );
@@ -968,7 +972,7 @@ module tb_timing;
     real deliver_strobe[$];
     real last_settle_strobe;
     real rate_now, at, mu, net, start, expected;
-    int taken, count, took, lead, phase, outputs;
+    int taken, count, took, lead, lead_sent, phase, outputs;
     restart_settle_len = settle_len;
     restart_len = RESTART_LIVE + settle_len + RESTART_PASS;
     restart_pos = 0;
@@ -1029,8 +1033,8 @@ module tb_timing;
     lead = settle_at.size() % 4;
     start = settle_at[0] + net + real'(lead) * rate_now;
     expected = (start < -0.5) ? start + 4.0 * rate_now : start;
-    $display("restart: settle pass of %0d samples, %0d outputs, lead %0d, start %.4f, first delivery output %.4f",
-             settle_len, settle_at.size(), lead, start, deliver_at[0]);
+    $display("restart: slide %0d, settle pass of %0d samples, %0d outputs, lead %0d, start %.4f, first delivery output %.4f",
+             restart_steps, settle_len, settle_at.size(), lead, start, deliver_at[0]);
     if (fabs(deliver_at[0] - expected) > 1e-6)
       $fatal(1, "restart: first delivery output at %.6f, expected %.6f", deliver_at[0], expected);
     foreach (deliver_strobe[m]) begin
@@ -1038,6 +1042,12 @@ module tb_timing;
       if (fabs(bits - real'($rtoi(bits + (bits < 0 ? -0.5 : 0.5)))) > 1e-6)
         $fatal(1, "restart: delivery strobe %.6f off the settle pass strobes", deliver_strobe[m]);
     end
+
+    // The NCO is given the lead with the four outputs of a move
+    lead_sent = (start < -0.5) ? lead + 4 : lead;
+    if (int'(restart_lead) != lead_sent)
+      $fatal(1, "restart: lead %0d sent to the NCO, expected %0d", restart_lead, lead_sent);
+    restart_leads_sent[lead_sent] = 1'b1;
     if (start < -0.5) restart_moved++;
     else restart_kept++;
   endtask
@@ -1156,9 +1166,14 @@ module tb_timing;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     ted_case();
-    for (int k = 0; k < 8; k++) restart_case(600 + k);
+    foreach (RESTART_SLIDES[n]) begin
+      restart_steps = RESTART_SLIDES[n];
+      for (int k = 0; k < 8; k++) restart_case(600 + k);
+    end
     $display("restart: %0d delivery starts moved on by a bit, %0d kept", restart_moved, restart_kept);
     if (restart_moved < 2 || restart_kept < 1) $fatal(1, "restart: too few starts before and after the mark");
+    foreach (restart_leads_sent[k])
+      if (!restart_leads_sent[k]) $fatal(1, "restart: lead %0d never sent to the NCO", k);
 
     fd = $fopen("farrow_exp.txt", "r");
     farrow_case(fd, 1, 1'b0, 1'b0);  // ratio 1.0, one input per clock
