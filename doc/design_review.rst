@@ -354,10 +354,10 @@ acquisition at 1 Mbps.
      - high
      - A start more than half a sample before the rewind sample is moved on by four outputs
        (4·rate, one bit), which keeps the strobes on the settle-pass instants and drops the bit
-       before the mark. The NCO still restarts with the head start k, so its phase starts four
-       increments short after a move. Timing section.
+       before the mark. The lead sent to the NCO is then k + 4, so its phase restarts on the moved
+       start as well. Timing and NCO sections.
      - ``make unit-timing`` (fails on the RTL before the change), ``make
-       top-drain_farrow_window_25m`` (failed before)
+       top-drain_farrow_window_25m`` (failed before), ``make unit-nco`` (leads 4 to 7)
    * - A1
      - The programmed estimate lead never applies. The controller sends ``o_est_start`` in the first
        cycle of ESTIMATE, when ``o_est_collect`` has already fallen, and the estimator clears its fill

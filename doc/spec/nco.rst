@@ -35,8 +35,9 @@ Ports
      - the ``bgm_car_corr_t`` for the sample on ``i_valid``, from the carrier unit
    * - ``i_lead``
      - in
-     - the Farrow's head start k of the delivery pass (0 to 3 outputs), from the timing unit. It
-       must hold its value from the Farrow's delivery restart to the delivery-pass rewind sample.
+     - ``bgm_lead_t``, the Farrow's head start k of the delivery pass (0 to 7 outputs), from the
+       timing unit. It must hold its value from the Farrow's delivery restart to the delivery-pass
+       rewind sample.
    * - ``i_est_load``, ``i_est_freq``
      - in
      - load F_ext from the estimator result, R_ext = 0
@@ -118,8 +119,8 @@ Rewind
 
 The settle pass starts at a sample with ``flags.rewind`` whose predecessor had no ``flags.settle``. The
 unit records that sample's phase and adds to it the phase step of every correction popped during the
-settle pass. It also keeps H1, H2 and H3, the sums of the increments F_ext[55:24] that settle samples
-1, 1 to 2 and 1 to 3 received (sample 0 being the rewind sample). At the delivery-pass rewind sample
+settle pass. It also keeps H1 to H7, where H_j is the sum of the increments F_ext[55:24] that settle
+samples 1 to j received (sample 0 being the rewind sample). At the delivery-pass rewind sample
 (``flags.rewind`` after a ``flags.settle`` sample) the phase is
 
    phase = record + H_k + c.phase   (H_0 = 0, k = ``i_lead``)
@@ -132,6 +133,16 @@ outputs modulo 4, and the delivery strobes fall on the settle strobe instants (t
 Rewind). Delivery sample j is therefore read at the instant of settle sample j + k, and its phase
 must be the phase of that settle sample with the loop's settle corrections added. Without H_k the
 delivery pass started k·F behind, which is 54° at 1 Mbps and 200 kHz with k = 3.
+
+When the settle pass slid back so far that the first delivery output would lie more than half a
+sample before the rewind sample, the Farrow moves the start on by one bit, four outputs, and reports
+k + 4. The head start thus runs from 0 to 7, and H_4 to H_7 cover the moved starts. At 1 Mbps and
+200 kHz the four added increments are 72°.
+
+When the settle pass made more than 4,096 corrections, the record holds the estimate that takes the
+held frequency error out of the corrections (specification, Acquisition and recovery) instead of
+their plain sum, and H_k is added to it in the same way. H_k is summed from the held word, so the
+restart lacks k times that word's error (0.03° for k = 7 and 1.2 kHz at 28.925 Mbps).
 
 Against the phase that the delivery rewind sample would have had without the restart, the phase
 steps back by the increments F_ext[55:24] of settle samples k + 1 to N − 1 and of the rewind sample
@@ -193,10 +204,10 @@ Verification
 ``make unit-nco`` runs ``dv/unit/nco``. The bench holds its own model of the phase, F_ext and R_ext,
 written from this section, drives a new random correction on every clock and checks the phase of every
 sample exactly and every derotated value against floating point. ``gen.py`` computes the expected rewind step-back with an
-integer model of F_ext and R_ext, and the phase of every sample around twelve delivery restarts with a
-NumPy model of the restart rule above. The proof runs with
-``sby -f -d build/formal_nco formal/nco/nco.sby`` from the repository root. Its harness counts the
-settle samples itself and keeps ``i_lead`` within them.
+integer model of F_ext and R_ext, and the phase of every sample around 32 delivery restarts (head
+starts 0 to 7 at four rates) with a NumPy model of the restart rule above. The proof runs with
+``sby -f -d build/formal_nco formal/nco/nco.sby`` from the repository root. Its harness counts up
+to seven settle samples itself and keeps ``i_lead`` within them.
 
 .. list-table:: Results of the last run
    :header-rows: 1
@@ -223,11 +234,15 @@ settle samples itself and keeps ``i_lead`` within them.
    * - step-back against N·F + N(N−1)/2·R
      - N LSB
      - within N
-   * - phase of every sample around a delivery restart, 1, 4 and 10 Mbps at 200 kHz and 3 kHz/s
-       (signs mixed), head starts 0 to 3 (54° at most), settle passes of about 0.1 ms, random
-       corrections
+   * - phase of every sample around a delivery restart, 1, 4, 10 and 28.925 Mbps at 200 kHz and
+       3 kHz/s (signs mixed), head starts 0 to 7 (126° at most), settle passes of about 0.1 ms,
+       random corrections
      - NumPy model
-     - equal on 25,386 samples
+     - equal on 144,240 samples
+   * - delivery restart with the held frequency 1.2 kHz off at 28.925 Mbps, 30° pulled in over
+       11,570 settle samples, head starts 0 and 7
+     - 1°
+     - 0.00° for both
    * - SFDR, 4,096-point Blackman-Harris DFT of a full-scale tone
      - 70 dBc
      - 72.2 dBc

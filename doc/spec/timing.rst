@@ -63,6 +63,10 @@ Ports
    * - ``o_rate``
      - out
      - FARROW_RATIO plus the loop integrator, UQ2.30 input samples per output sample
+   * - ``o_lead``
+     - out
+     - ``bgm_lead_t``, the outputs by which the last delivery pass started into the settle-pass
+       timing (0 to 7, see Rewind), for the NCO. Set at the delivery restart and held until the next one.
    * - ``o_epoch``
      - out
      - one-clock pulse when an epoch sample has loaded a new configuration
@@ -781,9 +785,12 @@ rewind sample. The clamp that was used before kept that instant with mu at −2.
 and stopped the run on ``a_mu_window``. The move puts the first output 4.92 samples after the rewind
 sample, with mu at −0.08.
 
-The NCO is still given the head start k, not k + 4, so after a move its phase starts four increments
-of its frequency word short of the settle-pass phase at that instant (1.0° in that case, up to 72° at
-1 Mbps with a 200 kHz residual). This has not been run at low rates.
+The unit reports the lead on ``o_lead``, k when the start was kept and k + 4 after a move, and the NCO
+adds the increments of that many settle samples to its restart phase (NCO section, Rewind). Before the
+move was counted there, the NCO phase started four increments of its frequency word short of the
+settle-pass phase at that instant (1.0° in the 25 Mbps case, 72° at 1 Mbps with a 200 kHz
+residual). The top-level runs at low rates have not produced a move, so the path from ``o_lead`` to
+the NCO after a move is checked only by the two unit benches.
 
 Hold
 ^^^^
@@ -893,13 +900,15 @@ Three further checks stand apart from the loop:
 - At every output the bench forms the correction of the gains formula above from the entry pushed K
   entries earlier, with the gains held when the entry leaves the FIFO, and requires the unit's step
   and rate to match exactly. A FIFO primed one entry long fails at the first nonzero correction.
-- A second ``bgm_farrow_control`` at ratio 1.8 runs eight rewinds whose settle passes (600 to 607
-  samples) take 64 corrections of −1/8 sample, so the start lies before the mark for some counter
-  leads and after it for others. The bench measures every output instant from the samples taken and
-  mu. Settle outputs must lie rate + p apart, the first delivery output must lie at the start of the
-  rule above (moved on by 4·rate when it is more than half a sample before the rewind sample), every
-  delivery strobe must lie a whole number of bits from the last settle strobe, and every delivery mu
-  must lie in its window. The RTL before the move fails on the first start before the mark.
+- A second ``bgm_farrow_control`` at ratio 1.8 runs eight rewinds (settle passes of 600 to 607
+  samples) for each of three slides, 0, 64 and 88 corrections of −1/8 sample, so the start lies
+  before the mark for some counter leads and after it for others. The bench measures every output
+  instant from the samples taken and mu. Settle outputs must lie rate + p apart, the first delivery
+  output must lie at the start of the rule above (moved on by 4·rate when it is more than half a
+  sample before the rewind sample), every delivery strobe must lie a whole number of bits from the
+  last settle strobe, and every delivery mu must lie in its window. ``o_lead`` must be the counter
+  lead, plus 4 after a move, and every lead from 0 to 7 must occur. The RTL before the move fails on
+  the first start before the mark, and an ``o_lead`` without the 4 fails at the first move.
 
 .. list-table:: Results of the last run
    :header-rows: 1
@@ -982,10 +991,10 @@ Three further checks stand apart from the loop:
      - 0.06 bit
      - 0.015 bit worst
    * - delivery starts before and after the mark, ratio 1.8: first delivery output against the
-       rule, delivery strobes on the settle strobe grid
-     - 1e-6 sample
-     - 4 moved on by a bit (first outputs at −3.8 and −2.0 before the move), 4 kept (−0.2 and
-       1.6), all exact
+       rule, delivery strobes on the settle strobe grid, ``o_lead``
+     - 1e-6 sample, lead exact
+     - 12 moved on by a bit (first outputs at −6.8 to −1.4 before the move), 12 kept (−0.2 to
+       9.6), all exact, leads 0 to 7 each reported
    * - replay check: both passes under a replay hold of 1,000 reads (zeros up to 100 reads before
        its end), track loop at B_L·T = 0.001, delivery passes starting −0.48, −0.05, +0.17 and
        −0.18 bit off: escape jumps
