@@ -4,7 +4,8 @@ module bgm_replay
   import bgm_replay_pkg::*;
 #(
     parameter int DEPTH    = RING_DEPTH,
-    parameter int LOCK_LAG = 128  // ring samples read before the level of a window arrives
+    parameter int LOCK_LAG = 128,         // ring samples read before the level of a window arrives
+    parameter int LEAD     = REPLAY_LEAD  // samples a rewind replays before the first undelivered
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -70,6 +71,8 @@ module bgm_replay
   logic [INDEX_W-1:0] rd_adv;
   logic [INDEX_W-1:0] rd_index;
   logic [INDEX_W-1:0] undel;
+  logic [INDEX_W-1:0] earliest;
+  logic [INDEX_W-1:0] dlv_index;
 
   // REWIND TO WRITER AND READER
   bgm_rewind_state_e state;
@@ -112,7 +115,8 @@ module bgm_replay
 
   // READER
   bgm_replay_reader #(
-      .DEPTH(DEPTH)
+      .DEPTH(DEPTH),
+      .LEAD (LEAD)
   ) u_reader (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -145,6 +149,8 @@ module bgm_replay
       .o_rd_adv      (rd_adv),
       .o_rd_index    (rd_index),
       .o_undel       (undel),
+      .o_earliest    (earliest),
+      .o_dlv_index   (dlv_index),
       .o_fetch       (fetch),
       .o_qcount      (qcount),
       .o_issued      (issued)
@@ -153,7 +159,8 @@ module bgm_replay
   // MARK AND REWIND CONTROL
   bgm_replay_rewind #(
       .DEPTH   (DEPTH),
-      .LOCK_LAG(LOCK_LAG)
+      .LOCK_LAG(LOCK_LAG),
+      .LEAD    (LEAD)
   ) u_rewind (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -178,6 +185,8 @@ module bgm_replay
       .i_epoch_taken  (epoch_taken),
       .i_rd_adv       (rd_adv),
       .i_undel        (undel),
+      .i_earliest     (earliest),
+      .i_dlv_index    (dlv_index),
       .i_rd_index     (rd_index),
       .i_fetch        (fetch),
       .i_issue        (issue),
@@ -203,7 +212,7 @@ module bgm_replay
       .i_presence    (i_presence),
       .i_backdated   (backdated),
       .i_rd_index    (rd_index),
-      .i_undel       (undel),
+      .i_earliest    (earliest),
       .i_oldest_index(oldest_index),
       .o_present0    (present0),
       .o_present1    (present1)

@@ -7,6 +7,9 @@ package bgm_replay_pkg;
   localparam int WORD_INDEX_W = INDEX_W - 2;  // absolute RAM word index
   localparam int QUEUE_DEPTH = 4;  // fetched RAM words
   localparam int QCOUNT_W = 3;
+  // The delivery pass places its first strobe up to 38.5 samples past its target, so a rewind
+  // starts this far ahead of the first undelivered sample to rebuild the bit that straddles it.
+  localparam int REPLAY_LEAD = 40;
 
   // One stored sample
   typedef struct packed {

@@ -3,7 +3,8 @@ module bgm_replay_reader
   import bgm_pkg::*;
   import bgm_replay_pkg::*;
 #(
-    parameter int DEPTH = RING_DEPTH
+    parameter int DEPTH = RING_DEPTH,
+    parameter int LEAD  = REPLAY_LEAD
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
@@ -39,6 +40,8 @@ module bgm_replay_reader
     output logic              [     INDEX_W-1:0] o_rd_adv,
     output logic              [     INDEX_W-1:0] o_rd_index,
     output logic              [     INDEX_W-1:0] o_undel,
+    output logic              [     INDEX_W-1:0] o_earliest,
+    output logic              [     INDEX_W-1:0] o_dlv_index,
     output logic              [WORD_INDEX_W-1:0] o_fetch,
     output logic              [    QCOUNT_W-1:0] o_qcount,
     output logic                                 o_issued
@@ -59,6 +62,8 @@ module bgm_replay_reader
   logic epoch_pend_nxt;
   logic [INDEX_W-1:0] undel_r;  // first sample not yet delivered
   logic [INDEX_W-1:0] undel_nxt;
+  logic [INDEX_W-1:0] epoch_end_r;  // one past the newest epoch sample taken outside settle
+  logic [INDEX_W-1:0] epoch_end_nxt;
 
   // COMBINATIONAL SIGNALS
   logic [1:0] offset;
@@ -68,7 +73,14 @@ module bgm_replay_reader
   logic pop;
   logic push;
   logic settle;
+  logic deliver;
+  logic [INDEX_W-1:0] undel_ahead;
+  logic below;
+  logic dlv0;
+  logic dlv1;
   logic dlv;
+  logic [INDEX_W-1:0] lead_index;
+  logic [INDEX_W-1:0] raise_index;
   logic notrack;
   logic [INDEX_W-1:0] rd_adv;
   bgm_ring_slot_t slot0;
@@ -110,7 +122,16 @@ module bgm_replay_reader
     end
 
     take = i_rd_take;
-    dlv = i_deliver && !settle;
+
+    // DELIVERY FLAG
+    // A rewind starts up to LEAD samples before the first undelivered sample. Those samples are
+    // replayed with dlv clear, so no output built on them is delivered twice.
+    deliver = i_deliver && !settle;
+    undel_ahead = undel_r - rd_index_r;
+    below = (undel_ahead != '0) && !undel_ahead[INDEX_W-1];
+    dlv0 = deliver && !below;
+    dlv1 = deliver && (!below || (undel_ahead == INDEX_W'(1)));
+    dlv = (take == 2'd2) ? dlv1 : dlv0;
 
     // The controller ignores a loss of lock while replaying, so the lock levels are taken here
     // directly. Bits read with either detector low are flagged even though the state is TRACK.
@@ -129,7 +150,7 @@ module bgm_replay_reader
     o_rd_smp0.flags.gap = i_gap_pend;
     o_rd_smp0.flags.rewind = i_rewind_pend;
     o_rd_smp0.flags.settle = settle;
-    o_rd_smp0.flags.dlv = dlv;
+    o_rd_smp0.flags.dlv = dlv0;
     o_rd_smp0.flags.notrack = notrack;
     o_rd_smp0.flags.present = i_present0;
 
@@ -139,7 +160,7 @@ module bgm_replay_reader
     o_rd_smp1.flags.ovr = slot1.ovr;
     o_rd_smp1.flags.epoch = slot1.epoch;
     o_rd_smp1.flags.settle = settle;
-    o_rd_smp1.flags.dlv = dlv;
+    o_rd_smp1.flags.dlv = dlv1;
     o_rd_smp1.flags.notrack = notrack;
     o_rd_smp1.flags.present = i_present1;
 
@@ -155,17 +176,27 @@ module bgm_replay_reader
     qcount_nxt = qcount_r;
     push = issue_r && !squash_r && !i_jump;
     undel_nxt = undel_r;
+    epoch_end_nxt = epoch_end_r;
 
     // The first undelivered sample, the mark and the decision point are raised to the oldest sample.
     // Left behind during a long run without delivery they would drift more than 2^39 from the
     // writer, and the modulo compares would then place them ahead of it.
     // An epoch sample taken outside the settle pass raises the first undelivered sample past it,
     // so no rewind replays samples of the old configuration or takes the epoch sample again.
-    if (index_before(undel_r, i_oldest_index)) begin
-      undel_nxt = i_oldest_index;
+    // The raise stops at the read index, because the queue can still hold samples below the
+    // oldest one, and those must keep dlv.
+    raise_index = index_before(rd_index_r, i_oldest_index) ? rd_index_r : i_oldest_index;
+    if (index_before(undel_r, raise_index)) begin
+      undel_nxt = raise_index;
+    end
+    if (index_before(epoch_end_r, raise_index)) begin
+      epoch_end_nxt = raise_index;
     end
     if ((take != 2'd0) && (dlv || (epoch_taken && !settle))) begin
       undel_nxt = rd_adv;
+    end
+    if ((take != 2'd0) && epoch_taken && !settle) begin
+      epoch_end_nxt = rd_adv;
     end
 
     if (pop) begin
@@ -186,6 +217,12 @@ module bgm_replay_reader
     end
   end
 
+  // EARLIEST REWIND TARGET
+  // The lead never reaches back past an epoch sample, which must not be taken twice. Below
+  // index LEAD the subtraction wraps, and the modulo compare then picks the epoch end.
+  assign lead_index = undel_r - INDEX_W'(LEAD);
+  assign o_earliest = index_later(lead_index, epoch_end_r);
+
   // EPOCH CARRY
   assign epoch_pend_nxt = (epoch_pend_r && (take == 2'd0)) || i_epoch_hit;
 
@@ -199,6 +236,7 @@ module bgm_replay_reader
       squash_r <= 1'b0;
       epoch_pend_r <= 1'b0;
       undel_r <= '0;
+      epoch_end_r <= '0;
     end else begin
       rd_index_r <= rd_index_nxt;
       fetch_r <= fetch_nxt;
@@ -207,6 +245,7 @@ module bgm_replay_reader
       squash_r <= i_jump;
       epoch_pend_r <= epoch_pend_nxt;
       undel_r <= undel_nxt;
+      epoch_end_r <= epoch_end_nxt;
     end
   end
 
@@ -222,6 +261,7 @@ module bgm_replay_reader
   assign o_rd_adv = rd_adv;
   assign o_rd_index = rd_index_r;
   assign o_undel = undel_r;
+  assign o_dlv_index = dlv0 ? rd_index_r : rd_index_r + INDEX_W'(1);
   assign o_fetch = fetch_r;
   assign o_qcount = qcount_r;
   assign o_issued = issue_r;
@@ -268,6 +308,14 @@ module bgm_replay_reader
 
   a_undel_near_writer :
   assert property (@(posedge i_clk) !i_rst_n || ((i_ring.wr_index - undel_r) <= LEVEL_MAX));
+
+  a_epoch_end_behind_undel :
+  assert property (@(posedge i_clk) !i_rst_n || ((undel_r - epoch_end_r) <= LEVEL_MAX));
+
+  a_dlv_from_undel :
+  assert property (@(posedge i_clk) !i_rst_n || !((take != 2'd0) && dlv) || !index_before(
+      o_dlv_index, undel_r
+  ));
 `endif
 
 endmodule

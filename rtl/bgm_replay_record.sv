@@ -9,7 +9,7 @@ module bgm_replay_record
     input  logic               i_presence,
     input  logic [INDEX_W-1:0] i_backdated,     // index a change of presence applies from
     input  logic [INDEX_W-1:0] i_rd_index,
-    input  logic [INDEX_W-1:0] i_undel,
+    input  logic [INDEX_W-1:0] i_earliest,
     input  logic [INDEX_W-1:0] i_oldest_index,
     output logic               o_present0,
     output logic               o_present1
@@ -40,8 +40,8 @@ module bgm_replay_record
 
   // PRESENCE RECORD
   // Each change of presence is kept at its backdated index until every sample the reader can
-  // still reach lies past it, which is once the reader has passed it and either the first
-  // undelivered sample or the oldest sample has as well. A sample is present when an odd number
+  // still reach lies past it, which is once the reader has passed it and either the earliest
+  // rewind target or the oldest sample has as well. A sample is present when an odd number
   // of kept changes lie at or before it, counted from the level below the oldest of them.
   assign presence_edge_nxt = i_presence != presence_seen_r;
 
@@ -58,7 +58,7 @@ module bgm_replay_record
 
     // A full record drops its oldest change, which then applies from the read index on
     record_retire = record_at0[0] &&
-        (!index_before(i_undel, record_r[0]) || !index_before(i_oldest_index, record_r[0]));
+        (!index_before(i_earliest, record_r[0]) || !index_before(i_oldest_index, record_r[0]));
     record_drop = presence_edge_r && (record_count_r == RECORD_COUNT_W'(RECORD_DEPTH)) &&
         !record_retire;
 

@@ -4,7 +4,8 @@ module bgm_replay_rewind
   import bgm_replay_pkg::*;
 #(
     parameter int DEPTH    = RING_DEPTH,
-    parameter int LOCK_LAG = 128  // ring samples read before the level of a window arrives
+    parameter int LOCK_LAG = 128,         // ring samples read before the level of a window arrives
+    parameter int LEAD     = REPLAY_LEAD
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
@@ -35,7 +36,9 @@ module bgm_replay_rewind
     input  logic                                 i_epoch_taken,
     input  logic              [     INDEX_W-1:0] i_rd_adv,
     input  logic              [     INDEX_W-1:0] i_undel,
+    input  logic              [     INDEX_W-1:0] i_earliest,
     // Read only by the assertions
+    input  logic              [     INDEX_W-1:0] i_dlv_index,
     input  logic              [     INDEX_W-1:0] i_rd_index,
     input  logic              [WORD_INDEX_W-1:0] i_fetch,
     input  logic                                 i_issue,
@@ -200,7 +203,7 @@ module bgm_replay_rewind
       end
 
       RW_MERGE: begin
-        target_nxt = index_later(target_r, i_undel);
+        target_nxt = index_later(target_r, i_earliest);
         skip_lost_nxt = skip_valid_r && index_before(target_r, skip_end_r);
         state_nxt = RW_CLAMP;
       end
@@ -299,7 +302,7 @@ module bgm_replay_rewind
     // Later requests win: clear over set over oldest
     if (i_mark_oldest) begin
       mark_valid_nxt = 1'b1;
-      mark_nxt = index_later(i_oldest_index, i_undel);
+      mark_nxt = index_later(i_oldest_index, i_earliest);
       span_nxt = '0;
       decision_nxt = mark_nxt;
     end
@@ -314,10 +317,11 @@ module bgm_replay_rewind
     end
   end
 
-  // DECISION POINT AHEAD OF THE FIRST UNDELIVERED SAMPLE
+  // DECISION POINT AHEAD OF THE EARLIEST TARGET
   // A new decision point is taken at once, so that a request in the next clock sizes the floor
-  // for it. A first undelivered sample one clock old can only make the lift longer.
-  assign ahead = (i_mark_set ? i_ring.wr_index : decision_r) - i_undel;
+  // for it. The lead is counted in full, and a first undelivered sample one clock old or an epoch
+  // end above the lead can only make the lift longer.
+  assign ahead = (i_mark_set ? i_ring.wr_index : decision_r) - i_undel + INDEX_W'(LEAD);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -509,7 +513,7 @@ module bgm_replay_rewind
   // ORDER
   a_dlv_increasing :
   assert property (@(posedge i_clk) !i_rst_n || !((take != 2'd0) && i_dlv && fresh) || index_before(
-      last_dlv_r, i_rd_index
+      last_dlv_r, i_dlv_index
   ));
 
   a_take_in_order :
@@ -520,10 +524,13 @@ module bgm_replay_rewind
   assert property (@(posedge i_clk) !i_rst_n || !(pass2_r && (take != 2'd0)) ||
                    (i_rd_index == expect_r));
 
-  a_rewind_at_undelivered :
+  a_rewind_at_earliest :
   assert property (@(posedge i_clk) !i_rst_n || !(jump && !i_overrun) || !index_before(
-      jump_index, i_undel
+      jump_index, i_earliest
   ));
+
+  a_earliest_within_lead :
+  assert property (@(posedge i_clk) !i_rst_n || ((i_undel - i_earliest) <= INDEX_W'(LEAD)));
 
   a_clamp_not_past_writer :
   assert property (@(posedge i_clk) !i_rst_n ||
@@ -556,14 +563,14 @@ module bgm_replay_rewind
   assert property (@(posedge i_clk) !i_rst_n || (state_r == RW_IDLE) ||
                    ((i_ring.wr_index - target_r) <= MARK_MAX));
 
-  a_clamp_target_covers_undel :
+  a_clamp_target_covers_earliest :
   assert property (@(posedge i_clk) !i_rst_n || (state_r != RW_CLAMP) || ((index_later(
       target_r, i_oldest_index
-  ) - i_undel) <= MARK_MAX));
+  ) - i_earliest) <= MARK_MAX));
 
   a_settle_target_live :
   assert property (@(posedge i_clk) !i_rst_n || !settle_state ||
-                   (((target_r - i_undel) <= MARK_MAX) &&
+                   (((target_r - i_earliest) <= MARK_MAX) &&
                     (!i_ring.filled || ((target_r[INDEX_W-1:2] - i_ring.lap) <= WORD_SPAN))));
 
   a_settle_progress :
@@ -620,11 +627,12 @@ module bgm_replay_rewind
 
   a_read_after_dlv :
   assert property (@(posedge i_clk) !i_rst_n || !fresh ||
-                   ((i_rd_index - last_dlv_r - INDEX_W'(1)) <= LEVEL_MAX));
+                   ((i_rd_index + INDEX_W'(LEAD) - last_dlv_r - INDEX_W'(1)) <=
+                    LEVEL_MAX + INDEX_W'(LEAD)));
 
   a_target_after_dlv :
   assert property (@(posedge i_clk) !i_rst_n || !fresh || !rewinding ||
-                   ((target_r - last_dlv_r - INDEX_W'(1)) <= MARK_MAX));
+                   ((target_r + INDEX_W'(LEAD) - last_dlv_r - INDEX_W'(1)) <= MARK_MAX));
 `endif
 
 endmodule
