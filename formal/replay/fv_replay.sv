@@ -42,7 +42,8 @@ module fv_replay
 
   bgm_replay #(
       .DEPTH   (DEPTH),
-      .LOCK_LAG(2)
+      .LOCK_LAG(2),
+      .LEAD    (5)
   ) u_dut (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),

@@ -40,9 +40,13 @@ module fv_replay_check
   logic [INDEX_W-1:0] pass1_target_r;
   logic busy_d_r;
   logic pass2_start;
+  logic dlv_taken;  // a sample taken this clock carries dlv
+  logic [INDEX_W-1:0] dlv_first;  // index of the first of them
 
   assign active = i_rst_n && !i_clear;
   assign taking = active && (i_rd_take != 2'd0);
+  assign dlv_taken = taking && (i_rd_smp0.flags.dlv || ((i_rd_take == 2'd2) && i_rd_smp1.flags.dlv));
+  assign dlv_first = i_rd_smp0.flags.dlv ? i_rd_index : i_rd_index + INDEX_W'(1);
   assign pass2_start = taking && i_rd_smp0.flags.rewind && !i_rd_smp0.flags.settle && pass1_open_r;
 
   // GHOST STATE
@@ -68,12 +72,12 @@ module fv_replay_check
       seen_overrun_r <= seen_overrun_r || i_overrun;
       if (taking) begin
         expect_r <= i_rd_index + INDEX_W'(i_rd_take);
-        if (i_rd_smp0.flags.dlv) begin
+        if (dlv_taken) begin
           dlv_seen_r <= 1'b1;
           last_dlv_r <= i_rd_index + INDEX_W'(i_rd_take) - INDEX_W'(1);
         end
       end
-      if (taking && i_rd_smp0.flags.dlv) begin
+      if (dlv_taken) begin
         stale_r <= 1'b0;
       end else if ((i_wr_index - last_dlv_r) > LEVEL_MAX) begin
         stale_r <= 1'b1;
@@ -105,9 +109,12 @@ module fv_replay_check
   ));
 
   p_dlv_increasing :
-  assert property (@(posedge i_clk) !(taking && i_rd_smp0.flags.dlv && fresh) || index_before(
-      last_dlv_r, i_rd_index
-  ));
+  assert property (@(posedge i_clk) !(dlv_taken && fresh) || index_before(last_dlv_r, dlv_first));
+
+  // Within a clock the second sample is delivered whenever the first is
+  p_dlv_pair :
+  assert property (@(posedge i_clk) !(taking && (i_rd_take == 2'd2) && i_rd_smp0.flags.dlv) ||
+                   i_rd_smp1.flags.dlv);
 
   // A sample is either the one after the last sample read or the first after a flagged jump
   p_no_loss_no_duplicate :
@@ -119,7 +126,8 @@ module fv_replay_check
   assert property (@(posedge i_clk) !pass2_start || (i_rd_index == pass1_target_r));
 
   p_settle_not_delivered :
-  assert property (@(posedge i_clk) !(taking && i_rd_smp0.flags.settle) || !i_rd_smp0.flags.dlv);
+  assert property (@(posedge i_clk) !(taking && i_rd_smp0.flags.settle) ||
+                   (!i_rd_smp0.flags.dlv && !i_rd_smp1.flags.dlv));
 
   p_notrack :
   assert property (@(posedge i_clk) !(active && (i_rd_count != 2'd0)) ||
@@ -142,6 +150,9 @@ module fv_replay_check
                   seen_overrun_r);
   c_pass2_after_settle :
   cover property (@(posedge i_clk) pass2_start);
+  c_dlv_within_pair :
+  cover property (@(posedge i_clk) taking && (i_rd_take == 2'd2) && !i_rd_smp0.flags.settle &&
+                  !i_rd_smp0.flags.dlv && i_rd_smp1.flags.dlv);
   c_lock_lost_in_track :
   cover property (@(posedge i_clk) taking && i_rd_smp0.flags.dlv && i_track && !i_car_lock);
 `endif

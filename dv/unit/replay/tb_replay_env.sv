@@ -30,6 +30,7 @@ module tb_replay_env
   localparam longint LOCK_LAG = (DEPTH >= 4096) ? 128 : 8;
   localparam int WINDOW_LO = (DEPTH >= 4096) ? 6 : 0;  // lock window, log2 of the bits
   localparam int RECORD_DEPTH = 4;
+  localparam longint LEAD = longint'(bgm_replay_pkg::REPLAY_LEAD);  // samples replayed ahead of the undelivered
 
   // DUT PORTS
   logic rst_n;
@@ -106,22 +107,22 @@ module tb_replay_env
   fv_replay_check #(
       .DEPTH(DEPTH)
   ) u_check (
-      .i_clk      (i_clk),
-      .i_rst_n    (rst_n),
-      .i_clear    (clear),
-      .i_rd_take  (rd_take),
-      .i_track    (track),
-      .i_car_lock (car_lock),
-      .i_tim_lock (tim_lock),
-      .i_rd_count (rd_count),
-      .i_rd_smp0  (rd_smp0),
-      .i_rd_smp1  (rd_smp1),
-      .i_overrun      (overrun),
-      .i_rewind_busy  (rewind_busy),
-      .i_head_lost(head_lost),
-      .i_level    (level),
-      .i_rd_index (rd_index),
-      .i_wr_index (wr_index)
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_n),
+      .i_clear      (clear),
+      .i_rd_take    (rd_take),
+      .i_track      (track),
+      .i_car_lock   (car_lock),
+      .i_tim_lock   (tim_lock),
+      .i_rd_count   (rd_count),
+      .i_rd_smp0    (rd_smp0),
+      .i_rd_smp1    (rd_smp1),
+      .i_overrun    (overrun),
+      .i_rewind_busy(rewind_busy),
+      .i_head_lost  (head_lost),
+      .i_level      (level),
+      .i_rd_index   (rd_index),
+      .i_wr_index   (wr_index)
   );
 
   // RANDOM SOURCE
@@ -146,6 +147,7 @@ module tb_replay_env
   bit r_pend;
   longint r_rd;
   longint r_undel;
+  longint r_epoch_end;  // one past the newest epoch sample taken outside the settle pass
   longint r_last_dlv;
   bit r_dlv_seen;
   bit r_mark_valid;
@@ -161,7 +163,8 @@ module tb_replay_env
   longint r_span;  // mark to presence decision point
   longint r_decision;
   longint r_ahead;  // decision point past the first undelivered sample, one clock late
-  longint r_oldest;  // oldest sample one clock earlier, to which the ring raises its undelivered
+  longint r_oldest;  // oldest sample one clock earlier
+  longint r_raise;  // the earlier of that and the read index, to which the ring raises its undelivered
   bit r_gap;
   bit r_rew;
   bit r_epoch;
@@ -190,6 +193,7 @@ module tb_replay_env
     bit wr_ovr;
     longint take;
     bit dlv;
+    longint dlv_first;
     bit mark_set;
     longint backdate;
     bit mark_clear;
@@ -231,6 +235,8 @@ module tb_replay_env
   int n_extended;  // settle passes run on past a presence decision point
   int n_window_end;  // settle passes sized from a target past the decision point
   int n_clamp_shorter;  // clamped targets that shortened the settle pass
+  int n_lead;  // rewinds whose earliest target lies before the first undelivered sample
+  longint n_lead_held;  // samples presented below the first undelivered sample while delivering
   int n_record_drop;  // presence changes dropped from a full record
   int n_record_retire;
   longint n_present_taken;  // samples taken with present set
@@ -249,6 +255,7 @@ module tb_replay_env
     r_pend = 0;
     r_rd = 0;
     r_undel = 0;
+    r_epoch_end = 0;
     r_last_dlv = 0;
     r_dlv_seen = 0;
     r_mark_valid = 0;
@@ -265,6 +272,7 @@ module tb_replay_env
     r_decision = 0;
     r_ahead = 0;
     r_oldest = 0;
+    r_raise = 0;
     r_gap = 0;
     r_rew = 0;
     r_epoch = 0;
@@ -305,6 +313,7 @@ module tb_replay_env
     longint rd0;
     longint commit0;
     longint undel0;
+    longint earliest0;
     longint wr0;
     longint lost_word;
     longint floor_word;
@@ -357,6 +366,7 @@ module tb_replay_env
     rd0 = r_rd;
     commit0 = r_commit;
     undel0 = r_undel;
+    earliest0 = later(later(r_undel, r_raise) - LEAD, later(r_epoch_end, r_raise));
     wr0 = r_wr;
     settle_left0 = r_settle_left;
     skip_valid0 = r_skip_valid;
@@ -371,7 +381,7 @@ module tb_replay_env
     // and so has the first undelivered or the oldest sample, and a full record drops its oldest
     // change
     retire = (m_record.size() > 0) && (m_record[0] <= rd0) &&
-        ((m_record[0] <= undel0) || (m_record[0] <= oldest0));
+        ((m_record[0] <= earliest0) || (m_record[0] <= oldest0));
     if (retire || (m_edge && (m_record.size() == RECORD_DEPTH))) begin
       void'(m_record.pop_front());
       m_base = !m_base;
@@ -383,22 +393,25 @@ module tb_replay_env
     m_seen = c.presence;
     m_edge_index = (wr0 < c.backdate) ? 0 : wr0 - c.backdate;
 
-    undel_ring = later(undel0, r_oldest);
-    r_ahead = saturate((c.mark_set ? wr0 : r_decision) - undel_ring);
+    undel_ring = later(undel0, r_raise);
+    // The ring raises its decision point to the oldest sample, as it does the undelivered one
+    r_ahead = saturate((c.mark_set ? wr0 : later(r_decision, r_oldest)) - undel_ring + LEAD);
     r_oldest = (commit0 >= WORDS) ? (commit0 - WORDS) * 4 : 0;
+    r_raise = (rd0 < r_oldest) ? rd0 : r_oldest;
 
     // Reads
     // Outside the settle pass an epoch sample moves the first undelivered sample past it.
     if (c.take > 0) begin
       epoch_taken = store[20'(r_rd%STORE)][1] || r_epoch ||
           ((c.take == 2) && store[20'((r_rd+1)%STORE)][1]);
+      if (epoch_taken && (r_state != M_SETTLE)) r_epoch_end = r_rd + c.take;
       if (!c.dlv && epoch_taken && (r_state != M_SETTLE)) begin
         r_undel = r_rd + c.take;
         epoch_skip = 1;
         n_epoch_raise++;
       end
       if (c.dlv) begin
-        if (r_dlv_seen && (r_rd <= r_last_dlv)) fail("delivered index did not increase");
+        if (r_dlv_seen && (c.dlv_first <= r_last_dlv)) fail("delivered index did not increase");
         r_dlv_seen = 1;
         r_last_dlv = r_rd + c.take - 1;
         r_undel = r_rd + c.take;
@@ -452,7 +465,8 @@ module tb_replay_env
         skip_hit = skip_valid0 && (r_target < skip_end0);
         r_skip_lost = skip_hit;
         if (skip_hit) n_skip_lost++;
-        r_target = later(r_target, undel0);
+        if (earliest0 < later(undel0, r_raise)) n_lead++;
+        r_target = later(r_target, earliest0);
         r_state  = M_CLAMP;
       end
       M_CLAMP: begin
@@ -490,8 +504,9 @@ module tb_replay_env
           if (r_tail > r_settle_min) n_extended++;
           if (r_target >= r_decision) n_window_end++;
           if (later(r_tail, r_settle_min) < r_settle_len) n_clamp_shorter++;
-          if (later(r_tail, r_settle_min) > r_settle_len) fail("settle pass longer than its floor lift");
-          r_settle_len  = later(r_tail, r_settle_min);
+          if (later(r_tail, r_settle_min) > r_settle_len)
+            fail("settle pass longer than its floor lift");
+          r_settle_len = later(r_tail, r_settle_min);
           r_settle_left = r_settle_len;
           r_state = M_SETTLE;
         end
@@ -548,7 +563,7 @@ module tb_replay_env
     // Mark, later requests win
     if (c.mark_oldest) begin
       r_mark_valid = 1;
-      r_mark = later((commit0 >= WORDS) ? (commit0 - WORDS) * 4 : 0, undel0);
+      r_mark = later((commit0 >= WORDS) ? (commit0 - WORDS) * 4 : 0, earliest0);
       r_span = 0;
       r_decision = r_mark;
     end
@@ -591,7 +606,7 @@ module tb_replay_env
     flags.gap = first && r_gap;
     flags.rewind = first && r_rew;
     flags.settle = (r_state == M_SETTLE);
-    flags.dlv = deliver && (r_state != M_SETTLE);
+    flags.dlv = deliver && (r_state != M_SETTLE) && (index >= r_undel);
     flags.notrack = !track || !car_lock || !tim_lock;
     flags.present = present_at(index);
     if (index >= r_wr) fail("sample presented before it was written");
@@ -618,6 +633,7 @@ module tb_replay_env
     if (r_rd + count > r_commit * 4) fail("uncommitted sample presented");
     if (count >= 1) check_sample(rd_smp0, r_rd, 1'b1);
     if ((count >= 1) && track && !(car_lock && tim_lock)) n_unlocked++;
+    if ((count >= 1) && deliver && (r_state != M_SETTLE) && (r_rd < r_undel)) n_lead_held++;
     if (count >= 2) check_sample(rd_smp1, r_rd + 1, 1'b0);
 
     // Progress whenever a committed sample waits and reading is allowed
@@ -697,11 +713,11 @@ module tb_replay_env
     cfg_load = chance(2);
     if (chance(2)) begin
       farrow_ratio = 32'h4000_0000 + 32'(rand_below(32'h4000_0000));
-      lock_window = 4'(WINDOW_LO + rand_below(4));
+      lock_window  = 4'(WINDOW_LO + rand_below(4));
     end
     mark_oldest = allow_events && chance(mark_pct_x10 / 4);
-    mark_clear = allow_events && chance(mark_pct_x10 / 6);
-    rewind_req = force_rewind || (allow_events && chance(rewind_pct_x10));
+    mark_clear  = allow_events && chance(mark_pct_x10 / 6);
+    rewind_req  = force_rewind || (allow_events && chance(rewind_pct_x10));
     if (allow_events && chance(deliver_flip_pct_x10)) deliver = !deliver;
     if (deliver_request >= 0) deliver = deliver_request[0];
     deliver_request = -1;
@@ -735,7 +751,9 @@ module tb_replay_env
     c.wr_epoch = wr_smp.flags.epoch;
     c.wr_ovr = wr_smp.flags.ovr;
     c.take = longint'(rd_take);
-    c.dlv = deliver && (r_state != M_SETTLE);
+    // Samples below the first undelivered sample are replayed without dlv
+    c.dlv = deliver && (r_state != M_SETTLE) && (c.take > 0) && (r_rd + c.take - 1 >= r_undel);
+    c.dlv_first = (r_rd >= r_undel) ? r_rd : r_rd + 1;
     c.mark_set = mark_set;
     c.backdate = longint'(mark_backdate);
     c.mark_clear = mark_clear;
@@ -956,8 +974,13 @@ module tb_replay_env
         credit = 1;
         repeat (backlog * 2) drive_cycle(1'b0);
         if ((n_present_taken != fall - rise) || (first_present != rise - backdate_force)) begin
-          fail($sformatf("present from %0d for %0d samples, expected from %0d for %0d",
-                         first_present, n_present_taken, rise - backdate_force, fall - rise));
+          fail($sformatf(
+               "present from %0d for %0d samples, expected from %0d for %0d",
+               first_present,
+               n_present_taken,
+               rise - backdate_force,
+               fall - rise
+               ));
         end
         n_present_lag++;
 
@@ -1061,13 +1084,15 @@ module tb_replay_env
     $display("[replay %0d] settle passes from a target past the decision point %0d", DEPTH,
              n_window_end);
     $display("[replay %0d] settle passes shortened by the clamp %0d", DEPTH, n_clamp_shorter);
+    $display("[replay %0d] rewinds led before the undelivered %0d, samples held without dlv %0d",
+             DEPTH, n_lead, n_lead_held);
     $display("[replay %0d] presence changes retired %0d, dropped from a full record %0d", DEPTH,
              n_record_retire, n_record_drop);
     if ((n_overrun == 0) || (n_pass2 == 0) || (n_head_lost == 0) || (n_drain == 0) ||
         (n_take2 == 0) || (n_lost_clean == 0) || (n_unlocked == 0) || (n_epoch_raise == 0) ||
         (n_settle_cut == 0) || (n_skip_lost == 0) || (n_extended == 0) || (n_window_end == 0) ||
         (n_clamp_shorter == 0) || (n_record_retire == 0) || (n_record_drop == 0) ||
-        (n_present_lag == 0)) begin
+        (n_present_lag == 0) || (n_lead == 0) || (n_lead_held == 0)) begin
       fail("a required event was never reached");
     end
 
