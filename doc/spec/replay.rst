@@ -14,7 +14,9 @@ absolute indices. They are compared modulo 2^40, which stays correct while all o
 The first undelivered sample and the mark are raised to the oldest sample in the RAM whenever they
 fall below it. Without this, a long run without delivery (25 minutes at D = 1) would leave them more
 than 2^39 behind the writer, and the next rewind would compare them the wrong way round. The raise
-changes no rewind, because the clamp floor already lies above the oldest sample. Every index in
+changes no rewind, because the clamp floor already lies above the oldest sample. The first
+undelivered sample is raised no further than the read index, because the queue can still hold
+samples below the oldest sample, and those must be presented with dlv. Every index in
 play then stays within 65,536 plus the level bound of the write index.
 
 Ring organization
@@ -142,7 +144,7 @@ sample has been taken.
      - (first) Samples were dropped by an overrun, or the head of a rewind was lost (to the
        writer or to samples skipped at an epoch sample).
    * - dlv
-     - ``i_deliver`` and not settle.
+     - ``i_deliver``, not settle, and the sample's index at or past the first undelivered sample.
    * - notrack
      - ``i_track`` low, or ``i_car_lock`` or ``i_tim_lock`` low.
    * - settle
@@ -156,7 +158,9 @@ sample has been taken.
 
 The first undelivered sample is one past the last sample taken with dlv set, or 0 if none has
 been delivered since the clear. A clock that takes an epoch sample outside the settle pass also
-raises it to one past the samples taken in that clock, with or without dlv. Every rewind therefore
+raises it to one past the samples taken in that clock, with or without dlv. The ring keeps that
+end (the epoch end) as well, because a rewind may start before the first undelivered sample but
+never before the epoch end (see Rewind lead). Every rewind therefore
 starts after the newest epoch sample the reader has taken. Samples written before a commit are
 never replayed through the configuration that the epoch sample loaded, and the epoch sample is
 never taken twice, which would make the controller rescale the NCO a second time. Note that when
@@ -220,8 +224,8 @@ The mark is an absolute index with a valid bit. It records where a rewind should
      - mark = ``o_wr_index`` minus ``i_mark_backdate``, or 0 if that is negative. Valid. The
        decision point is ``o_wr_index``.
    * - ``i_mark_oldest``
-     - mark = the later of the oldest sample in the RAM and the first undelivered sample. Valid.
-       The decision point is the mark.
+     - mark = the later of the oldest sample in the RAM and the earliest target (see Rewind
+       lead). Valid. The decision point is the mark.
    * - ``i_mark_clear``
      - Not valid.
    * - ``i_rewind_req`` with no rewind running
@@ -243,7 +247,8 @@ Otherwise ``o_rewind_done`` pulses in the next clock and nothing else happens. R
 
 With the request in clock *t*, the sequence is as follows:
 
-#. Clock *t*\ +1: the target becomes the later of the mark and the first undelivered sample.
+#. Clock *t*\ +1: the target becomes the later of the mark and the earliest target (see Rewind
+   lead).
    ``o_rewind_busy`` is high from here until pass 2 starts, and ``o_rd_count`` is 0 in this
    clock and the next two.
 #. Clock *t*\ +2: the target is clamped to the floor. The floor is sample
@@ -298,7 +303,8 @@ The floor must lie above the oldest sample by what the writer adds during the se
 one RAM word and the read latency (the two words of the floor). While the consumer takes at least
 one sample for every one written, the writer adds at most the settle length. The floor is
 therefore lifted by the settle length that the unclamped target would need, formed at the request
-from the decision point ahead of the first undelivered sample and from the mark. A clamped target
+from the decision point ahead of the first undelivered sample plus the full lead and from the
+mark. A clamped target
 lies later and needs no longer a pass, so the writer cannot reach the target before pass 2 starts.
 The lift is limited to half the ring, and a longer pass ends in an overrun if the writer reaches the
 target.
@@ -324,8 +330,8 @@ decision point, so the held levels of the live lock judged the delivery pass up 
 noise seed 842, ``blank_raw_1m`` then sent 124 bits read 0.37 to 0.42 bit off in timing with no
 flag.
 
-The first undelivered sample never moves back, and the target is never before it, so the
-indices of samples read with dlv set strictly increase across rewinds.
+The first undelivered sample never moves back, and no sample below it is presented with dlv, so
+the indices of samples read with dlv set strictly increase across rewinds.
 
 During pass 1 the target word is protected as if the reader were still on it. If the writer
 reaches it, the overrun ends the rewind: ``o_rewind_done`` pulses together with ``o_overrun``,
@@ -336,6 +342,40 @@ The floor is added up in clock *t*\ +1 and then advanced with every commit, so t
 compare in clock *t*\ +2 has no adder in front of it. At the minimum depth of 16 samples the
 limit of half the ring puts the floor on the word being filled, and pass 1 then waits for the
 writer.
+
+Rewind lead
+~~~~~~~~~~~
+
+A rewind after a delivery must hand over at the first bit that was not delivered. The timing unit
+takes dlv for an output from the tap nearest to its instant, and it builds the output from the
+sample before the instant to the second one after it. With *U* the first undelivered sample, the
+first bit not delivered can lie up to half a sample before *U* and needs the samples from *U* − 2
+on. After a rewind jump the timing unit also takes 8 samples before its first output, shifts the
+delivery pass by up to 23 samples more (the most its restart holds), and the first strobe can
+follow three outputs later. At a ratio of 2 the first strobe of the delivery pass can therefore lie
+38.5 samples past the target. A target at *U* lost the first undelivered bit in
+``los_level_300us_10m``, where the delivery pass began one bit late.
+
+The earliest target is *U* − ``REPLAY_LEAD`` (40 samples), but never before the epoch end, so that
+no epoch sample is taken twice. Below index 40 the subtraction wraps and the modulo compare picks
+the epoch end, which is 0 after a clear. Every rewind target is at or past the earliest target.
+The samples of the lead are presented with dlv clear, so every output whose nearest tap lies below
+*U* is suppressed in pass 2. In both passes an output is delivered exactly when its nearest tap is
+at or past *U*, so the delivery pass starts with the first bit that was not delivered and repeats
+none, wherever the bit instant lies between two samples.
+
+This needs the bit to lie at the same instant in both passes. The delivery pass takes its timing
+from the settle pass, so a bit whose instant moved across *U* − 0.5 between the live pass and pass
+2 is lost or delivered twice. Any boundary on the sample index has this limit.
+
+We did not move the flag of the timing unit to the base sample (the tap before the instant). That
+shifts the boundary to *U* itself, but a bit between *U* and *U* + 1 still needs sample *U* − 1,
+and the delivery pass still places no strobe in the first 3.5 samples past the target, so a bit
+is still lost. The lead covers both with no change to the timing unit.
+
+A lead that reaches below the clamp floor raises the target to the floor and loses the head as
+before. This also happens when the floor lies within the lead below *U*, because the first bit
+may then not be rebuilt, so a lost head is reported where no undelivered sample was passed over.
 
 Presence record
 ---------------
@@ -348,8 +388,8 @@ first lock, or output backpressure at D = 1) thus sees each change at the sample
 to, and a reader at or near the writer sees a new change at once.
 
 The record holds four changes. A change is retired into the level below once the read index has
-passed it and either the first undelivered sample or the oldest sample in the RAM has as well,
-because no rewind can go back before both. When a fifth change arrives with the record full, the
+passed it and either the earliest target or the oldest sample in the RAM has as well, because no
+rewind can go back before both. When a fifth change arrives with the record full, the
 oldest change is retired early, so it applies to every sample read from then on, even to those
 before its index. Four changes cover a rise and a fall on each side of a dropout. Clear and reset
 empty the record and set the level to absent.
@@ -514,6 +554,7 @@ in the RTL.
      - Settle past one window (target past the decision point, shortened by the clamp)
      - Presence changes retired, dropped
      - Clears, resets
+     - Rewinds with a lead, lead samples presented while delivering
    * - 65,536 samples
      - 9
      - 22
@@ -522,28 +563,41 @@ in the RTL.
      - 1
      - 1
      - 2
-     - 6 (7, 2)
+     - 7 (6, 4)
      - 549, 1,678
      - 4, 1
+     - 15, 47
    * - 256 samples
-     - 729
-     - 219
-     - 131 (40)
-     - 58
+     - 732
+     - 220
+     - 139 (40)
+     - 57
      - 51
-     - 123
-     - 23
-     - 57 (97, 42)
+     - 124
+     - 24
+     - 74 (81, 60)
      - 773, 37
      - 66, 12
+     - 89, 976
 
 The test fails unless every instance sees at least one overrun, lost head, pass-2 start, D = 1
 drain, two-sample take, lost-head rewind with a free reader, first undelivered sample raised at an
 epoch, head lost to samples skipped at an epoch, settle pass cut at an epoch, settle pass longer
 than one window, target past the decision point, settle pass shortened by the clamp, retired and
-dropped presence change, presence phase, and sample presented in TRACK with a lock level low
-(32,985 and 11,812 in this run). The port properties include one that the first sample of pass 2
+dropped presence change, presence phase, rewind with a lead, lead sample presented while
+``i_deliver`` is high, and sample presented in TRACK with a lock level low (33,006 and 11,922 in
+this run). The table is from the ring with the rewind lead, and ``make cov-unit-replay`` passed on
+it as well. The port properties include one that the first sample of pass 2
 has the index of the first sample of pass 1, unless an overrun or a new rewind came between them.
+
+The model starts every rewind at the later of the mark and the earliest target, and expects dlv
+on a presented sample only when its index is at or past the first undelivered sample. It checks
+the strict increase from the first sample of a clock taken with dlv, so a pair that straddles the
+first undelivered sample is checked on its second sample. The ring with a lead of 0, which
+rewinds to the first undelivered sample as before, fails the test at clock 2,180 of the 256-sample
+instance on ``o_rd_index``, at the first rewind after a delivery. While the lead was added, the
+test found that the raise to the oldest sample could lift the first undelivered sample past
+samples still in the queue, which then lost dlv. The raise now stops at the read index.
 
 While the ring was changed, the test found that the valid bit of skipped samples was cleared in
 every clock in which the lost flag of an earlier rewind was still held, so a later stretch of
@@ -781,10 +835,83 @@ flagged NOTRACK where they were good. The loop state at that lock differs from t
 through the different first replay. This is the case whose verdict already moved with one step of
 the DC corner, and the cause of the timing lock loss has not been found.
 
+With the rewind lead we ran the cases below with ``make top-<case>``. For
+``los_level_300us_10m``, ``los_level_1ms_10m``, ``los_level_raw_1ms_10m`` and
+``acq_verify_fallback_estimate_4m`` we also ran the ring before the change, and the last three
+gave the same figures there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Good, flagged frames
+     - ``CNT_HEAD_LOST``
+     - Result
+   * - ``los_level_300us_10m``
+     - 9, 3 (7, 4 before)
+     - 0
+     - fail, frame lock 524.9 µs after the return (listed as failing)
+   * - ``los_level_300us_1m``
+     - 4, 3
+     - 0
+     - pass
+   * - ``los_level_300us_90m``
+     - 14, 3
+     - 0
+     - pass
+   * - ``los_level_1ms_10m``
+     - 15, 4
+     - 1
+     - pass
+   * - ``los_level_raw_1ms_10m``
+     - raw, 1,323 of 4,881 beats flagged, none wrong without a flag
+     - 1
+     - pass
+   * - ``acq_head_lost_4m``
+     - 12, 1
+     - 1
+     - pass
+   * - ``acq_head_lost_10m``
+     - 9, 1
+     - 1
+     - pass
+   * - ``acq_verify_fallback_estimate_4m``
+     - 7, 3
+     - 1
+     - pass
+   * - ``review_reacquire_dropout_4m``
+     - 13, 5
+     - 0
+     - pass
+   * - ``clean_4m``
+     - 8, 1
+     - 0
+     - pass
+   * - ``clean_10m``
+     - 11, 0
+     - 0
+     - pass
+   * - ``blank_raw_1m``
+     - raw, 282 of 1,091 beats flagged, none wrong without a flag
+     - 0
+     - pass
+
+In ``los_level_300us_10m`` the first undelivered sample is 104,080. Before the change the settle
+pass started at 104,085.45 and the first delivery strobe lay at 104,090.51, so the live strobes at
+104,081.76 and 104,086.26, whose nearest taps lie at or past the first undelivered sample, were
+never delivered. With the lead the target is 104,040, the delivery strobes lie within 0.22 sample
+of the live ones, the strobe at 104,077.04 is suppressed (its live copy at 104,077.26 was
+delivered) and the first delivered strobe is at 104,081.54. Frame lock now comes 524.9 µs after
+the signal returns, where before there was none by the end of the run. It still comes from a new
+search, so the flywheel check of one bit either side misses the first marker of the delivery
+pass for a reason outside the ring, and the case stays listed.
+
 Formal
 ~~~~~~
 
-``formal/replay`` checks the ring at 16 samples (four words) with SymbiYosys. Inputs are free
+``formal/replay`` checks the ring at 16 samples (four words) with SymbiYosys, with a lead of 5
+samples, so that the lead reaches past the ring and a pair of samples can straddle the first
+undelivered sample in either slot. Inputs are free
 apart from ``i_rd_take`` not exceeding ``o_rd_count``, a reset in the first clock, and each
 written sample carrying the low bits of its index in I. All properties are clocked
 single-expression assertions. The bounded tasks check the port properties, and the prove task
@@ -793,7 +920,7 @@ checks the ring's own assertions.
 * data: a presented sample is the sample written with that index, so nothing stale, overwritten
   or never written is read.
 * order: presented samples have been written, the indices of samples taken with dlv set strictly
-  increase, every sample taken is the one after the previous sample taken unless it carries gap or
+  increase (either sample of a pair), the second sample of a pair carries dlv when the first does, every sample taken is the one after the previous sample taken unless it carries gap or
   rewind (nothing is lost or duplicated across the replay-to-live handover), the first sample of
   pass 2 has the index of the first sample of pass 1 unless an overrun or a new rewind came between
   them, no settle sample carries dlv, notrack follows the track and lock inputs, and the level bound holds.
@@ -801,14 +928,17 @@ checks the ring's own assertions.
   by k-induction. Among them are the same ordering rules as in the order task (dlv indices strictly
   increase, each sample taken follows the previous one unless it carries gap or rewind, pass 2
   reads in order from the target, no jump goes below the first undelivered sample, the level
-  bound). The rest are the invariants
+  bound), no jump goes below the earliest target and no sample below the first undelivered
+  sample is taken with dlv. The rest are the invariants
   that make them inductive: the commit, oldest, restart and floor words follow the write index,
   the fetch word is the read word plus the queue, no index in play is further behind the writer
   than the level bound (65,536 more for the mark and the target), the settle pass runs from the
-  target and keeps its word alive, and the last delivered sample lies below the first
-  undelivered sample, the read index and the target.
+  target and keeps its word alive, the last delivered sample lies below the first undelivered
+  sample and less than the lead above the read index and the target, and the epoch end lies at
+  or below the first undelivered sample, at most the lead apart from the earliest target.
 * cover: an overrun, a lost head, a delivered pass-2 start, a delivered pass-2 start after an
-  overrun and a delivered sample in TRACK with carrier lock low are reached.
+  overrun, a delivered sample in TRACK with carrier lock low and a pair whose first sample lies in
+  the lead and whose second is delivered are reached.
 
 ``formal/replay/replay_epoch.sby`` checks the epoch carry on its own at 4-bit indices (a wrap
 every 16 samples), with dropped ranges that start and end up to 2 samples behind the writer and
@@ -926,6 +1056,62 @@ overrun at step 25. The induction does not close at depth 2. With the rewind tar
 with the first undelivered sample, the order task fails on the dlv property and the prove task
 does not close (its induction step fails on the invariant that the clamp target covers the first undelivered sample). Because the induction step starts from any state that meets the
 invariants, the proof also holds after the 40-bit counters wrap, which no bounded run reaches.
+
+The ring with the rewind lead was run again with every task, one at a time with ``sby -f -d
+build/fv/<task>``, while two top-level simulations and other jobs shared the machine.
+
+.. list-table:: Formal result with the rewind lead
+   :header-rows: 1
+
+   * - Task
+     - Mode
+     - Depth (clocks from reset)
+     - Result
+     - Wall time
+   * - order
+     - bmc
+     - 32
+     - pass, 8 assertions
+     - 4.4 min
+   * - data
+     - bmc
+     - 24
+     - pass
+     - 2.4 min
+   * - prove
+     - prove (k-induction)
+     - 3
+     - pass, 46 assertions
+     - 5.6 min
+   * - cover
+     - cover
+     - 40
+     - all 7 reached, a pair straddling the first undelivered sample at step 14
+     - 2.0 min
+   * - replay_epoch prove
+     - prove (abc pdr)
+     - unbounded
+     - pass, 5 assertions
+     - 3 s
+   * - replay_epoch bmc
+     - bmc
+     - 24
+     - pass
+     - 5 s
+   * - replay_epoch cover
+     - cover
+     - 24
+     - reached at step 20
+     - 1 s
+
+Two invariants of the prove task changed with the lead, and neither is a property of the ports.
+The read index and the target may now lie up to the lead below the last delivered sample, where
+before they had to lie above it, and the clamp and settle targets are held against the earliest
+target instead of the first undelivered sample. The strict increase of delivered indices is
+unchanged, and the order task now checks it on the second sample of a pair as well. The first
+prove run failed in induction on ``a_undel_after_dlv``, because an epoch sample taken inside the
+lead (free RAM data can place one there) moved the first undelivered sample back. The raise at an
+epoch sample now never moves it back.
 
 Not run
 ~~~~~~~
