@@ -192,7 +192,11 @@ module bgm_replay_reader
     if (index_before(epoch_end_r, raise_index)) begin
       epoch_end_nxt = raise_index;
     end
-    if ((take != 2'd0) && (dlv || (epoch_taken && !settle))) begin
+    // An epoch sample in the lead of a rewind would already have moved the epoch end past it, so
+    // the raise cannot fall inside the lead. It is still kept from moving back.
+    if ((take != 2'd0) && dlv) begin
+      undel_nxt = rd_adv;
+    end else if ((take != 2'd0) && epoch_taken && !settle && !index_before(rd_adv, undel_r)) begin
       undel_nxt = rd_adv;
     end
     if ((take != 2'd0) && epoch_taken && !settle) begin
