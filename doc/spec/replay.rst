@@ -903,8 +903,12 @@ never delivered. With the lead the target is 104,040, the delivery strobes lie w
 of the live ones, the strobe at 104,077.04 is suppressed (its live copy at 104,077.26 was
 delivered) and the first delivered strobe is at 104,081.54. Frame lock now comes 524.9 µs after
 the signal returns, where before there was none by the end of the run. It still comes from a new
-search, so the flywheel check of one bit either side misses the first marker of the delivery
-pass for a reason outside the ring, and the case stays listed.
+search, and the case stays listed. The frame synchronizer counts every undelivered bit outside a
+settle pass as a bit of the stream stop, so the 7 suppressed bits at the start of the delivery
+pass (strobes 104,050.04 to 104,077.04) move its kept position on by 7, and the window of one bit
+either side misses. Those bits repeat bits at or before the kept position, so the frame
+synchronizer must count no bit between the last settle bit and the first delivered bit. It was
+written for a target never before the first undelivered sample, which no longer holds.
 
 Formal
 ~~~~~~
