@@ -909,6 +909,11 @@ pass (strobes 104,050.04 to 104,077.04) move its kept position on by 7, and the 
 either side misses. Those bits repeat bits at or before the kept position, so the frame
 synchronizer must count no bit between the last settle bit and the first delivered bit. It was
 written for a target never before the first undelivered sample, which no longer holds.
+A scratch copy of the frame synchronizer that holds its kept position from a settle bit until
+the next delivered bit, and is not part of this change, passed ``los_level_300us_10m`` with frame
+lock 149.7 µs after the return and one slip counted (the count over the hold is one bit short),
+and gave the figures of the table for ``los_level_300us_1m``, ``los_level_300us_90m`` and
+``los_level_1ms_10m``.
 
 Formal
 ~~~~~~
