@@ -86,6 +86,7 @@ module bgm_framesync
   logic                      wide_r;  // next marker is also looked for one bit either side
   logic                      stopped_r;  // the last bit taken was not delivered
   logic        [  POS_W-1:0] resume_pos_r;  // position before the first bit a rewind delivers
+  logic                      replayed_r;  // a settle pass has run since the stop
 
   sync_state_e               state_nxt;
   logic        [        1:0] rotation_nxt;
@@ -98,6 +99,7 @@ module bgm_framesync
   logic                      wide_nxt;
   logic                      stopped_nxt;
   logic        [  POS_W-1:0] resume_pos_nxt;
+  logic                      replayed_nxt;
 
   // EVENTS
   logic                      boundary_nxt;
@@ -226,6 +228,7 @@ module bgm_framesync
     wide_nxt         = wide_r;
     stopped_nxt      = stopped_r;
     resume_pos_nxt   = resume_pos_r;
+    replayed_nxt     = replayed_r;
     skip_pend_nxt    = skip_pend_r;
 
     boundary_nxt     = 1'b0;
@@ -274,13 +277,15 @@ module bgm_framesync
       end
 
       // Bits still arrive while delivery is stopped, so the flywheel position is counted on
-      // through the stop and tried once delivery resumes. A rewind target is never before the
-      // first undelivered sample, and a settle pass puts the position back to that sample.
-      // The target can lie later, at a mark set after the stop, and the window then misses.
+      // through the stop and tried once delivery resumes. A settle pass puts the position back
+      // to the first undelivered bit, and the bits that the delivery pass replays without
+      // delivery ahead of that bit (the rewind lead) keep it there. The target can lie later,
+      // at a mark set after the stop, and the window then misses.
       if ((locked || (state_r == SYNC_RECOVER && !late_r)) && !i_close_req) begin
         state_nxt = SYNC_RECOVER;
-        if (corr_bit.flags.settle) begin
+        if (corr_bit.flags.settle || replayed_r) begin
           pos_nxt = stopped_r ? resume_pos_r : pos_r;
+          replayed_nxt = 1'b1;
         end else begin
           pos_nxt = pos_next;
           if (!stopped_r) begin
@@ -462,6 +467,7 @@ module bgm_framesync
       end
       check_user = marker_user | (moved ? one_hot(USER_SLIP) : '0);
       stopped_nxt = 1'b0;
+      replayed_nxt = 1'b0;
 
       fill_nxt = (fill_nxt == FILL_W'(64)) ? fill_nxt : fill_nxt + FILL_W'(!corr_bit.flags.gap);
 
@@ -568,6 +574,7 @@ module bgm_framesync
       wide_r         <= 1'b0;
       stopped_r      <= 1'b0;
       resume_pos_r   <= '0;
+      replayed_r     <= 1'b0;
       lead_r         <= 1'b0;
       search_count_r <= '0;
       skip_done_r    <= 1'b0;
@@ -590,6 +597,7 @@ module bgm_framesync
       wide_r         <= wide_nxt;
       stopped_r      <= stopped_nxt;
       resume_pos_r   <= resume_pos_nxt;
+      replayed_r     <= replayed_nxt;
       lead_r         <= lead_nxt;
       search_count_r <= search_count_nxt;
       skip_done_r    <= skip_done_nxt;
@@ -689,6 +697,8 @@ module bgm_framesync
   a_recover_not_raw :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     state_r == SYNC_RECOVER |-> !cfg_r.raw_mode);
+  a_replayed_stopped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) replayed_r |-> stopped_r);
 `endif
 
 endmodule

@@ -237,10 +237,12 @@ last stream break, as in SEARCH.
 RECOVER ends in SEARCH on a gap, on a configuration switch that restarts the search and on a close
 request. A presence rise in REACQUIRE sets a fresh mark and the next lock rewinds the replay, so the
 bits of the live pass are followed by a settle pass (bits with ``flags.settle``) and then by delivery
-from the rewind target. The target is never before the first sample not yet delivered, and a mark that
-lies before that sample is clamped to it. The unit therefore keeps the position of the last delivered
-bit when a stop begins, returns to it at every settle bit and counts the delivery pass from there, so
-with a clamped target the marker comes at the position as it would without the rewind. A target at a
+from the rewind target. A mark that lies before the first sample not yet delivered is clamped to a
+lead of 40 samples ahead of that sample, and the delivery pass replays the lead without ``dlv``. The
+unit therefore keeps the position of the last delivered bit when a stop begins, returns to it at every
+settle bit, holds it over the lead bits that follow the settle pass and counts the delivery pass from
+the first delivered bit, so with a clamped target the marker comes at the position as it would without
+the rewind. A target at a
 mark set after the stop starts delivery later by a number of bits that the unit cannot know. The window
 then misses, and the search follows once the window has passed.
 
@@ -417,8 +419,8 @@ so far plus ABORT.
      - action
    * - bit with ``dlv`` clear
      - close the open frame and release the held one with ABORT. If locked, loss event and RECOVER,
-       else SEARCH. RECOVER stays in RECOVER, and a settle bit returns its position to the one kept
-       at the stop.
+       else SEARCH. RECOVER stays in RECOVER, and a settle bit, or any bit after one before the next
+       delivered bit, returns its position to the one kept at the stop.
    * - ``i_close_req``
      - the same, without a loss event, and no further bit is taken while the request is high
    * - bit with ``gap`` (framed)
@@ -615,126 +617,11 @@ Top-level runs with the recovery at the flywheel position and the margin after a
      - as before. Frame 2, the first delivered, carries SKIP from the first search after the settle
        pass, and TRACK comes late.
    * - ``los_level_300us_10m``
-     - fails
-     - as before. The presence rise in REACQUIRE sets a fresh mark and the lock rewinds, so the settle
-       pass voids the position, and frame lock comes from a search 525 us after the signal returns.
-   * - ``hold_freq_step_10m``
-     - fails
-     - Frame lock now returns at 2,430 us through RECOVER, in rotation 0 after rotation 3, so
-       ``CNT_SLIP`` counts it and the frame after it goes out with SLIP and no bit error. The run ends
-       before a second frame, so the case sees no good frame after the step.
-   * - ``dropout_freq_return_4m``
-     - fails
-     - Frame lock now returns at 2,522 us through RECOVER with one slip, 32 us after the bound of the
-       case, and the run ends before a good frame.
-
-After the split into ``bgm_framesync`` and ``bgm_framesync_frame``, ``make unit-framesync`` and seeds 1
-to 20 pass unchanged, and ``clean_10m``, ``backpressure_10m``, ``blank_raw_10m``,
-``dropout_markers_10m``, ``dropout_hold_return_10m`` and ``hold_freq_step_10m`` give the same
-verdicts, states and counters as before it. The other top-level cases have not been run on this
-change.
-
-The check after a hold indication and the position kept over a rewind have directed sections of
-their own. The unit bench now drives all 13 flag bits. Each hold section has three locked frames, a
-frame with ``notrack`` on payload bits 200 to 319 and then the next marker, and ``gen.py`` stops unless
-the model counts the slips and losses that the section expects and sets SLIP as expected on the first
-two frames closed after the hold:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 12 12 26
-
-   * - inside the hold
-     - slips
-     - losses
-     - SLIP on the two frames
-   * - bit 250 dropped
-     - 1
-     - 0
-     - both
-   * - one bit repeated before the marker
-     - 1
-     - 0
-     - both
-   * - 90-degree rotation at bit 250
-     - 1
-     - 0
-     - both
-   * - nothing
-     - 0
-     - 0
-     - neither
-   * - bit dropped, the next marker missed
-     - 1
-     - 0
-     - second only
-   * - bit repeated, the next marker missed
-     - 1
-     - 0
-     - second only
-   * - three bits repeated
-     - 0
-     - 1
-     - neither
-
-Three rewind sections stop delivery at payload bit 300, read on without ``dlv`` to bit 420, replay 30
-settle bits and deliver again from bit 300, 301 and 350. The first finds the next marker on time with
-no slip, the second finds it one bit early with a slip and SLIP, and the third misses the window and
-falls to the search, with one SKIP. ``make unit-framesync`` matches all 27,393 beats and event counts,
-and seeds 1 to 20 pass. The RTL with the wide check removed fails at beat 15,786 (MISSED where SLIP
-belongs), with the settle bits counted instead of returning to the kept position at beat 14,686, and
-without SLIP on the frame after a widened hit at beat 15,850. A model without the wide check or with
-the old settle rule stops at its section.
-
-Top-level runs with these changes:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 10 60
-
-   * - case
-     - result
-     - notes
-   * - ``hold_bit_slip_10m``, ``hold_bit_repeat_10m``
      - pass
-     - The marker after the dropout is found one bit off at the widened check, ``CNT_SLIP`` reads 1,
-       frame lock is kept and the relock on a good frame comes 217.5 us after the dropout, where it
-       took 630 us through RECOVER before.
-   * - ``hold_relock_1m``, ``hold_relock_4m``, ``hold_relock_10m``, ``hold_relock_90m``,
-       ``dropout_slip_count_10m``
-     - pass
-     - ``CNT_SLIP`` reads 0. Relock 360.6, 267.1, 217.5 and 66.9 us after the dropout.
-   * - ``hold_rotation_10m``, ``hold_phase_jump_10m``
-     - pass
-     - ``CNT_SLIP`` reads 1 in both.
-   * - ``dropout_markers_10m``, ``blank_framed_10m``, ``blank_framed_90m``, ``corner_phase_jump_10m``,
-       ``hold_freq_step_10m``, ``dropout_freq_return_4m``, ``backpressure_lock_loss_10m``,
-       ``detect_los_10m``, ``detect_los_90m``, ``dropout_4m``, ``handover_dropout_track_4m``,
-       ``handover_dropout_track_29m``, ``dropout_second_10m``, ``dropout_second_90m``,
-       ``fade_deep_10m``, ``fade_slow_10m``, ``los_level_1ms_90m``, ``los_level_3ms_10m``,
-       ``rate_change_hold_10m``, ``drain_dropout_4m``, ``hold_commit_rate_change_4m``,
-       ``backlog_dropouts_90m``, ``clean_1m``, ``clean_4m``, ``acq_head_lost_4m``,
-       ``acq_head_lost_10m``, ``loop_fade_replay_4m``, ``backpressure_10m``,
-       ``corner_commit_rate_change_4m``, ``replay_dropout_4m``, ``replay_phase_jump_4m``,
-       ``soft_reset_10m``
-     - pass
-     -
-   * - ``dropout_markers_1m``, ``blank_framed_1m``
-     - fail
-     - as before, on the relock rule of the bench (see the known issues).
-   * - ``dropout_hold_return_10m``, ``los_level_300us_1m``, ``los_level_300us_90m``,
-       ``los_level_1ms_10m``, ``clean_10m``, ``clean_90m``
-     - pass
-     - No rewind meets RECOVER in these runs except in ``los_level_1ms_10m``, where the replay head is
-       lost and the gap ends RECOVER.
-   * - ``los_level_300us_10m``
-     - fails
-     - The settle pass returns RECOVER to the kept position, and the rewind target is the first
-       undelivered sample, but the marker ends two bits before the position, outside the window. The
-       hard bits of the delivery pass equal those that the live pass read after the stop from the
-       second bit on, so one bit is lost at the rewind, and the count over the 300 us in HOLD is one bit
-       short as well. The search that follows the window gives no frame lock by the end of the run,
-       700 us after the return, where the search straight after the settle pass took 525 us before.
+     - The rewind target lies 40 samples ahead of the first undelivered sample, and RECOVER holds the
+       kept position over the settle pass and the lead bits after it. The marker is found at the
+       position with one slip counted, and TRACK with all locks on the new marker comes 149.7 us after
+       the return (525 us through a search before).
    * - ``handover_dropout_track_45m``
      - fails
      - as before. Frame lock had not been reached when the dropout came, so there is no position to

@@ -81,6 +81,7 @@ class Model:
         self.wide = False  # a hold indication since the last marker, the next check is wide
         self.stopped = False  # the last bit was not delivered
         self.resume = 0  # position before the first bit that a rewind delivers
+        self.replayed = False  # a settle pass has run since the stop
         self.recoveries = 0
         self.wide_moves = 0
         self.restart_search()
@@ -164,14 +165,16 @@ class Model:
         if loss and self.locked():
             self.events['loss'] += 1
         # A bit without dlv still counts toward the flywheel position after a loss of lock. A
-        # settle pass puts it back to the first undelivered bit.
+        # settle pass puts it back to the first undelivered bit, and the lead bits replayed
+        # without dlv after it keep it there.
         recover = loss and (self.locked() or (self.state == 'RECOVER' and not self.late))
         self.break_stream()
         if recover:
             self.state = 'RECOVER'
-            if settle:
+            if settle or self.replayed:
                 if self.stopped:
                     self.pos = self.resume
+                self.replayed = True
             else:
                 if not self.stopped:
                     self.resume = self.pos
@@ -225,6 +228,7 @@ class Model:
                 self.switch_now()
             return
         self.stopped = False
+        self.replayed = False
         switched = False
         if epoch and not self.locked():
             self.switch_now()
@@ -512,12 +516,13 @@ class Stream:
             flags |= flags_at.get(j, 0) if flags_at else 0
             self.send(hard, flags)
 
-    def rewind_frame(self, cfg, stop, live, settle, target):
+    def rewind_frame(self, cfg, stop, live, settle, target, lead=0):
         """Frame whose delivery stops at payload bit stop and resumes after a rewind.
 
         The live pass reads on without dlv up to payload bit live. A settle pass of settle bits
-        then replays from bit target, and delivery resumes there. The slip mark is set after the
-        frame aborted by the stop.
+        then replays from bit target, the delivery pass replays lead bits before target without
+        dlv, and delivery resumes at target. The slip mark is set after the frame aborted by the
+        stop.
         """
         payload = [int(self.rng.integers(0, 2)) for _ in range(cfg.frame - cfg.length)]
         for i in range(cfg.length):
@@ -531,7 +536,9 @@ class Stream:
         for j in range(settle):
             self.send(payload[target + j], SETTLE)
         self.control('S', None)
-        self.index = base + target
+        self.index = base + target - lead
+        for j in range(target - lead, target):
+            self.send(payload[j], 0)
         for j in range(target, len(payload)):
             self.send(payload[j])
 
@@ -839,15 +846,18 @@ def build(rng):
     s.control('Q', (0, 0))
 
     # A settle pass puts the position back to the first undelivered bit. Delivery from there
-    # finds the next marker on time, and from one bit later finds it one bit early, a slip.
-    # Delivery that resumes 50 or 200 bits past the stop, from a mark set after it, misses the
-    # position, and the search that follows has lost the frame after the stop. The ABORT of the
-    # stopped frame reports it, and SKIP as well where the search count passes its limit.
-    for live, target, expect, skips in ((420, 300, (0, 1, False), 0), (420, 301, (1, 1, True), 0),
-                                        (420, 350, (0, 0, False), 1)):
+    # finds the next marker on time, also after 7 lead bits replayed without dlv, and from one
+    # bit later finds it one bit early, a slip. Delivery that resumes 50 or 200 bits past the
+    # stop, from a mark set after it, misses the position, and the search that follows has lost
+    # the frame after the stop. The ABORT of the stopped frame reports it, and SKIP as well where
+    # the search count passes its limit.
+    for live, target, lead, expect, skips in ((420, 300, 0, (0, 1, False), 0),
+                                              (420, 300, 7, (0, 1, False), 0),
+                                              (420, 301, 0, (1, 1, True), 0),
+                                              (420, 350, 0, (0, 0, False), 1)):
         for _ in range(3):
             s.frame(cfg1)
-        s.rewind_frame(cfg1, 300, live, 30, target)
+        s.rewind_frame(cfg1, 300, live, 30, target, lead)
         for _ in range(4):
             s.frame(cfg1)
         s.control('S', expect)
