@@ -46,7 +46,9 @@ acquisition at 1 Mbps.
      - high
      - Only the first lock after a fresh mark rewinds. The mark is cleared at enable, soft reset, commit
        and on leaving TRACK or HOLD. The rewind target is clamped to the latest of the mark, the oldest
-       sample in the ring, the first sample since the clear and the first undelivered sample.
+       sample in the ring, the first sample since the clear and a lead of 40 samples ahead of the first
+       undelivered sample, which the delivery pass replays without dlv (a target at that sample itself
+       lost the first undelivered bit in ``los_level_300us_10m``).
      - ``make unit-replay`` (stale marks, clamps, lost heads), formal ``replay_order`` (delivered indices strictly increase), ``make unit-acq_ctrl`` (mark cleared on leaving TRACK and HOLD), ``make top-dropout_4m``
    * - 3
      - A +90 degree slip and a -90 degree slip inside one 8,920-bit frame leave both markers in the same

@@ -282,9 +282,12 @@ before the presence decision point, the write index at which the mark was set. T
 noise before the onset, and the loops coast through it on the frequency and rate of the live lock.
 
 The target is the latest of the mark, the oldest sample that stays in the ring through the settle pass,
-the first sample written since the clear, and the first sample not yet delivered, which is also raised
-past every epoch sample read (see configuration epochs below). Delivered sample indices
-therefore strictly increase. If the ring overwrote the mark, the head is lost and counted, and the
+the first sample written since the clear, and a lead of 40 samples ahead of the first sample not yet
+delivered, never before one past the last epoch sample read (see configuration epochs below). The
+interpolator needs the sample before an output instant, so a target at the first undelivered sample
+itself would lose the first undelivered bit. The delivery pass presents the samples of the lead
+without dlv, and an output is delivered only when its nearest sample is at or past the first
+undelivered sample. Delivered sample indices therefore strictly increase. If the ring overwrote the mark, the head is lost and counted, and the
 first sample of the delivery pass carries gap, so the first frame delivered has GAP. The reader then
 drains at up to one sample per clock after the Farrow and reaches the writer, from where it is live.
 The handover has no gap and no duplicate by construction.
