@@ -468,8 +468,9 @@ On top of the checks of the directed cases:
   (ratio 67/32, averaged over 2^6 bits). Frames above the floor are judged by the error bound, which
   already follows the fade.
 - At the end, each counter with an interrupt bit is nonzero exactly when the bit is set (unless the
-  bench cleared the counter), ``LOCK`` is set when TRACK was seen, ``CNT_SLIP`` is at least the number
-  of frames with ``SLIP``, ``CNT_LOCK_LOSS`` is nonzero when a frame had ``NOTRACK``, a frame with
+  bench cleared the counter), ``LOCK`` is set when TRACK was seen, ``CNT_SLIP`` is at least half the
+  number of frames with ``SLIP`` (a slip found after a hold marks the frame before it and the frame
+  after it), ``CNT_LOCK_LOSS`` is nonzero when a frame had ``NOTRACK``, a frame with
   ``GAP`` needs an overrun or a lost head, and ``CNT_OVR_BURST`` is at least the number of bursts
   sent while the datapath ran.
 - No soft value is -8.

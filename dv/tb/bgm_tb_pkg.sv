@@ -1762,8 +1762,9 @@ package bgm_tb_pkg;
       foreach (poll.at[n]) if (poll.at[n] > reset_at && poll.state(n) == ST_TRACK) tracked = 1;
       if (tracked && !irq[IRQ_LOCK]) tb_error("TRACK seen but IRQ_STATUS.LOCK clear");
 
-      // Flags at the port imply their events
-      if (sb.slip_since_reset > 0 && count[0] < sb.slip_since_reset)
+      // Flags at the port imply their events. A slip found by the check after a hold puts SLIP
+      // on the frame before it and the frame after it, so one count covers two frames.
+      if (sb.slip_since_reset > 0 && 2 * count[0] < sb.slip_since_reset)
         tb_error($sformatf("CNT_SLIP = %0d, %0d frames with SLIP", count[0], sb.slip_since_reset));
       if (sb.notrack_since_reset > 0 && count[1] == 0)
         tb_error("frames with NOTRACK after a good frame but CNT_LOCK_LOSS = 0");
