@@ -682,7 +682,8 @@ rescale. Lowering the VERIFY
 bound or the group bound by one cycle made the proof fail, and so did a fallback that left its flag
 set. Both were checked on the single fallback flag, before a rescale allowed two. Lowering the HOLD
 bound by one cycle made the proof fail at step 108. The proof is run by
-``make formal FORMAL_SBY=formal/acq_ctrl/acq_ctrl.sby`` (23 assertions, 458 s on a loaded machine).
+``make formal FORMAL_SBY=formal/acq_ctrl/acq_ctrl.sby`` (23 assertions, 363 s in the 2-core CI run of
+commit 8d84595).
 
 Verification
 ^^^^^^^^^^^^

@@ -37,8 +37,13 @@ through an APB4 register port and one level interrupt. Four instances are meant 
   is reported only on the active-arm detector. A square-law pull-in resting at the half-bit point is
   moved toward the bit centre, and so is a settle or delivery pass that two checks in a row find
   there.
-- The delivery pass restarts the NCO phase at the Farrow's head start, and a rate change keeps the
-  timing loop's rate relative to nominal.
+- The delivery pass restarts the NCO phase at the Farrow's head start, with the held frequency's
+  error taken out of the settle pass's phase sum, and a rate change keeps the timing loop's rate
+  relative to nominal. A settle pass that slid back past its target moves the delivery start on by
+  one bit, and the NCO follows it.
+- A rewind after a delivery stop starts 40 samples ahead of the first undelivered sample and replays
+  them without delivery, so the bit that straddles that sample is rebuilt, and no bit is lost or
+  sent twice.
 - Loop delays that carry the narrow detector error, with the gains applied after the fixed delay.
 - DC tracker with a fast gear after a clear and a slow corner that falls with D at 2 and 1 Mbps, so
   that it stays clear of the centre of a low-rate signal.
@@ -48,7 +53,8 @@ through an APB4 register port and one level interrupt. Four instances are meant 
 - Three-tap Wiener equalizer, hard and soft decisions scaled by a running Eb/N0 estimate.
 - Two quality tests that flag low-quality bits: a fast amplitude test for dropouts and fast fades, and
   a signal-to-noise test against a programmable floor with hysteresis (`QUAL_CFG`), which the AGC
-  cannot hide, for slow deep fades.
+  cannot hide, for slow deep fades. Every bit read without the present flag is flagged as well, once
+  presence has been seen, whatever the lock detectors say.
 - Frame synchronizer with a 16- to 64-bit marker in four rotations, flywheel, slip detection and
   per-frame status. Flags on a marker's bits reach both frames that the marker bounds, a frame that
   a missed marker leaves undelivered is reported by ABORT on the frame before it, and a gap outside
@@ -71,7 +77,9 @@ through an APB4 register port and one level interrupt. Four instances are meant 
   TRACK only with both locks and the present flag, its timer restarts at a presence rise at most
   twice, and a hold that does not relock enters REACQUIRE from the held state.
 - After a loss of frame lock the synchronizer first checks the flywheel position in all four
-  rotations and one bit either side, and reports any change found there as a slip.
+  rotations and one bit either side, and reports any change found there as a slip. While frame lock
+  holds, the first marker after bits flagged NOTRACK is checked the same way, so a bit slip or a
+  rotation inside a dropout is found at once, and the position is held over a rewind.
 - `STATUS.CAR_LOCK` and `STATUS.TIM_LOCK` read 0 in every state before PULLIN, and timing lock is
   not reported over samples without signal in HOLD.
 - Shadowed configuration applied at a frame boundary and carried through the datapath as epochs.
@@ -105,30 +113,30 @@ Individual targets: `make lint`, `make elab`, `make test`, `make unit-<name>`, `
 `make gate-top` and `make gate-xreset`. The target runs `make top-acq`, `make top-falselock`,
 `make top-ber`, `make top-jitter`, `make top-recovery`, `make top-margins` and
 `make top-random SEEDS=N` sit outside `make ci`, and `make top-acq ACQ_SEEDS=1` runs a second set of
-acquisition seeds, drawn apart from the reference set.
+acquisition seeds, drawn apart from the reference set. `make top-relock-missed`, also outside
+`make ci`, checks that the bench's relock rule refuses frames whose trailing marker was missed.
 
 `make ci` runs lint, elaboration and the document check first. The suite then runs once on coverage
 builds, which serve both `make test` and `make coverage`, while the formal proofs run beside it at
 normal priority, and the mutants run last. Unit benches are compiled at -O1 and through ccache where
 it is installed, because at -Os the replay bench alone took 495 s of CPU to compile (162 s at -O1).
 
-`.ci/run` on a clean clone of commit 5b6dab4 with an empty HOME passed in 12 minutes on 8 otherwise
-idle cores (test and coverage 664 s, formal 105 s beside it, mutants 38 s). On commit a066fd4, which
-adds only the present flag to the sample flags, the same run on 2 cores (`taskset -c 0,1`, the other
-six cores busy with other work) took 1 h 47 min, of which test and coverage took 6,402 s, and it
-failed because two unit benches did not yet carry the new flag. The mutants did not run. That is
-past the 90 minutes at which the cases that run longer than their checks need must be shortened,
-and the suite has since grown from 131 to 148 top-level cases (see Known issues).
+`.ci/run` on a clean clone of commit 8d84595 with an empty HOME, on 2 cores (`taskset -c 0,1`, with
+every other process of the machine held to the other six cores), passed in 1 h 44 min: test and
+coverage took 5,973 s, formal 668 s beside them, and the mutants 229 s after. That commit has the
+split controller and ring and the presence rule of the detector, but not yet the frame synchronizer's
+check after a hold, the octant function, the rewind lead, the NCO and Farrow restart fixes or the
+bench changes that came with them. On 8 otherwise idle cores the last measured run, on commit f140b15
+of the earlier RTL, passed in 33 minutes (test and coverage 1,887 s, formal 296 s, mutants 66 s).
 
-`.ci/run` on a clean clone of commit f140b15, whose RTL and tests are those of this README, on 8
-otherwise idle cores with an empty HOME: test and coverage took 1,887 s, formal 296 s beside them,
-and the mutants ran after in 66 s. The whole run passed in 33 minutes, against the half hour aimed
-at.
+`.ci/run` on a clean clone of commit 4bba624, whose RTL and tests are those of this README, with an
+empty HOME on 6 cores (`taskset -c 2-7`, with a layout run held to the other two) passed in 48
+minutes: test and coverage took 2,761 s, formal 488 s beside them, and the mutants 74 s after.
 
-`make synth` takes the full-size
-design, while `make pnr` lays out every unit of `bgm_top` one by one, or by its sub-units, from the
-same configuration and SDC in `syn/`, because the full design is far past 40,000 cells (see `syn/README.rst`). The bench's constraint solver needs `z3` at run time,
-which `.ci/run` installs with the other tools.
+`make synth` takes the full-size design, while `make pnr` lays out every unit of `bgm_top` one by one,
+or by its sub-units, from the same configuration and SDC in `syn/`, because the full design is far
+past 40,000 cells (see `syn/README.rst`). The bench's constraint solver needs `z3` at run time, which
+`.ci/run` installs with the other tools.
 
 ## Measured results
 
@@ -137,13 +145,21 @@ earlier RTL are not repeated here. Layout results name their own copies in `syn/
 
 | Measure | Requirement | Result | Target |
 | --- | --- | --- | --- |
+| Acquisition, 16 seeds at 4 Mbps, 5 dB, ±200 kHz, 2,048 points | carrier and timing lock within 2.5 ms in 15 of 16, no bit lost | 14 of 16 (not met). TRACK 1,864 to 2,019 µs after the onset. Seed 1 loses frame 1 without a report, seed 6 locks 0.134 bit off (band 0.125) | `make top-acq` |
+| Acquisition, second seed set | as above | 15 of 16 (met). TRACK 1,852 to 2,153 µs after the onset. Seed 5 delivers frame 2 first | `make top-acq ACQ_SEEDS=1` |
 | Lock status on 2 ms of noise, 16 seeds, with the `STATUS` poll | no lock declared | 16 of 16 (met). No lock declared, and `STATUS.CAR_LOCK` and `STATUS.TIM_LOCK` read 0 in every poll | `make top-falselock` |
-| Default test suite | all pass | 168 of 177 pass (17 unit tests, 148 directed and 12 random top-level cases). The 9 failing cases are listed in `dv/known_issues.txt` | `make test` |
-| Hand-written RTL line and branch coverage | 90 % | 98.2 % of lines and 97.5 % of branches, with the three generated constant tables excluded (each with its reason in `dv/coverage/exclusions.txt`). All cover points of the test plan hit | `make coverage` |
-| Formal proofs | all proved | All 9 tasks pass: acq_ctrl bounds proved unbounded (23 assertions, HOLD within three hold timeouts), NCO continuity by induction at depth 4 (11 assertions), ring order by induction at depth 3 (43 assertions, the read-slot property among them) and bounded at depth 32, ring data bounded at depth 24, epoch carry at 4-bit indices proved unbounded and bounded at depth 24, covers reached | `make formal` |
-| Mutants | 30, at most two waived | 29 killed, 1 waived (M07, equivalent after reset, `dv/mutants/waivers.tsv`). Rows whose lines moved were pointed at the moved lines before the run | `make mutants` |
-| Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | `bgm_agc` and `bgm_farrow_arm` pass on this RTL. The other units were laid out on earlier RTL or not at all (not met, see `syn/README.rst`) | `make pnr` |
-| Acquisition (both seed sets), recovery, phase jitter, BER, margins, synthesis and the gate-level checks | as in the requirements | not run on this RTL | `make top-acq`, `make top-recovery`, `make top-jitter`, `make top-ber`, `make top-margins`, `make synth`, `make gate-xreset`, `make gate-top` |
+| Recovery after a 100 µs dropout, 16 seeds at 1, 4, 10 and 90 Mbps | lock and frame sync within 0.5 ms, every frame over the dropout flagged | not met: 15, 16, 16 and 5 of 16. Worst return 545.3, 264.2, 218.2 and 178.1 µs. The 11 seeds at 90 Mbps return in time with the frames flagged but count a carrier slip, against `CNT_SLIP` 0 in the set | `make top-recovery` |
+| Phase jitter in track, 1, 10 and 90 Mbps at 5, 7 and 10 dB | variance within twice the bound | met: 1.28 to 1.79 times the bound (1.79 at 1 Mbps and 5 dB) | `make top-jitter` |
+| BER at 10 and 90 Mbps, 200 kHz, 3 kHz/s, 200,000 bits per point | 10^-3 within 0.5 dB of the float model | met: 10^-3 at 7.45 dB at 10 Mbps and 7.41 dB at 90 Mbps, 0.16 and 0.27 dB above the model (7.29 and 7.14 dB), 229,824 to 301,920 bits per point | `make top-ber` |
+| Margins of two 1 Mbps cases, 8 seeds each | all pass | 3 of 16 (not met) | `make top-margins` |
+| Default test suite | all pass | 179 of 182 pass (17 unit tests, 153 directed and 12 random top-level cases). The 3 failing cases and `corner_quarter_rate_1m`, which fails on the plain build and passed on the coverage build of this run, are listed in `dv/known_issues.txt` | `make test` |
+| Hand-written RTL line and branch coverage | 90 % | 98.2 % of lines and 97.5 % of branches, with the three generated constant tables excluded (each with its reason in `dv/coverage/exclusions.txt`). All 32 cover points of the test plan hit | `make coverage` |
+| Formal proofs | all proved | All 9 tasks pass: acq_ctrl bounds proved unbounded (23 assertions, HOLD within three hold timeouts), NCO continuity by induction at depth 4 (12 assertions), ring order by induction at depth 3 (46 assertions, the read-slot property and the rewind lead among them) and bounded at depth 32, ring data bounded at depth 24, epoch carry at 4-bit indices proved unbounded and bounded at depth 24, covers reached | `make formal` |
+| Mutants | 30, at most two waived | 29 killed, 1 waived (M07, equivalent after reset, `dv/mutants/waivers.tsv`). Rows whose lines moved point at the moved lines | `make mutants` |
+| Synthesis of the full block | no negative setup slack at WC and BC, area aim 470,000 cells | 423,873 cells and 34 macros, setup +730.1 ps (WC) and +1,033.4 ps (BC) before placement | `make synth` |
+| Netlist from X | control outputs known after reset | passes | `make gate-xreset` |
+| Netlist top-level case | passes | not run on this RTL | `make gate-top` |
+| Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | 15 of 31 units pass on the sources of this RTL (not met, see `syn/README.rst`) | `make pnr` |
 
 ## Limits
 
@@ -157,15 +173,38 @@ earlier RTL are not repeated here. Layout results name their own copies in `syn/
 
 Each item is a missed target, a weakness found by a test, a probe, a review or by reading, or a part not
 yet built. Failing test cases are listed with their reasons in `dv/known_issues.txt`, and the review
-and later cases are in `doc/design_review.rst`. The block is not ready for release: most layout units must be rerun on this RTL, the estimate lead
-costs `doppler_1m` its first frame, and the CI on 2 cores runs past its aim.
+and later cases are in `doc/design_review.rst`. The block is not ready for release: 16 of the 31 layout
+units have no pass on this RTL, a frame right after the onset can be lost without a report
+(`doppler_1m`, seed 1 of `make top-acq`, two runs of `make top-margins`), the acquisition, recovery
+and margin targets are not met, and the CI on 2 cores runs past its aim.
 
 Data integrity
 
-- In `doppler_1m` frame 1 is lost inside the search margin after the replay mark, so no SKIP reports
-  it. SKIP reports a frame passed over in the first search after a settle pass only when the search
+- In `doppler_1m`, in seed 1 of `make top-acq` and in two seeds of `make top-margins` frame 1 is lost
+  inside the search margin after the replay mark, so no SKIP reports it (in `corner_quarter_rate_1m`
+  with seed 32078 of `make top-margins`, with 512-bit frames, frames 1 and 2 are lost and no SKIP
+  reports them either, which the margin of 260 bits alone does not explain; the cause was not looked
+  for). SKIP reports a frame passed over in the first search after a settle pass only when the search
   runs past FRAME_LEN plus the margin of 2^(PRES_CFG.WINDOW − 2) + 4 bits (260 at reset). Every other
   search reports any pass over FRAME_LEN.
+- No flag covers a carrier phase error at the start of a delivery pass. Before the NCO took the held
+  frequency's error out of its restart, `blank_raw_50us_29m_s2` started a delivery pass 44 degrees off
+  and sent 3 wrong raw bits without a flag, and a probe of about 120 variants at 20 to 45 Mbps found
+  the same in 19 runs (two of them are now the cases `restart_phase_29m` and
+  `restart_phase_settle200_29m`). On this RTL all but two of those variants pass; the two that still
+  show one wrong unflagged bit are at 10 dB, far from the delivery start, where the strict raw check
+  also counts channel errors. The restart keeps the plain correction sum up to 4,096 settle
+  corrections, which leaves the held frequency error times that length (about 7 degrees at the spread
+  of 580 Hz rms that the frequency word showed in TRACK at 28.9 Mbps), and the split sum assumes that
+  the loop has pulled in within the first quarter of the settle pass. The phase lock average still
+  holds the settle pass at the restart, and the excursion detector restarts its references there, so
+  neither would flag such a start.
+- One variant of the probe above, with `SETTLE_LEN` at 200 µs and seed 1404, delivered 395 bits up to
+  0.206 bit from the settled timing point without a flag about 0.7 ms after the onset (no wrong bit),
+  which the delivered-band judge of the bench fails.
+- A bit whose output instant moves across the half-sample point before the first undelivered sample
+  between the live pass and a rewind's delivery pass is lost or sent twice. Any sample-index boundary
+  has this limit. The strobes of the two passes lined up within 0.22 sample in `los_level_300us_10m`.
 - After a lost replay head the frames between the mark and the start of delivery are lost, though
   reported. In `acq_verify_fallback_estimate_4m` two VERIFY failures lead to a new estimate, frames 1
   to 6 are not delivered, `CNT_HEAD_LOST` counts 1 and frame 7, the first delivered, carries GAP.
@@ -178,14 +217,14 @@ Data integrity
 - In raw mode the up to 32 beats that wait for late flags leave at a close without ABORT, because in
   raw mode ABORT goes with TLAST. Raw mode adds 256 bits of latency, and with no close the waiting
   beats stay in the queue when bits stop.
-- Bits after the signal ends: the two quality tests alone cover noise after the signal only with the
-  default `QUAL_CFG`. The detector therefore also sets `lowq` on every bit read where the present flag
-  is low, once presence has been seen since reset, soft reset or disable (`lowq_floor_noise_10m`, floor
-  32 and long lock windows, passes with it and fails without). Read live, the flag follows the
-  presence decision, so up to about 370 good bits at 10 Mbps after a return carry `lowq` where the
-  controller stayed in TRACK through the loss. Read more than the presence latency behind the writer,
-  the backdated fall lands up to 1.3 presence windows (about 300 bits at 10 Mbps) ahead of the loss.
-  No top-level case changed its good frames.
+- Bits after the signal ends are flagged by the presence rule of the detector (`lowq` on every bit
+  read without the present flag, once presence has been seen since reset, soft reset or disable).
+  Without it, `lowq_floor_noise_10m` (floor 32 and long lock windows) sent 10 beats about 1,850 bits
+  into the noise unflagged. Read live, the flag follows the presence decision, so up to about 370 good
+  bits at 10 Mbps after a return carry `lowq` where the controller stayed in TRACK through the loss.
+  Read more than the presence latency behind the writer, the backdated fall lands up to 1.3 presence
+  windows (about 300 bits at 10 Mbps) ahead of the loss. A link acquired by the blind retry gets no
+  such flag until presence first rises.
 - In the slow fades of `fade_slow_10m` and `fade_slow_90m`, frames whose residual Eb/N0 falls from
   9 to 4 dB come out good with wrong bits, within the channel bound. The worst is frame 27 of
   `fade_slow_90m`, with 65 wrong bits in 8,160 at 5.9 to 4.2 dB. The detector section allows this.
@@ -193,25 +232,23 @@ Data integrity
   allows either outcome. Its thresholds come from unit-model runs with an ideal AGC.
 - A signal already present at enable is acquired through the blind retry of PRESENCE with the presence
   detector low, so the present flag stays low. A HOLD on such a link freezes its loops and ends in
-  REACQUIRE (seen in `top-random-9`, which passes), and the presence rule of `lowq` stays off.
+  REACQUIRE (seen in `top-random-9`, which passes).
 - Two pure 180-degree channel phase steps inside one frame are not detected (see Limits).
 
 Missed targets and checks
 
-- Estimate lead (design review A1): the lead now applies, and `review_reacquire_dropout_4m` and
+- Estimate lead (design review A1): the lead applies, and `review_reacquire_dropout_4m` and
   `review_commit_pullin_4m` pass with it, but `doppler_1m` fails (above). This was the second attempt
   at the lead.
-- 1 Mbps recovery: `corner_quarter_rate_1m` does not relock in HOLD after its 300 µs dropout at a
-  residual of a quarter of the bit rate, and TRACK returns through a new estimate with too few good
-  frames in the run.
-- A one-bit slip inside a dropout (`hold_bit_slip_10m`, `hold_bit_repeat_10m`) is found only after the
-  flywheel misses its markers, because frame lock holds through the dropout. The slip is then
-  reported, but frame lock returns about 630 µs after the signal, against 500 µs. A check of the
-  flywheel position at every HOLD, not only after a loss of frame lock, would close this.
-- `los_level_300us_10m`: frame lock returns 525 µs after a 300 µs loss of signal that outlasts
-  `TO_HOLD`, because the rewind after REACQUIRE voids the flywheel position.
-- `handover_dropout_track_45m`: a dropout 10 µs into TRACK, before the first frame lock, relocks on a
-  new marker 540 µs after the return against 500 µs.
+- 1 Mbps recovery at a quarter-rate residual: in `corner_quarter_rate_1m` a 250 kHz carrier step with a
+  300 µs dropout leaves the held word (the carrier before the step) on the quarter-rate false-lock
+  point, so neither HOLD nor REACQUIRE moves the NCO, and TRACK returns only through a new estimate
+  at 5.45 ms, with 2 good frames in the run against 3. A controller that went from the HOLD timeout
+  straight to ESTIMATE reached TRACK at 4.83 ms, still with 2 good frames (tried in a copy, not built).
+  The case passed on the coverage build of the last CI run, whose random initial state differs.
+- `handover_dropout_track_45m`: a dropout 10 µs into TRACK, before the first frame lock, leaves no
+  flywheel position, and a new search of three 8,192-bit markers gives frame lock 540 µs after the
+  return against 500 µs.
 - `dropout_markers_1m`: frame lock holds through the first dropout, which ends inside marker 9, and
   the relock is shown by the trailing marker of frame 9, found without `MISSED`. With 512-bit frames
   at 1 Mbps that marker ends 527.5 µs after the return, so the relock is read at 530.7 µs against
@@ -220,21 +257,43 @@ Missed targets and checks
 - Lock loss while the reader drains: the lock-loss bound counts from the clock at which the first
   affected sample reaches the loops (controller and timing sections), and a loss is acted on only
   once the reader passes the write index of the VERIFY to TRACK step.
-- Layout (`make pnr`): on this RTL only `bgm_agc` and `bgm_farrow_arm` have passed (see
-  `syn/README.rst`). The shared flag type gained a field and most units changed, so the earlier passes
-  of the other units no longer stand. `bgm_est_front` (second attempt) reached 1,467 violations 60 %
-  into its first detailed routing pass and `bgm_regs` was in the same pass when both were stopped by
-  the kernel's memory killer, after 69 and 72 minutes of routing.
-- `make synth`, `make gate-xreset`, `make gate-top`, `make top-jitter`, `make top-ber` and
-  `make top-margins` were not run on this RTL.
-- CI time: 33 minutes on 8 idle cores for this RTL, past the half hour aimed at, and 1 h 47 min on
-  2 cores for commit a066fd4 (see Running), past the 90 minutes at which long cases must be
-  shortened. The suite has grown since, and no case was shortened.
+- Layout (`make pnr`): 15 of the 31 layout units pass on the sources of this RTL (see
+  `syn/README.rst`): 13 on copy 7515602 this round, and `bgm_agc` and `bgm_farrow_arm` on copy
+  6169cf5. Eight units passed only on earlier RTL and have not been laid out again. `bgm_timing_lock`,
+  `bgm_framesync`, `bgm_detector`, `bgm_est_front`, `bgm_carrier_loop`, `bgm_fft`, `bgm_replay` and
+  `bgm_regs` have not passed on any RTL (each stopped twice, by hand or by the kernel's memory killer,
+  with the best figures in `syn/README.rst`).
+- `make gate-top` was not run on this RTL (its build and case take about an hour and a half).
+- Acquisition, reference set (`make top-acq`): 14 of 16, against 15 (not met). In seed 1 frame 1 is
+  lost inside the search margin after the replay mark with no report, as in `doppler_1m`; the RTL of
+  commit 7515602 gives the same run. In seed 6 the timing error at the first lock is +0.134 bit,
+  outside the band of ±0.125 bit. The second set (`make top-acq ACQ_SEEDS=1`) meets it with 15 of 16.
+- Recovery (`make top-recovery`, 16 seeds at each rate): not met. At 4 and 10 Mbps all 16 seeds pass
+  (worst return 264.2 and 218.2 µs). At 1 Mbps seed 15 returns after 545.3 µs against 500 µs. At
+  90 Mbps every seed returns within 178.1 µs with the frames over the dropout flagged, but in 11 of
+  16 the carrier comes back in another quadrant after the 100 µs dropout. The frame synchronizer
+  reports it (SLIP with the new rotation and PARITY, one count in `CNT_SLIP`), and the frames after it
+  are good, but the target set requires `CNT_SLIP` to stay 0 over a clean dropout. By reading,
+  the held frequency is the loop's word at the HOLD entry, and an error of 1.25 kHz in it turns the
+  carrier by 45 degrees over the 100 µs of the dropout.
+- Margins (`make top-margins`, `loop_late_onset_1m` and `corner_quarter_rate_1m` on 8 seeds each):
+  3 of 16, against 16. Frame 1 is lost with no report in two runs (one of them loses frames 1 and 2
+  with no SKIP), is delivered flagged in others, and `corner_quarter_rate_1m` relocks too late for its
+  good frames in most seeds.
+- CI time: 1 h 44 min on 2 cores (commit 8d84595), past the 90 minutes at which the cases that run
+  longer than their checks need must be shortened, 48 minutes on 6 cores for this RTL, and
+  33 minutes on 8 idle cores for the earlier RTL of commit f140b15, past the half hour aimed at.
+  The 8-core figure was not measured again on this RTL. Twenty-one directed cases were cut to a few frames past
+  their last check (the model draws their stimulus for the old length, so what they check is
+  unchanged), which saves about 2 % of the suite's CPU time. The other directed cases already end at
+  or near a check bound, and each random scenario's length is its recovery bound plus three frames.
+  The coverage build runs every case at about 1.9 times the CPU of a plain build, and that is where
+  the time goes.
 
 Failing cases (`dv/known_issues.txt`)
 
-- `doppler_1m`, `corner_quarter_rate_1m`, `los_level_300us_10m`, `handover_dropout_track_45m` and
-  `dropout_markers_1m`, each above.
+- `doppler_1m`, `corner_quarter_rate_1m`, `handover_dropout_track_45m` and `dropout_markers_1m`, each
+  above.
 
 Weaknesses found by review, probes and reading
 
@@ -247,16 +306,12 @@ Weaknesses found by review, probes and reading
   pass length, as the NCO phase step-back did before it took out the frequency error (found by
   reading). The delivered strobes of the 28.9 Mbps blank cases are within the settled band, but the
   start error of the delivery pass is not measured.
-- No flag covers a carrier phase error at the start of a delivery pass (found by a probe in
-  `blank_raw_50us_29m_s2`, where the NCO restart was 44 degrees off). The phase lock average still
-  holds the settle pass there, and the excursion detector restarts its references on the new pass,
-  so a pull-back in its warm-up restarts them again instead of raising a flag. The NCO restart keeps
-  the plain correction sum up to 4,096 settle corrections, which leaves the held frequency error
-  times that length (about 7 degrees at the spread of 580 Hz rms that the frequency word showed in
-  TRACK at 28.9 Mbps), and the split sum assumes the loop has pulled in within the first quarter of
-  the settle pass.
-- Duplicates left after a run of `duplicates` on `rtl/` and `dv/`: module headers and instance
-  wiring, reset blocks, the ripple-add wrappers of `bgm_wiener` and `bgm_ebn0`, and bench headers.
+- Duplicates left after a run of `duplicates` on `rtl/` and `dv/` (top 40 pairs of each read): module
+  headers, port lists and instance wiring, register blocks of the same shape, the controller parts'
+  copies of the state, the ripple-add wrappers of `bgm_wiener` and `bgm_ebn0`, 48 interface
+  assertions repeated in the gate bench and the top bench, and two pairs in `bgm_framesync` and
+  `bgm_framesync_frame` that could each become one function. The octant rotation of
+  `bgm_timing_lock` and the repeated bench and model code it found were merged.
 - No unit bench drives the held-state loads of the NCO and the timing unit. The timing loop restarts
   its rate from nominal at the handover to VERIFY, so after REACQUIRE the held timing rate lasts only
   through REACQUIRE.
@@ -309,6 +364,16 @@ Weaknesses found by review, probes and reading
   pattern that only just meets the count across two windows can be missed.
 - The detector's Eb/N0 estimate reads 0.3 to 0.6 dB low because residual intersymbol interference
   counts as noise.
+- The NCO proof's harness drives the frequency and ramp corrections 40 and 32 bits wide against the
+  48 and 40 bits of their ports, so it covers only corrections that fit the narrower widths.
+- The Farrow control's delivery restart has a compare, a multiplex and an add in series after the
+  move by a bit, and the ring presents every sample through a 40-bit compare with the first
+  undelivered sample. `make synth` meets timing with both; neither unit has been laid out with them.
+- A settle pass that slides back by more than one bit and four samples, or forward by more than
+  about 16 samples, still leaves the restart clamped and mu outside its window (by reading, not seen).
+- The bench's register programming (`dv/model/program.py`) takes the default D for a rate, so a case
+  that sets `dlog2` apart from it (the two 45 Mbps handover cases at D = 1) gets `SETTLE_LEN` at half
+  the time intended. The timing judges take the case's D.
 - The replay data proof is bounded at depth 24 and the epoch-carry proof runs at 4-bit indices. The
   NCO proof's induction depth of 4 is shorter than an estimator load, so a fault on that load shows as
   an undecided proof (which fails the target).
