@@ -159,7 +159,7 @@ earlier RTL are not repeated here. Layout results name their own copies in `syn/
 | Synthesis of the full block | no negative setup slack at WC and BC, area aim 470,000 cells | 423,873 cells and 34 macros, setup +730.1 ps (WC) and +1,033.4 ps (BC) before placement | `make synth` |
 | Netlist from X | control outputs known after reset | passes | `make gate-xreset` |
 | Netlist top-level case | passes | not run on this RTL | `make gate-top` |
-| Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | 15 of 31 units pass on the sources of this RTL (not met, see `syn/README.rst`) | `make pnr` |
+| Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | 16 of 31 units pass on the sources of this RTL (not met, see `syn/README.rst`) | `make pnr` |
 
 ## Limits
 
@@ -173,7 +173,7 @@ earlier RTL are not repeated here. Layout results name their own copies in `syn/
 
 Each item is a missed target, a weakness found by a test, a probe, a review or by reading, or a part not
 yet built. Failing test cases are listed with their reasons in `dv/known_issues.txt`, and the review
-and later cases are in `doc/design_review.rst`. The block is not ready for release: 16 of the 31 layout
+and later cases are in `doc/design_review.rst`. The block is not ready for release: 15 of the 31 layout
 units have no pass on this RTL, a frame right after the onset can be lost without a report
 (`doppler_1m`, seed 1 of `make top-acq`, two runs of `make top-margins`), the acquisition, recovery
 and margin targets are not met, and the CI on 2 cores runs past its aim.
@@ -257,9 +257,9 @@ Missed targets and checks
 - Lock loss while the reader drains: the lock-loss bound counts from the clock at which the first
   affected sample reaches the loops (controller and timing sections), and a loss is acted on only
   once the reader passes the write index of the VERIFY to TRACK step.
-- Layout (`make pnr`): 15 of the 31 layout units pass on the sources of this RTL (see
-  `syn/README.rst`): 13 on copy 7515602 this round, and `bgm_agc` and `bgm_farrow_arm` on copy
-  6169cf5. Eight units passed only on earlier RTL and have not been laid out again. `bgm_timing_lock`,
+- Layout (`make pnr`): 16 of the 31 layout units pass on the sources of this RTL (see
+  `syn/README.rst`): 14 on copy 7515602 this round, and `bgm_agc` and `bgm_farrow_arm` on copy
+  6169cf5. Seven units passed only on earlier RTL and have not been laid out again. `bgm_timing_lock`,
   `bgm_framesync`, `bgm_detector`, `bgm_est_front`, `bgm_carrier_loop`, `bgm_fft`, `bgm_replay` and
   `bgm_regs` have not passed on any RTL (each stopped twice, by hand or by the kernel's memory killer,
   with the best figures in `syn/README.rst`).
