@@ -1094,8 +1094,10 @@ Writing ``SOFT_RESET`` = 1, or clearing ``ENABLE`` while the datapath runs, star
 
 - From the cycle after the write ``o_close_req`` is high and ``STATUS.BUSY`` and ``CTRL.SOFT_RESET``
   read 1. The output stage finishes the beat in flight and the frame synchronizer closes any open frame.
-- In the first cycle c in which ``i_fs_closed`` and ``i_out_drained`` are both high, the request ends.
-  In cycle c+1 ``o_close_req`` is low and ``o_dp_clear`` is high for the clear step.
+- In the first cycle c in which ``i_out_drained`` is high and either ``i_fs_closed`` is high or
+  ``o_dp_clear`` is high (a soft reset while disabled: the cleared frame synchronizer has no frame to
+  close and holds ``i_fs_closed`` low), the request ends. In cycle c+1 ``o_close_req`` is low and
+  ``o_dp_clear`` is high for the clear step.
 - From c+2 ``BUSY`` reads 0 and ``IRQ_STATUS.CLOSE_DONE`` is set. ``o_dp_clear`` stays high from here if
   ``ENABLE`` is 0, and is low otherwise.
 
@@ -1176,10 +1178,12 @@ checked every cycle on ``PREADY``, ``PSLVERR``, read data, every configuration o
 close, epoch and interrupt lines. The bench reads every reset value from a table built from the
 documented fields and the carrier section's C0 table, writes every field with all byte strobes, checks
 each error case (``TIM_LOCK_CFG`` with every ``WINDOW`` value, and with byte 2 written alone and left out),
-each collision above, a commit at a boundary, unlocked and disabled, the close sequence,
-an access waiting through reset, and 120,000 cycles of random traffic with random events and resets in
-mid-traffic. The ``FREQ`` pair is read while F_ext steps every cycle by 0x123 in ``FREQ`` and 0x9E3779 in
-``FREQ_FRAC``, zero to five idle cycles apart and with other accesses between, and each pair is checked
+each collision above, a commit at a boundary, unlocked and disabled, the close sequence, a soft reset
+while disabled after a disable close and with ``ENABLE`` from reset, an access waiting through reset,
+and 120,000 cycles of random traffic with random events and resets in mid-traffic. Wherever
+``o_dp_clear`` is high the bench holds ``i_fs_closed`` low, as the frame synchronizer does. The
+``FREQ`` pair is read while F_ext steps every cycle by 0x123 in ``FREQ`` and 0x9E3779 in ``FREQ_FRAC``,
+zero to five idle cycles apart and with other accesses between, and each pair is checked
 against the F_ext of the ``FREQ`` setup cycle. The same case checks the snapshot after hardware reset, a
 soft reset, a disable and a ``FREQ`` read waiting through reset. ``make unit-regs_header`` checks
 ``sw/bgm_regs.h`` against the package and the documented fields, and rejects a header with one value

@@ -292,6 +292,7 @@ module tb_regs;
     logic                    ctrl_write;
     logic                    enable_next;
     logic                    start;
+    logic                    clearing_next;
     logic                    clear_now;
     logic                    commit_done;
     logic                    apply;
@@ -362,13 +363,14 @@ module tb_regs;
       m_applied   = 1'b0;
     end
 
-    // enable and the close sequence
+    // enable and the close sequence; held clear, the request does not wait for i_fs_closed
     enable_next = ctrl_write ? pwdata[CTRL_ENABLE] : m_enable;
     start = ctrl_write && !m_closing && !m_clearing &&
         (pwdata[CTRL_SOFT_RESET] || (!pwdata[CTRL_ENABLE] && m_enable && !m_parked));
+    clearing_next = m_closing && (fs_closed || m_parked) && out_drained;
     if (m_clearing) m_parked = !enable_next;
     else if (m_parked && enable_next && !m_closing && !start) m_parked = 1'b0;
-    m_clearing = m_closing && fs_closed && out_drained;
+    m_clearing = clearing_next;
     m_closing = start || (m_closing && !m_clearing);
     m_enable = enable_next;
     m_est_request = ctrl_write && pwdata[CTRL_EST_REQUEST];
@@ -585,7 +587,7 @@ module tb_regs;
       frame_locked <= ($urandom % 4) != 0;
       boundary     <= ($urandom % 16) == 0;
       fcfg_done    <= ($urandom % 8) == 0;
-      fs_closed    <= ($urandom % 4) == 0;
+      fs_closed    <= ($urandom % 4) == 0 && !dp_clear;  // held low by the cleared frame sync
       out_drained  <= ($urandom % 3) != 0;
     end
   end
@@ -1136,6 +1138,137 @@ module tb_regs;
     out_drained = 1'b0;
     write(REG_CTRL, 32'(1) << CTRL_ENABLE);
     if (dp_clear) $fatal(1, "enable did not release the clear");
+
+    check_close_rows();
+  endtask
+
+  // The close rows of "Requests in the same cycle" and a soft reset while disabled. The frame
+  // synchronizer is held clear with the datapath, so fs_closed stays low whenever dp_clear is high.
+  localparam logic [31:0] EN = 32'(1) << CTRL_ENABLE;
+  localparam logic [31:0] SR = 32'(1) << CTRL_SOFT_RESET;
+
+  // End the running request: fs_closed and out_drained both high in this cycle c. Returns in c+2.
+  task automatic end_close(input string what, input logic held);
+    if (!close_req) $fatal(1, "%s: no close request before its end", what);
+    fs_closed   = 1'b1;
+    out_drained = 1'b1;
+    @(posedge clk);
+    #2;
+    fs_closed = 1'b0;
+    if (close_req || !dp_clear) $fatal(1, "%s: no clear step", what);
+    @(posedge clk);
+    #2;
+    if (close_req || dp_clear !== held) $fatal(1, "%s: dp_clear %b after the clear step", what,
+                                               dp_clear);
+  endtask
+
+  // BUSY low, CTRL as given, CLOSE_DONE set, then cleared.
+  task automatic expect_close_done(input string what, input logic [31:0] ctrl);
+    logic [31:0] data;
+    read(REG_STATUS, data);
+    if (data[STATUS_BUSY]) $fatal(1, "%s: BUSY still 1", what);
+    expect_read(REG_CTRL, ctrl);
+    read(REG_IRQ_STATUS, data);
+    if (!data[IRQ_CLOSE_DONE]) $fatal(1, "%s: no CLOSE_DONE", what);
+    write(REG_IRQ_STATUS, '1);
+    expect_read(REG_IRQ_STATUS, '0);
+  endtask
+
+  task automatic check_close_rows();
+    fs_closed   = 1'b0;
+    out_drained = 1'b1;
+
+    // ENABLE cleared while a soft-reset close runs: held clear at its end
+    write(REG_CTRL, EN | SR);
+    write(REG_CTRL, '0);
+    if (!close_req || enable || dp_clear) $fatal(1, "ENABLE cleared in a soft-reset close");
+    idle(3);
+    end_close("ENABLE cleared in a soft-reset close", 1'b1);
+    idle(3);
+    if (!dp_clear || close_req) $fatal(1, "clear not held after a soft-reset close with ENABLE 0");
+    expect_close_done("ENABLE cleared in a soft-reset close", '0);
+
+    // ENABLE set while a disable close runs: one-cycle clear step, then the datapath runs
+    write(REG_CTRL, EN);
+    if (dp_clear) $fatal(1, "enable did not release the clear");
+    write(REG_CTRL, '0);
+    write(REG_CTRL, EN);
+    if (!close_req || !enable || dp_clear) $fatal(1, "ENABLE set in a disable close");
+    idle(2);
+    end_close("ENABLE set in a disable close", 1'b0);
+    if (!enable) $fatal(1, "ENABLE set in a disable close: o_enable low");
+    expect_close_done("ENABLE set in a disable close", EN);
+
+    // SOFT_RESET while a close runs: ignored, the running close completes and none follows
+    write(REG_CTRL, '0);
+    write(REG_CTRL, SR);
+    if (!close_req || enable || dp_clear) $fatal(1, "SOFT_RESET in a disable close");
+    end_close("SOFT_RESET in a disable close", 1'b1);
+    idle(3);
+    if (close_req || !dp_clear) $fatal(1, "SOFT_RESET in a disable close started a second close");
+    expect_close_done("SOFT_RESET in a disable close", '0);
+
+    // SOFT_RESET accessed in the clear step: ignored
+    write(REG_CTRL, EN);
+    write(REG_CTRL, EN | SR);
+    @(posedge clk);
+    #2;
+    fs_closed   = 1'b1;  // cycle c
+    psel        = 1'b1;
+    penable     = 1'b0;
+    pwrite      = 1'b1;
+    paddr       = REG_CTRL;
+    pwdata      = EN | SR;
+    pstrb       = 4'hF;
+    @(posedge clk);
+    #2;
+    fs_closed = 1'b0;  // c+1, the clear step and the access cycle
+    penable   = 1'b1;
+    if (close_req || !dp_clear || !pready) $fatal(1, "SOFT_RESET in the clear step: no clear step");
+    @(posedge clk);
+    #2;
+    psel    = 1'b0;
+    penable = 1'b0;
+    if (close_req || dp_clear) $fatal(1, "SOFT_RESET in the clear step started a close");
+    idle(3);
+    if (close_req) $fatal(1, "SOFT_RESET in the clear step started a close");
+    expect_close_done("SOFT_RESET in the clear step", EN);
+
+    // soft reset while disabled, after a completed disable close: the request ends on the drain
+    // alone, with the datapath held clear throughout
+    write(REG_CTRL, '0);
+    end_close("disable close", 1'b1);
+    expect_close_done("disable close", '0);
+    out_drained = 1'b0;
+    write(REG_CTRL, SR);
+    for (int n = 0; n < 3; n++) begin
+      if (!close_req || !dp_clear || enable)
+        $fatal(1, "soft reset while disabled: close_req %b dp_clear %b", close_req, dp_clear);
+      idle(1);
+    end
+    out_drained = 1'b1;  // cycle c
+    @(posedge clk);
+    #2;
+    if (close_req || !dp_clear) $fatal(1, "soft reset while disabled: no clear step");
+    @(posedge clk);
+    #2;
+    if (close_req || !dp_clear || enable) $fatal(1, "soft reset while disabled: clear not held");
+    expect_close_done("soft reset while disabled", '0);
+    write(REG_CTRL, EN);
+    if (dp_clear || !enable) $fatal(1, "enable after a soft reset while disabled");
+
+    // ENABLE and SOFT_RESET together from a fresh reset: the clear is released after the clear step
+    do_reset();
+    write(REG_CTRL, EN | SR);
+    if (!close_req || !dp_clear || !enable) $fatal(1, "ENABLE|SOFT_RESET while disabled");
+    @(posedge clk);
+    #2;
+    if (close_req || !dp_clear) $fatal(1, "ENABLE|SOFT_RESET while disabled: no clear step");
+    @(posedge clk);
+    #2;
+    if (close_req || dp_clear || !enable)
+      $fatal(1, "ENABLE|SOFT_RESET while disabled: clear not released after the clear step");
+    expect_close_done("ENABLE|SOFT_RESET while disabled", EN);
   endtask
 
   task automatic random_traffic(input int cycles);
