@@ -207,7 +207,9 @@ module bgm_regs
     start_close = ctrl_write && !close_busy_r && !clear_step_r &&
         (wdata[CTRL_SOFT_RESET] || (!wdata[CTRL_ENABLE] && enable_r && !hold_clear_r));
 
-    clear_step_nxt = close_busy_r && i_fs_closed && i_out_drained;
+    // Held clear (a soft reset while disabled), the frame synchronizer has no frame to close and
+    // holds i_fs_closed low, so the request ends on the drain alone.
+    clear_step_nxt = close_busy_r && (i_fs_closed || hold_clear_r) && i_out_drained;
     close_busy_nxt = start_close || (close_busy_r && !clear_step_nxt);
 
     hold_clear_nxt = hold_clear_r;
