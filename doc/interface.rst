@@ -150,6 +150,9 @@ the value read and shows in the next read:
   write's access cycle, before the setup cycle of any later read, so that read returns the bit cleared
   unless a new event has set it again.
 - Readbacks such as ``FREQ`` and ``STATUS`` give the datapath value of the setup cycle.
+- ``STATUS.STATE`` shows a new controller state one cycle before the counter and the ``IRQ_STATUS``
+  bit of the event of that step (for example ``CNT_TIMEOUT`` and ``TIMEOUT`` at a PRESENCE to
+  ESTIMATE timeout), so a read can show the new state without them. The next read shows both.
 - ``FREQ_FRAC`` returns the fraction latched in the setup cycle of the last ``FREQ`` read, so
   reading ``FREQ`` and then ``FREQ_FRAC`` gives both halves of one F_ext sample. With no ``FREQ`` read
   since hardware reset it returns 0. A soft reset or a disable keeps the latched value.
@@ -268,7 +271,9 @@ a soft reset, disable or loss of delivery, and that beat has ABORT set. ``o_tuse
 the OR of the flags raised on its bits and on the 256 bits that follow it, with RAW set. Each raw beat is
 therefore held back until 256 bits after it have been demodulated, and beats still leave at one per 8
 bits. When the stream ends, the beats still held go out first with the flags known so far, followed by
-the beat with TLAST.
+the beat with TLAST. After a replay, up to 2^(``PRES_CFG.WINDOW`` - 2) + 4 bits of noise from before the
+signal onset can lead the raw stream without a flag, because delivery starts at the backdated mark and
+the lock levels that judge those bits were measured on the signal.
 
 Bits are delivered only while the controller is in TRACK or HOLD. When delivery stops with a frame open,
 the frame is ended at once with ABORT, in stream order, before any later frame starts.

@@ -299,15 +299,15 @@ Different readbacks, for example ``FREQ`` and ``RAMP``, are sampled in their own
      - 31:0
      - VALUE
      - RO
-     - 0
-     - Timing loop rate
+     - 0x48000000
+     - Timing loop rate (the committed ``FARROW_RATIO`` at reset)
    * - 0x030
      - ``AGC_GAIN``
      - 15:0
      - VALUE
      - RO
-     - 0
-     - AGC gain
+     - 0x0400
+     - AGC gain (1.0 at reset)
    * - 0x034
      - ``EBN0``
      - 15:0

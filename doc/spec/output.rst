@@ -48,7 +48,8 @@ A read is issued when the RAM holds a beat, no write wants the port, and the lan
 the data of this read and of the one still in flight. The RAM data is written straight into the landing
 buffer, which registers it before use. The AXI output register loads from the landing buffer whenever it
 is empty or its beat is taken in the same cycle, so beats leave at one per clock while ``i_tready`` stays
-high.
+high, except after a cycle in which a new beat takes the RAM port. The read held off in that cycle
+leaves one idle cycle on the bus, never more than one in a row.
 
 .. list-table::
    :header-rows: 1
@@ -59,7 +60,7 @@ high.
    * - ``i_beat_valid`` to ``o_tvalid``, empty unit
      - 5
    * - handshake to the next beat on the bus, beats waiting
-     - 0 (one beat per clock)
+     - 0, or 1 after a cycle in which a new beat takes the RAM port
 
 AXI4-Stream rules
 ^^^^^^^^^^^^^^^^^
