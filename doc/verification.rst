@@ -73,7 +73,8 @@ Case folders
    * - ``writes.txt``
      - Register writes from reset to enable, as offset and value
    * - ``actions.txt``
-     - Timed bench actions: APB writes, soft and hardware resets, backpressure changes and stalls
+     - Timed bench actions: APB writes and reads, soft and hardware resets, closes, backpressure
+       changes and stalls
    * - ``events.txt``
      - True onset, dropouts, fades, bursts, phase jumps, frequency steps and rate changes
    * - ``expect.txt``
@@ -233,6 +234,46 @@ The blank bench (``dv/tb/bgm_tb_blank.sv``, also included in the package) reads
   number of HOLD stretches seen in the polls. ``CNT_TIMEOUT`` must count a HOLD timeout for each
   blank that outlasts the bound plus ``TO_HOLD``. The matching ``IRQ_STATUS`` bits must have been
   seen.
+
+Timed actions
+~~~~~~~~~~~~~
+
+A case lists its register accesses and resets under ``actions``, each at a time ``at_us`` from the
+first streamed sample. The bench runs them in list order, one after the other, and fails when an
+action has not started by the end of the run. ``startup_enable`` set to false leaves ``ENABLE`` out
+of the startup writes, so that the case starts disabled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - ``kind``
+     - Action
+   * - ``write``, ``refused``
+     - ``reg`` (or ``offset``) written with ``value``, refused with ``PSLVERR`` for ``refused``
+   * - ``read``
+     - ``reg`` read and checked against ``value`` under ``mask`` (all bits)
+   * - ``soft_reset``, ``disable_close``
+     - A soft reset or a disable, then ``STATUS`` polled until ``BUSY`` clears and ``ID`` read at once
+   * - ``close``
+     - ``CTRL`` written with ``value`` while the datapath is held clear, see below
+   * - ``hw_reset``
+     - ``i_rst_n`` low for ``cycles`` clock edges, ``ID`` read in the first cycle after it and the
+       startup writes again. With ``in_lock`` the bench first reads ``STATUS``, which must show
+       TRACK with carrier, timing and frame lock, and a good frame must have come since the last
+       reset.
+   * - ``ready``, ``stall``
+     - ``TREADY`` duty in percent, or ``TREADY`` low for ``length_us``
+
+The ``close`` action checks the close sequence against the cycle steps of the register map. Nothing
+is open while the datapath is held clear, so the registered ``o_closed`` of the frame synchronizer
+rises in the second cycle after the write's access cycle t, the output is already drained, and
+``BUSY`` reads 0 from t+4. The bench reads ``CTRL`` in cycle t+1, which must show ``SOFT_RESET``
+and the written ``ENABLE``. It then reads ``STATUS`` set up in cycle t+``clear_cycles``, the first
+cycle after the clear step, and ``IRQ_STATUS`` right after it. ``BUSY`` must read 0, the state IDLE
+when ``ENABLE`` is 0, and ``CLOSE_DONE`` set. ``CLOSE_DONE`` must be clear before the write. A
+close that is still busy is followed for 20 µs, so the log shows whether it ends at all. The cases
+use ``clear_cycles`` 4.
 
 Events placed by controller state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -720,7 +761,21 @@ Test plan
      - ``hw_reset_10m`` with ``i_rst_n`` low at exactly one clock edge. The ``ID`` read set up in the
        first cycle after reset completes without ``PSLVERR``, ``CTRL`` and ``IRQ_STATUS`` read 0 in the
        transfers right after it, and the block reacquires with good frames and counters from zero.
-       The interface asks for two cycles of reset, so this case goes beyond it.
+   * - One-clock hardware resets in TRACK at 90 Mbps under backpressure
+     - ``hw_reset_one_cycle_90m``
+     - D = 1, 60 % ready. Two resets of one clock edge at 1,450 and 3,050.37 µs, each in TRACK with
+       every lock and a frame open at the port, with assertions on. The open frame is dropped,
+       ``ID`` is read in the first cycle after each reset, and good frames follow each
+       reacquisition.
+   * - Soft reset while disabled
+     - ``soft_reset_disabled_10m``
+     - Disable in TRACK, ``IRQ_STATUS`` cleared with 0xFFFFFFFF and read back 0, then ``CTRL`` =
+       0x2. The ``close`` checks (``BUSY`` clear and ``CLOSE_DONE`` set four cycles after the write,
+       IDLE, ``CTRL`` 0 afterwards), then ``CTRL`` = 0x1 starts PRESENCE and good frames follow.
+   * - ``ENABLE`` and ``SOFT_RESET`` together from hardware reset
+     - ``enable_soft_reset_10m``
+     - Starts disabled. ``CTRL`` = 0x3 at 20 µs with the ``close`` checks, then PRESENCE without a
+       further write (never before the write), lock within 2 ms of the onset and good frames.
    * - Soft reset in mid-frame under backpressure, access right after it
      - ``soft_reset_10m``
      - Open frame closed with TLAST and ABORT, ``BUSY`` clears, ``ID`` read at once, good frames after

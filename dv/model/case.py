@@ -191,7 +191,12 @@ def main(case_path, folder):
         elif kind == "soft_reset":
             actions.append((at, kind))
         elif kind == "hw_reset":
-            actions.append((at, "hw_reset %d" % act.get("cycles", 4)))
+            actions.append((at, "hw_reset %d %d" % (act.get("cycles", 4), int(act.get("in_lock", False)))))
+        elif kind == "close":
+            actions.append((at, "close %08x %d" % (act["value"], act["clear_cycles"])))
+        elif kind == "read":
+            offset = program.REG[act["reg"]] if "reg" in act else int(act["offset"])
+            actions.append((at, "read %03x %08x %08x" % (offset, act["value"], act.get("mask", 0xFFFFFFFF))))
         elif kind == "disable":
             actions.append((at, "apb %03x %08x" % (program.REG["CTRL"], 0)))
         elif kind == "disable_close":
@@ -206,6 +211,8 @@ def main(case_path, folder):
                                                         int(round(act["stall_max_us"] * US)))))
         elif kind == "est_request":
             actions.append((at, "apb %03x %08x" % (program.REG["CTRL"], program.CTRL_ENABLE | program.CTRL_EST_REQUEST)))
+        else:
+            raise ValueError("action at %.1f us: unknown kind %s" % (act["at_us"], kind))
     old_rate = case["rate_bps"]
     for change in case.get("rate_changes", []):
         at = int(round(change["commit_us"] * US))

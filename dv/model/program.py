@@ -246,11 +246,13 @@ def controller_writes(cfg):
 
 
 def startup(cfg):
-    """Every write from reset to enable, as (offset, value)."""
+    """Every write from reset to enable, as (offset, value). A case with startup_enable false leaves
+    the block disabled."""
     writes = datapath_writes(cfg) + controller_writes(cfg)
     writes.append(("IRQ_ENABLE", (1 << 15) - 1))
     writes.append(("CTRL", CTRL_COMMIT))
-    writes.append(("CTRL", CTRL_ENABLE))
+    if cfg.get("startup_enable", True):
+        writes.append(("CTRL", CTRL_ENABLE))
     return [(REG[name], value & 0xFFFFFFFF) for name, value in writes]
 
 

@@ -67,6 +67,7 @@ package bgm_tb_pkg;
     string  kind;
     int     arg0;
     int     arg1;
+    int     arg2;
   endclass
 
   class bgm_event;
@@ -191,7 +192,10 @@ package bgm_tb_pkg;
         act.kind = key;
         case (key)
           "apb", "refused": void'($fscanf(fd, "%h %h", act.arg0, act.arg1));
-          "ready", "stall", "hw_reset", "slot": void'($fscanf(fd, "%d", act.arg0));
+          "read": void'($fscanf(fd, "%h %h %h", act.arg0, act.arg1, act.arg2));
+          "close": void'($fscanf(fd, "%h %d", act.arg0, act.arg1));
+          "hw_reset": void'($fscanf(fd, "%d %d", act.arg0, act.arg1));
+          "ready", "stall", "slot": void'($fscanf(fd, "%d", act.arg0));
           "backpressure": void'($fscanf(fd, "%d %d", act.arg0, act.arg1));
           "soft_reset", "disable": ;
           default: $fatal(1, "actions.txt: unknown action %s", key);
@@ -1077,6 +1081,7 @@ package bgm_tb_pkg;
     longint                  off_from          [$];  // datapath disabled or held clear
     longint                  off_upto          [$];
     int                      random_ops;
+    int                      actions_done;
     int                      refused_ops;
 
     // Lock-bit check on noise
@@ -1235,6 +1240,92 @@ package bgm_tb_pkg;
       if (id !== BLOCK_ID) tb_error($sformatf("ID read right after the disable gave %08h", id));
     endtask
 
+    // CTRL write that starts a close while the datapath is held clear. Nothing is open then, so the
+    // clear step ends `bound` cycles after the write's access cycle, and the STATUS read is set up
+    // in the first cycle after it.
+    task close_clear(logic [31:0] value, int bound);
+      logic [31:0] ctrl;
+      logic [31:0] status;
+      logic [31:0] irq;
+      bit err;
+      bit any_err = 0;
+      longint at;
+      if (bound < 3) $fatal(1, "close: clear_cycles %0d, the read after the write ends at 2", bound);
+
+      apb.read(REG_IRQ_STATUS, irq);
+      if (irq[IRQ_CLOSE_DONE])
+        tb_error($sformatf("[%0d] CLOSE_DONE set before the close, so the close cannot be checked",
+                           smp.index));
+      apb.read(REG_STATUS, status);
+      if (status[STATUS_BUSY])
+        tb_error($sformatf("[%0d] STATUS %08h shows BUSY before the close", smp.index, status));
+
+      // Write, CTRL in the next cycle, STATUS in the first cycle after the clear step
+      apb.lock.get();
+      at = smp.index;
+      apb.transfer(1, REG_CTRL, value, ctrl, err);
+      any_err |= err;
+      apb.transfer(0, REG_CTRL, '0, ctrl, err, 0, 1);
+      any_err |= err;
+      if (bound > 3) repeat (bound - 4) @(apb_vif.cb);
+      apb.transfer(0, REG_STATUS, '0, status, err, 0, bound == 3);
+      any_err |= err;
+      apb.transfer(0, REG_IRQ_STATUS, '0, irq, err, 0, 1);
+      any_err |= err;
+      apb.lock.put();
+      note_write(REG_CTRL, value);
+      $display("[%0d] close by CTRL = %08h: CTRL %08h in the next cycle, STATUS %08h and IRQ_STATUS %08h %0d cycles after",
+               at, value, ctrl, status, irq, bound);
+      if (any_err) tb_error("CTRL write or read around the close answered PSLVERR");
+      if (!ctrl[CTRL_SOFT_RESET] || ctrl[CTRL_ENABLE] !== value[CTRL_ENABLE])
+        tb_error($sformatf("[%0d] CTRL read in the cycle after the write gave %08h", at, ctrl));
+      if (status[STATUS_BUSY])
+        tb_error($sformatf("[%0d] STATUS %08h shows BUSY %0d cycles after the CTRL write", at, status,
+                           bound));
+      if (!value[CTRL_ENABLE] && status[STATUS_STATE_LSB+:3] != ST_IDLE)
+        tb_error($sformatf("[%0d] state %s after a close while disabled", at, state_name(status)));
+      if (!irq[IRQ_CLOSE_DONE])
+        tb_error($sformatf("[%0d] CLOSE_DONE clear %0d cycles after the CTRL write", at, bound + 2));
+
+      // A close that overruns the bound is followed for 20 us, to show whether it ends at all
+      while (status[STATUS_BUSY] && smp.index < at + 7200) apb.read(REG_STATUS, status);
+      apb.read(REG_CTRL, ctrl);
+      if (status[STATUS_BUSY])
+        tb_error($sformatf("[%0d] BUSY still set %0d samples after the CTRL write: STATUS %08h, CTRL %08h",
+                           smp.index, smp.index - at, status, ctrl));
+      else if (ctrl[CTRL_SOFT_RESET] || ctrl[CTRL_ENABLE] !== value[CTRL_ENABLE])
+        tb_error($sformatf("[%0d] CTRL %08h after the close", smp.index, ctrl));
+      off_from.push_back(at);
+      off_upto.push_back(smp.index);
+      sb.allow_gap();
+      if (raw != null) raw.restart();
+    endtask
+
+    task read_check(logic [APB_AW-1:0] addr, logic [31:0] value, logic [31:0] mask);
+      logic [31:0] seen;
+      apb.read(addr, seen);
+      if ((seen & mask) !== (value & mask))
+        tb_error($sformatf("[%0d] read %03h = %08h, expected %08h under mask %08h", smp.index, addr,
+                           seen, value, mask));
+      else $display("[%0d] read %03h = %08h as expected", smp.index, addr, seen);
+    endtask
+
+    // A reset aimed at traffic must find TRACK with every lock and good frames since the last reset
+    task check_in_lock();
+      logic [31:0] status;
+      apb.read(REG_STATUS, status);
+      $display("[%0d] before the reset: STATUS %08h, %0d good frames since the last reset, %s",
+               smp.index, status, sb.good_since_reset,
+               (sink.open_frame == null) ? "no frame open" : $sformatf(
+               "a frame of %0d beats open", sink.open_frame.beats.size()));
+      if (!(bgm_state_e'(status[STATUS_STATE_LSB+:3]) == ST_TRACK && status[STATUS_CAR_LOCK] &&
+            status[STATUS_TIM_LOCK] && status[STATUS_FRAME_LOCK]))
+        tb_error($sformatf("[%0d] reset placed in %s without every lock (STATUS %08h)", smp.index,
+                           state_name(status), status));
+      if (sb.good_since_reset == 0)
+        tb_error($sformatf("[%0d] reset placed before any good frame", smp.index));
+    endtask
+
     // Sleep until the sample driver reaches a sample, without waking every clock
     task wait_sample(longint at);
       while (smp.index < at) begin
@@ -1248,6 +1339,7 @@ package bgm_tb_pkg;
         bgm_action act = tc.actions[i];
         wait_sample(act.at);
         $display("[%0d] action %s %0h %0h", smp.index, act.kind, act.arg0, act.arg1);
+        actions_done++;
         case (act.kind)
           "apb": begin
             if (tc.random_mode) begin
@@ -1266,7 +1358,10 @@ package bgm_tb_pkg;
           "ready":      sink.ready_percent = act.arg0;
           "stall":      sink.stall_left = longint'(act.arg0);
           "soft_reset": soft_reset();
+          "close":      close_clear(act.arg0, act.arg1);
+          "read":       read_check(12'(act.arg0), act.arg1, act.arg2);
           "hw_reset": begin
+            if (act.arg1 != 0) check_in_lock();
             hw_reset(act.arg0);
             program_startup();
           end
@@ -1808,6 +1903,9 @@ package bgm_tb_pkg;
       if (lock_at >= 0) $display("first TRACK seen at sample %0d (onset %0d)", lock_at, tc.onset);
       else $display("TRACK never seen");
       sb.report();
+      if (actions_done != tc.actions.size())
+        tb_error($sformatf("%0d of %0d timed actions started before the end of the run", actions_done,
+                           tc.actions.size()));
 
       foreach (tc.checks[i]) begin
         chk = tc.checks[i];
