@@ -294,10 +294,6 @@ Failing cases (`dv/known_issues.txt`)
 
 - `doppler_1m`, `corner_quarter_rate_1m`, `handover_dropout_track_45m` and `dropout_markers_1m`, each
   above.
-- `soft_reset_disabled_10m` and `enable_soft_reset_10m`: a soft reset written while the block is
-  disabled (`CTRL` = 0x2 after a disable, or 0x3 from hardware reset) never ends. `STATUS` reads 0x80
-  (BUSY in IDLE) and `CTRL.SOFT_RESET` stays 1, `CLOSE_DONE` is never set, and no acquisition
-  follows. The register map has `BUSY` clear four cycles after the write.
 - `hw_reset_one_cycle_90m`: a hardware reset of one clock in TRACK at 90 Mbps stops the run with the
   assertion `a_err_follows_c0` in the first cycle after the reset. The interface allows a reset of
   one cycle.
