@@ -610,11 +610,21 @@ module bgm_acq_ctrl
   assert property (@(posedge i_clk) !i_rst_n || !(o_mark_clear && (o_mark_set || o_mark_oldest)));
 
 `ifndef FORMAL
+  // CYCLES SINCE RESET
+  // A reset cycle samples the values from before its reset edge, so a check that looks N cycles
+  // back is disabled until N cycles have passed since reset.
+  logic since_reset_r;  // saturating
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_clear || !i_enable) |=> state_r == ST_IDLE)
   else $error("clear or disable did not reach IDLE");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 1)
     o_rewind_req |-> state_r == ST_TRACK && $past(
       state_r
   ) == ST_VERIFY)
@@ -628,7 +638,8 @@ module bgm_acq_ctrl
     state_r inside {ST_IDLE, ST_PRESENCE, ST_ESTIMATE} |-> !o_gear)
   else $error("track gear before PULLIN");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_timeout |-> $past(timeout))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 1)
+    o_ev_timeout |-> $past(timeout))
   else $error("timeout event without a timeout");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear || !i_enable)

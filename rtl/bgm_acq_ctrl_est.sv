@@ -131,7 +131,18 @@ module bgm_acq_ctrl_est
   // ASSERTIONS
 `ifndef SYNTHESIS
 `ifndef FORMAL
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_est_start |-> !$past(i_est_busy))
+  // CYCLES SINCE RESET
+  // A reset cycle samples the values from before its reset edge, so a check that looks N cycles
+  // back is disabled until N cycles have passed since reset.
+  logic since_reset_r;  // saturating
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 1)
+    o_est_start |-> !$past(i_est_busy))
   else $error("estimator started while busy");
 `endif
 `endif

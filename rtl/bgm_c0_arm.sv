@@ -53,6 +53,16 @@ module bgm_c0_arm
 `ifndef SYNTHESIS
   localparam int LATENCY = 7;
 
+  // CYCLES SINCE RESET
+  // A reset cycle samples the values from before its reset edge, so a check that looks N cycles
+  // back is disabled until N cycles have passed since reset.
+  logic [2:0] since_reset_r;  // saturating
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   a_latency :
   assert property (@(posedge i_clk) 1'b1 ##(LATENCY+1) $past(
       {i_taps, pre}, LATENCY
@@ -64,7 +74,7 @@ module bgm_c0_arm
   a_input_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(i_smp));
   a_output_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 3'(LATENCY)) !$isunknown(
       $past({i_taps, pre}, LATENCY)
   ) |-> !$isunknown(
       o_smp

@@ -204,11 +204,22 @@ module bgm_cic
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // CYCLES SINCE RESET
+  // A reset cycle samples the values from before its reset edge, so a check that looks N cycles
+  // back is disabled until N cycles have passed since reset.
+  logic since_reset_r;  // saturating
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rlog2 >= 3'd1 && i_rlog2 <= 3'(RLOG2_MAX));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_r |=> !take_r);
   // A new ratio arrives together with the flush, and the count from the old ratio is only
   // cleared at the end of that clock, so the range check skips the flush clock.
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(i_rlog2) || i_flush);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 1)
+                   $stable(i_rlog2) || i_flush);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush || count_r <= ratio_m1);
 `endif
 

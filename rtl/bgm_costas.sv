@@ -204,12 +204,22 @@ module bgm_costas
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // CYCLES SINCE RESET
+  // A reset cycle samples the values from before its reset edge, so a check that looks N cycles
+  // back is disabled until N cycles have passed since reset.
+  logic since_reset_r;  // saturating
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   a_arm_on_strobe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_c0_valid && o_c0.flags.arm |-> o_c0.flags.strobe);
   // A clear drops the C0 sample of its own cycle, whose error would be due in the cycle after
   // it, where the disable no longer holds.
   a_err_follows_c0 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 1) o_err_valid == $past(
       o_c0_valid && !i_clear
   ));
   a_probe_in_track :

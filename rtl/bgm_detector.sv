@@ -162,10 +162,21 @@ module bgm_detector
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // CYCLES SINCE RESET
+  // A reset cycle samples the values from before its reset edge, so a check that looks N cycles
+  // back is disabled until N cycles have passed since reset.
+  logic since_reset_r;  // saturating
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   a_bit_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(o_bit));
   a_one_bit_per_strobe :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) o_valid |-> $past(bit_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear || since_reset_r < 1)
+      o_valid |-> $past(bit_valid));
   a_absent_flagged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       o_valid && present_seen_r && !o_bit.flags.present |-> o_bit.flags.lowq);

@@ -86,10 +86,21 @@ module bgm_farrow
 `ifndef SYNTHESIS
   localparam int INTERP_LATENCY = 9;
 
+  // CYCLES SINCE RESET
+  // A reset cycle samples the values from before its reset edge, so a check that looks N cycles
+  // back is disabled until N cycles have passed since reset.
+  logic [3:0] since_reset_r;  // saturating
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   a_ring_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_take <= i_rd_count);
   a_valid_issued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 4'(INTERP_LATENCY))
+      o_valid |-> $past(
       o_issue, INTERP_LATENCY
   ));
   a_issue_answered :

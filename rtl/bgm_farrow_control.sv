@@ -373,6 +373,16 @@ module bgm_farrow_control
   assign o_tap_flags = out_flags;
 
 `ifndef SYNTHESIS
+  // CYCLES SINCE RESET
+  // A reset cycle samples the values from before its reset edge, so a check that looks N cycles
+  // back is disabled until N cycles have passed since reset.
+  logic since_reset_r;  // saturating
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   a_take_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_take <= i_rd_count);
 
@@ -395,7 +405,7 @@ module bgm_farrow_control
   end
 
   a_lead_moved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_restart_r
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 1) chk_restart_r
     |-> (o_lead >= LEAD_BIT) == chk_moved_r && o_lead[1:0] == chk_lead_r);
 `endif
 

@@ -130,6 +130,16 @@ module bgm_fft_butterfly
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // CYCLES SINCE RESET
+  // A reset cycle samples the values from before its reset edge, so a check that looks N cycles
+  // back is disabled until N cycles have passed since reset.
+  logic since_reset_r;  // saturating
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   function automatic logic fits(input logic signed [WIDE_W-1:0] value);
     fits = (value >= -WIDE_W'(1 << (FFT_DW - 1))) && (value < WIDE_W'(1 << (FFT_DW - 1)));
   endfunction
@@ -141,7 +151,8 @@ module bgm_fft_butterfly
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !(i_first && i_second));
 
   a_twiddle_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_second |-> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear || since_reset_r < 1)
+      i_second |-> $stable(
       i_cos
   ) && $stable(
       i_sin

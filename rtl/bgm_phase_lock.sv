@@ -131,15 +131,24 @@ module bgm_phase_lock
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // CYCLES SINCE RESET
+  // A reset cycle samples the values from before its reset edge, so a check that looks N cycles
+  // back is disabled until N cycles have passed since reset.
+  logic since_reset_r;  // saturating
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   a_lock_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_lock));
-  // A clear or a reset of one cycle drops lock in the cycle after it, where the disable no
-  // longer holds.
+  // A clear drops lock in the cycle after it, where the disable no longer holds.
   a_lock_changes_after_compare :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 1) $changed(
       lock_r
   ) |-> $past(
-      step_r[4] || i_clear || !i_enable || !i_rst_n
+      step_r[4] || i_clear || !i_enable
   ));
   a_lock_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> !o_lock);
@@ -148,7 +157,7 @@ module bgm_phase_lock
   a_strobe_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) strobe |=> !strobe ##1 !strobe);
   a_set_needs_full_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 1) $rose(
       lock_r
   ) |-> $past(
       full_r && !quiet_r && i_enable

@@ -216,10 +216,20 @@ module bgm_presence
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // CYCLES SINCE RESET
+  // A reset cycle samples the values from before its reset edge, so a check that looks N cycles
+  // back is disabled until N cycles have passed since reset.
+  logic since_reset_r;  // saturating
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) warm_r <= 4'(WARM_WINDOWS));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) warm_r != 4'(WARM_WINDOWS)
                    |-> !present_r);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) present_r && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 1) present_r && $past(
       present_r
   ) |-> floor_r == $past(
       floor_r

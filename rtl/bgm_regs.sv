@@ -458,6 +458,16 @@ module bgm_regs
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // CYCLES SINCE RESET
+  // A reset cycle samples the values from before its reset edge, so a check that looks N cycles
+  // back is disabled until N cycles have passed since reset.
+  logic since_reset_r;  // saturating
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   assert property (@(posedge i_clk) !i_rst_n |=> !o_pready)
   else $error("pready high in or right after reset");
 
@@ -495,7 +505,8 @@ module bgm_regs
                    word_r[W_TIM_LOCK_CFG][TIM_WINDOW_LSB+:4] >= TIM_WINDOW_MIN)
   else $error("TIM_LOCK_CFG.WINDOW below its range");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $past(decode))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 1)
+                   access |-> $past(decode))
   else $error("access without a decoded cycle before it");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) freq_capture |=>

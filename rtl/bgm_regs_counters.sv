@@ -109,6 +109,16 @@ module bgm_regs_counters
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // CYCLES SINCE RESET
+  // A reset cycle samples the values from before its reset edge, so a check that looks N cycles
+  // back is disabled until N cycles have passed since reset.
+  logic since_reset_r;  // saturating
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   for (genvar n = 0; n < NUM_COUNTERS; n++) begin : g_count_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (count_r[n] == COUNT_MAX && count_event[n] && !i_clear_all && !i_count_clear[n])
@@ -122,9 +132,7 @@ module bgm_regs_counters
     else $error("counter %0d clear", n);
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
-  ) |-> o_irq == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 1) o_irq == $past(
       |(irq_status_r & i_irq_enable)
   ))
   else $error("irq does not follow status");
