@@ -294,9 +294,6 @@ Failing cases (`dv/known_issues.txt`)
 
 - `doppler_1m`, `corner_quarter_rate_1m`, `handover_dropout_track_45m` and `dropout_markers_1m`, each
   above.
-- `hw_reset_one_cycle_90m`: a hardware reset of one clock in TRACK at 90 Mbps stops the run with the
-  assertion `a_err_follows_c0` in the first cycle after the reset. The interface allows a reset of
-  one cycle.
 
 Weaknesses found by review, probes and reading
 
