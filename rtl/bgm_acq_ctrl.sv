@@ -95,6 +95,7 @@ module bgm_acq_ctrl
   logic lock;
   logic epoch_in;
   logic mark_valid_r;
+  logic mark_onset_r;  // the valid mark was taken at a presence rise
 
   // A presence rise after the mark of this acquisition, for example at the end of a fade, must
   // not move the mark, because the bits before the fade would be lost with it.
@@ -310,8 +311,10 @@ module bgm_acq_ctrl
             mark_set_nxt = 1'b1;
             state_nxt    = ST_ESTIMATE;
           end else if (i_presence && retry_left) begin
+            // A restart keeps the mark of the onset, because the bits from the onset to here
+            // would be lost with it while the ring still holds them.
             retry        = 1'b1;
-            mark_set_nxt = 1'b1;
+            mark_set_nxt = !(mark_valid_r && mark_onset_r);
             state_nxt    = ST_ESTIMATE;
           end else if (timeout) begin
             blind_retry    = 1'b1;
@@ -431,6 +434,14 @@ module bgm_acq_ctrl
     end
     if (mark_set_nxt || mark_oldest_nxt) begin
       mark_valid_nxt = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_onset_r <= 1'b0;
+    end else if (mark_set_nxt || mark_oldest_nxt) begin
+      mark_onset_r <= mark_set_nxt;
     end
   end
 

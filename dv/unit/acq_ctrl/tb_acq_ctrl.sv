@@ -157,6 +157,7 @@ module tb_acq_ctrl;
   int                        m_timer;
   logic                      m_pres_d;
   logic                      m_mark_valid;
+  logic                      m_mark_onset;  // the valid mark came from a presence rise
   logic                      m_want;
   logic                      m_run;
   logic                      m_job_periodic;
@@ -234,6 +235,7 @@ module tb_acq_ctrl;
     m_timer        = 0;
     m_pres_d       = 1'b0;
     m_mark_valid   = 1'b0;
+    m_mark_onset   = 1'b0;
     m_want         = 1'b0;
     m_run          = 1'b0;
     m_job_periodic = 1'b0;
@@ -367,7 +369,7 @@ module tb_acq_ctrl;
             next = ST_ESTIMATE;
           end else if (presence && m_retry_left > 0) begin
             retry = 1'b1;
-            p.mark_set = 1'b1;
+            p.mark_set = !(m_mark_valid && m_mark_onset);
             next = ST_ESTIMATE;
           end else if (timed_out) begin
             p.mark_oldest = 1'b1;
@@ -530,7 +532,10 @@ module tb_acq_ctrl;
     p.mark_clear = leave_track;
     if (next == ST_ESTIMATE && changed && !m_mark_valid && !p.mark_set) p.mark_oldest = 1'b1;
     if (clear || !enable || p.mark_clear || rewind_done) m_mark_valid = 1'b0;
-    if (p.mark_set || p.mark_oldest) m_mark_valid = 1'b1;
+    if (p.mark_set || p.mark_oldest) begin
+      m_mark_valid = 1'b1;
+      m_mark_onset = p.mark_set;
+    end
 
     // estimator starts and in-track reruns
     due       = cfg.est_periodic && m_period_count >= longint'(cfg.est_period);
@@ -968,10 +973,12 @@ module tb_acq_ctrl;
     wait_state(ST_PRESENCE, 3);
     expect_pulse("ev_est_fail", ev_est_fail);
 
-    // immediate restarts while presence holds, then the blind retry
+    // immediate restarts while presence holds, then the blind retry. The first restart replaces
+    // the mark at the oldest sample, and the second keeps the mark the first one took.
     for (int r = 0; r < RETRY_MAX; r++) begin
       wait_state(ST_ESTIMATE, 2);
-      expect_pulse("mark_set", mark_set);
+      if (r == 0) expect_pulse("mark_set", mark_set);
+      else if (mark_set) $fatal(1, "estimate restart moved the mark of the previous restart");
       if (ev_timeout || mark_oldest) $fatal(1, "estimate restart %0d taken as a blind retry", r);
       run_estimate(1'b0, '0);
       wait_state(ST_PRESENCE, 3);
@@ -1373,6 +1380,53 @@ module tb_acq_ctrl;
     enable = 1'b0;
     step(2);
     presence = 1'b0;
+    nco_freq = '0;
+  endtask
+
+  // MARK KEPT THROUGH AN ESTIMATE RESTART
+  // The first estimate after a presence rise fails with presence still high. The restart keeps
+  // the mark and decision point of the rise, so the replay is held up to that point.
+  task automatic restart_keeps_mark();
+    presence = 1'b0;
+    set_lock(1'b0);
+    wr_index = 40'd30000;
+    rd_index = 40'd30000;
+    enable   = 1'b1;
+    wait_state(ST_PRESENCE, 5);
+    step(3);
+    presence = 1'b1;
+    wait_state(ST_ESTIMATE, 3);
+    expect_pulse("mark_set", mark_set);
+    wr_index = 40'd31000;
+    rd_index = 40'd31000;
+    run_estimate(1'b0, '0);
+    wait_state(ST_PRESENCE, 3);
+    wait_state(ST_ESTIMATE, 2);
+    if (mark_set || mark_oldest) $fatal(1, "estimate restart moved the mark of the onset");
+    run_estimate(1'b1, 32'sd715_827_883);
+    wait_state(ST_PULLIN, 3);
+    nco_freq = to_word(32'sd715_827_883, nco_scale);
+    step(REF_AT);
+    set_lock(1'b1);
+    wait_state(ST_VERIFY, 3);
+    wr_index = 40'd32000;
+    rd_index = 40'd32000;
+    wait_state(ST_TRACK, 40);
+    expect_pulse("rewind_req", rewind_req);
+    step();
+    rewind_busy = 1'b1;
+    rd_index = 40'd29900;
+    step(2);
+    rewind_busy = 1'b0;
+    rd_index = 40'd30500;
+    step(2);
+    if (!replay_hold) $fatal(1, "replay not held up to the decision point of the onset");
+    rd_index = 40'd32000;
+    step(2);
+    enable = 1'b0;
+    step(2);
+    presence = 1'b0;
+    set_lock(1'b0);
     nco_freq = '0;
   endtask
 
@@ -1809,6 +1863,7 @@ module tb_acq_ctrl;
     directed();
     verify_check();
     mark_through_fade();
+    restart_keeps_mark();
     decision_wrap();
     epoch_after_load();
     epoch_during_check();
