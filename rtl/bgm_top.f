@@ -41,6 +41,7 @@ rtl/bgm_fft_butterfly.sv
 rtl/bgm_framesync.sv
 rtl/bgm_framesync_corr.sv
 rtl/bgm_framesync_frame.sv
+rtl/bgm_framesync_margin.sv
 rtl/bgm_framesync_queue.sv
 rtl/bgm_fir_front.sv
 rtl/bgm_halfband.sv

@@ -369,7 +369,13 @@ module bgm_top
   // the presence latency plus 8 samples. A bit takes at least 4 decimated samples.
   logic [15:0] search_margin;
 
-  assign search_margin = (presence_latency + 16'd16) >> 3;
+  bgm_framesync_margin u_margin (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_latency     (presence_latency),
+    .i_farrow_ratio(rcfg_pend.farrow_ratio),
+    .o_margin      (search_margin)
+  );
 
   bgm_framesync u_framesync (
     .i_clk           (i_clk),
