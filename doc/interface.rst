@@ -286,15 +286,16 @@ delivered bits that a search may pass over:
    limit = FRAME_LEN + margin
 
 The margin covers the noise that a replay delivers ahead of the signal onset, one presence window and
-16 samples at 4 or more samples per bit. It applies only to the search that starts with delivery from
+16 samples, at the samples per bit that ``FARROW_RATIO`` sets. It applies only to the search that starts with delivery from
 the replay mark after a lock, and lasts until that search has found a frame whose trailing marker is
 checked or delivery stops. It is
 
 ::
 
-   margin = 2^(PRES_CFG.WINDOW - 2) + 4 bits
+   margin = (2^PRES_CFG.WINDOW + 16) · 2^28 / FARROW_RATIO bits, truncated
 
-with ``WINDOW`` clamped to 4 to 14 (260 bits at the reset value of 10). Every other search has a margin
+with ``WINDOW`` clamped to 4 to 14 (231 bits at the reset values, 184 bits at 5.625 samples per bit).
+Every other search has a margin
 of 0. A search passes the limit when more than ``FRAME_LEN`` + margin delivered bits go by, from the
 point where it started, before the first bit of a marker that it finds. This is judged bit by bit, so
 a search that finds nothing passes the limit as well. A search starts when delivery
@@ -317,7 +318,9 @@ with SKIP is therefore always 0 or 1.
 
 A single frame lost right after the onset is reported only when the noise before the onset and the
 distance from the onset to that frame's marker exceed the margin, since the limit cannot tell such a
-search from a clean start. After a loss of frame lock the first frame lost is reported by ABORT on the
+search from a clean start. When a strong signal raises presence less than one window after the
+onset, the noise before it exceeds the margin, and a complete first frame whose marker lies late in
+its frame carries SKIP. After a loss of frame lock the first frame lost is reported by ABORT on the
 frame before it and every later one by SKIP.
 
 While frame lock holds, the first marker after bits flagged NOTRACK (a HOLD, any other exit from

@@ -316,7 +316,7 @@ assumed. When ``i_clear`` is high or ``i_enable`` is low the next state is IDLE,
    * -
      - ``i_presence`` high, estimate restart allowed (see below)
      - ESTIMATE
-     - ``o_mark_set``, ``o_est_start``
+     - ``o_mark_set`` unless a mark from a presence rise is valid, ``o_est_start``
    * -
      - timeout (blind retry)
      - ESTIMATE
@@ -414,7 +414,11 @@ Further rules:
 - PRESENCE is entered with ``i_presence`` high only after an estimate has failed or timed out on a
   signal that is still there, for example one that ran over the end of a blank. The controller then
   restarts the estimate at once, without waiting for a new presence rise or for the blind retry of
-  ``TO_PRESENCE``, and takes a new mark there as at an onset. At most two such restarts are made in a
+  ``TO_PRESENCE``. A valid mark taken at a presence rise is kept with its decision point, because the
+  bits from the onset would otherwise be lost while the ring still holds them. Without one (no valid
+  mark, or a mark at the oldest sample) the restart takes a new mark as at an onset. In
+  ``make top-doppler_1m`` a restart that moved the mark began the replay 168 bits past the leading
+  marker of frame 1, which was lost with no report. At most two such restarts are made in a
   row. The allowance returns to two in every cycle with ``i_presence`` low, with
   ``o_nco_est_load``, and on ``i_clear`` or a disable. A signal that never gives a valid estimate
   therefore costs at most three estimates back to back, each a full collection and FFT, before the
@@ -757,6 +761,10 @@ HOLD as loops on a false presence would:
 - A rate epoch in HOLD pulses the held load without ``o_tim_rate_load``, then ``o_nco_rescale`` in
   the next cycle, and VERIFY passes with the NCO at the rescaled held word plus the threshold.
 - A rate epoch in TRACK takes the held state and loads nothing.
+- An estimate restart after a presence rise pulses neither ``o_mark_set`` nor ``o_mark_oldest``, and
+  the replay after the lock is held up to the decision point of the rise. A restart after a mark at
+  the oldest sample pulses ``o_mark_set``, and a second restart keeps that mark. The controller that
+  took a new mark at every restart fails both.
 - ``o_est_collect`` is high with the ``o_est_start`` that ends PRESENCE and low after it, and low with
   a start that a busy estimator delayed. The controller that dropped the collection at the end of
   PRESENCE fails the directed walk.

@@ -37,8 +37,8 @@ Ports
      - level from the register file during soft reset and disable
    * - ``i_search_margin``
      - in
-     - margin of the search limit after a settle pass, in delivered bits, 2^(``pres_window`` - 2) + 4
-       from the top level
+     - margin of the search limit after a settle pass, in delivered bits, from
+       ``bgm_framesync_margin``
    * - ``o_closed``
      - out
      - level, high while ``i_close_req`` is high and nothing is open, held or queued
@@ -282,18 +282,30 @@ replay mark. A bit with ``flags.settle`` arms the margin, and it is dropped agai
 without ``settle``, a close request, ``i_clear`` and the first count restart at a checked marker
 position. A gap and a configuration switch keep it, because the noise ahead of the onset may still
 follow them. Every other search has a margin of 0, so it passes the limit as soon as more than
-``frame_len`` delivered bits go by before the marker that it finds starts. The replay mark
-lies at most one presence window and the 16-sample pipeline allowance before the onset (Front end,
-Signal presence), and the decimator output has at least 4 samples per bit, so
+``frame_len`` delivered bits go by before the marker that it finds starts. The margin is the bound of
+the noise lead in ring samples, one presence window and the 16-sample pipeline allowance (Front end,
+Signal presence), converted to bits at the active rate. A bit takes 4 · ``FARROW_RATIO`` / 2^30 ring
+samples, so
 
 ::
 
-   margin = (2^pres_window + 16) / 4 = 2^(pres_window - 2) + 4 bits
+   margin = (2^pres_window + 16) · 2^28 / FARROW_RATIO = (o_latency + 16) · 2^27 / FARROW_RATIO bits
 
-with ``pres_window`` as the presence detector clamps it (4 to 14). The top level derives it from the
-presence latency as (``o_latency`` + 16) / 8. At the suggested window of 2^10 the margin is 260 bits.
-A clean start therefore raises nothing. The bits before its first marker are at most the noise of the
-replay plus one frame. The limit register follows the active lengths, the margin input and the lead
+truncated and limited to 65,535, with ``pres_window`` as the presence detector clamps it (4 to 14).
+``bgm_framesync_margin`` forms it from the presence latency and the pending ``FARROW_RATIO`` by a
+restoring division, one quotient bit per clock, and registers a new value every 17 clocks. At the
+suggested window of 2^10 the margin is 260 bits at 4 samples per bit, 231 at the reset ratio of 1.125
+and 184 at 5.625 samples per bit (1 and 4 Mbps). The ratio changes only with a commit, so the margin
+has settled long before the bits of the new rate reach the frame synchronizer.
+
+The bound holds when the presence decision comes at least one window after the onset. A window that
+is only partly filled with a strong signal can raise presence sooner (81 samples after the onset in
+``make top-loop_late_onset_1m``), and the replay then leads with up to 2^(pres_window + 1) + 16 samples of
+noise. A good first frame whose marker lies late in its frame then carries SKIP. We accept this,
+because a margin above the lead actually delivered hides a lost frame, which is worse than a false
+SKIP.
+
+The limit register follows the active lengths, the margin input and the lead
 flag one clock late, and it is reset to its largest value. Each of them changes only where the count
 restarts, so the lag never decides a bit.
 
@@ -629,3 +641,11 @@ Top-level runs with the recovery at the flywheel position and the margin after a
 
 The rest of the top-level suite, the random seeds, the coverage build and the mutants were not run on
 this change. No mutant row points at ``bgm_framesync.sv``.
+
+``make unit-framesync_margin`` compares the margin with the division above for every window from 4
+to 14 at six ratios from 1.0 to just under 4.0, for a saturating and a zero ratio, and for 300 random
+pairs changed in mid-division, each held for 20 clocks after it has settled. All 369 settings match.
+With the margin at 184 bits, seed 1 of ``make top-acq`` reports its lost frame 1 by SKIP on frame 2.
+The replay led with 124 bits of noise there, frame 1's marker started 98 bits after the onset and
+was missed, and frame 2's marker was found 222 bits into the search, inside the earlier margin of
+260 bits. The seed still fails, because frame 1 is not delivered.

@@ -174,19 +174,20 @@ earlier RTL are not repeated here. Layout results name their own copies in `syn/
 Each item is a missed target, a weakness found by a test, a probe, a review or by reading, or a part not
 yet built. Failing test cases are listed with their reasons in `dv/known_issues.txt`, and the review
 and later cases are in `doc/design_review.rst`. The block is not ready for release: 15 of the 31 layout
-units have no pass on this RTL, a frame right after the onset can be lost without a report
-(`doppler_1m`, seed 1 of `make top-acq`, two runs of `make top-margins`), the acquisition, recovery
+units have no pass on this RTL, a complete first frame can carry a false SKIP after a fast presence
+decision, the acquisition, recovery
 and margin targets are not met, and the CI on 2 cores runs past its aim.
 
 Data integrity
 
-- In `doppler_1m`, in seed 1 of `make top-acq` and in two seeds of `make top-margins` frame 1 is lost
-  inside the search margin after the replay mark, so no SKIP reports it (in `corner_quarter_rate_1m`
-  with seed 32078 of `make top-margins`, with 512-bit frames, frames 1 and 2 are lost and no SKIP
-  reports them either, which the margin of 260 bits alone does not explain; the cause was not looked
-  for). SKIP reports a frame passed over in the first search after a settle pass only when the search
-  runs past FRAME_LEN plus the margin of 2^(PRES_CFG.WINDOW − 2) + 4 bits (260 at reset). Every other
-  search reports any pass over FRAME_LEN.
+- SKIP reports a frame passed over in the first search after a settle pass only when the search runs
+  past FRAME_LEN plus a margin, the bound of the replay's noise lead (one presence window and 16 ring
+  samples) in bits at the samples per bit that FARROW_RATIO sets (231 bits at the reset values, 184 at
+  5.625 samples per bit). A first frame lost closer to the start of delivery is not reported. When a
+  strong signal raises presence less than one window after the onset the noise lead is longer than
+  the margin, and a complete first frame whose marker lies late in its frame carries SKIP. In seed
+  8721 of `make top-margins` (`loop_late_onset_1m`, presence 81 samples after the onset) frame 1
+  came out with SKIP this way.
 - No flag covers a carrier phase error at the start of a delivery pass. Before the NCO took the held
   frequency's error out of its restart, `blank_raw_50us_29m_s2` started a delivery pass 44 degrees off
   and sent 3 wrong raw bits without a flag, and a probe of about 120 variants at 20 to 45 Mbps found
@@ -238,7 +239,8 @@ Data integrity
 Missed targets and checks
 
 - Estimate lead (design review A1): the lead applies, and `review_reacquire_dropout_4m` and
-  `review_commit_pullin_4m` pass with it, but `doppler_1m` fails (above). This was the second attempt
+  `review_commit_pullin_4m` pass with it, but `doppler_1m` fails: its first estimate is judged invalid,
+  and the restart brings TRACK 2.33 ms after the onset against 2 ms. This was the second attempt
   at the lead.
 - 1 Mbps recovery at a quarter-rate residual: in `corner_quarter_rate_1m` a 250 kHz carrier step with a
   300 µs dropout leaves the held word (the carrier before the step) on the quarter-rate false-lock
@@ -264,9 +266,8 @@ Missed targets and checks
   `bgm_regs` have not passed on any RTL (each stopped twice, by hand or by the kernel's memory killer,
   with the best figures in `syn/README.rst`).
 - `make gate-top` was not run on this RTL (its build and case take about an hour and a half).
-- Acquisition, reference set (`make top-acq`): 14 of 16, against 15 (not met). In seed 1 frame 1 is
-  lost inside the search margin after the replay mark with no report, as in `doppler_1m`; the RTL of
-  commit 7515602 gives the same run. In seed 6 the timing error at the first lock is +0.134 bit,
+- Acquisition, reference set (`make top-acq`): 14 of 16, against 15 (not met). In seed 1 the marker of
+  frame 1, 98 bits after the onset, is missed, and frame 2, the first delivered, carries SKIP. In seed 6 the timing error at the first lock is +0.134 bit,
   outside the band of ±0.125 bit. The second set (`make top-acq ACQ_SEEDS=1`) meets it with 15 of 16.
 - Recovery (`make top-recovery`, 16 seeds at each rate): not met. At 4 and 10 Mbps all 16 seeds pass
   (worst return 264.2 and 218.2 µs). At 1 Mbps seed 15 returns after 545.3 µs against 500 µs. At
@@ -277,9 +278,10 @@ Missed targets and checks
   the held frequency is the loop's word at the HOLD entry, and an error of 1.25 kHz in it turns the
   carrier by 45 degrees over the 100 µs of the dropout.
 - Margins (`make top-margins`, `loop_late_onset_1m` and `corner_quarter_rate_1m` on 8 seeds each):
-  3 of 16, against 16. Frame 1 is lost with no report in two runs (one of them loses frames 1 and 2
-  with no SKIP), is delivered flagged in others, and `corner_quarter_rate_1m` relocks too late for its
-  good frames in most seeds.
+  3 of 16, against 16, before the estimate restart kept the onset mark. Five runs then lost frame 1
+  (one of them frames 1 and 2) with no report, because the restart moved the mark past their markers.
+  With the mark kept, those five deliver frame 1 and still fail on the lock time of the restart and,
+  in `corner_quarter_rate_1m`, on its good frames after the dropout. The full target was not rerun.
 - CI time: 1 h 44 min on 2 cores (commit 8d84595), past the 90 minutes at which the cases that run
   longer than their checks need must be shortened, 48 minutes on 6 cores for this RTL, and
   33 minutes on 8 idle cores for the earlier RTL of commit f140b15, past the half hour aimed at.
