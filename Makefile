@@ -183,7 +183,7 @@ TOP_OPT    := -MAKEFLAGS "OPT_FAST=-O2" -CFLAGS -fno-tree-slp-vectorize
 JOBS       ?= $(shell nproc)
 
 .PHONY: top-all top-random top-relock-missed top-targets top-acq top-falselock top-ber top-jitter top-recovery top-margins \
-        model-yardstick
+        top-onset-probe model-yardstick
 
 $(TOP_TB): $(TOP_F) $(TOP_SRCS) $(TOP_TB_F) $(filter %.sv,$(shell cat $(TOP_TB_F))) $(wildcard dv/tb/*.sv)
 	@mkdir -p $(BUILD)/top
@@ -287,3 +287,14 @@ top-margins: $(TOP_TB)
 	@ls -d $(BUILD)/top/$@/*/ | xargs -P $(JOBS) -I{} sh -c \
 	  'cd {} && ../../obj/Vtb_bgm_top +verilator+rand+reset+2 +case=. > run.log 2>&1; true'
 	$(PYTHON) dv/tests/seeded.py judge $(BUILD)/top/$@ $(MARGIN_SEEDS) $(MARGIN_CASES)
+
+# The signal onset at 1, 2 and 4 Mbps at 0 to 450 bits before the first complete frame's marker, with
+# both frame lengths, both Eb/N0 ends and both estimate sizes. Every run must pass, and the judge
+# tabulates the first delivered frame, the frames lost and how they were reported, and the state
+# times into table.txt.
+top-onset-probe: $(TOP_TB)
+	rm -rf $(BUILD)/top/$@
+	$(PYTHON) dv/tests/onset_probe.py write $(BUILD)/top/$@ $(JOBS)
+	@ls -d $(BUILD)/top/$@/*/ | xargs -P $(JOBS) -I{} sh -c \
+	  'cd {} && ../../obj/Vtb_bgm_top +verilator+rand+reset+2 +case=. > run.log 2>&1; echo $$? > run.rc'
+	$(PYTHON) dv/tests/onset_probe.py judge $(BUILD)/top/$@

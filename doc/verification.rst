@@ -1810,6 +1810,17 @@ them in parallel and judges the logs.
    * - ``make top-margins``
      - ``loop_late_onset_1m`` and ``corner_quarter_rate_1m`` on 8 further seeds each (the case's seed
        plus k·7,919 for k = 1 to 8), with everything else as in the case file. All 16 runs must pass.
+   * - ``make top-onset-probe``
+     - The first frames after the signal onset at 1, 2 and 4 Mbps, in 48 runs written by
+       ``dv/tests/onset_probe.py``. The first complete frame's leading marker follows the onset by 0,
+       40, 120, 250, 300 or 450 bits, with 512- and 2,048-bit frames, Eb/N0 of 5 or 30 dB, offsets up
+       to ±200 kHz and ramps up to ±3 kHz/s. The estimate has 2,048 points, and 1,024 in half of the
+       4 Mbps runs. The onset moves through one presence window in seven steps, so the noise replayed
+       ahead of it covers its range. Every run must pass the bench with the first frame after the onset
+       as its first delivered frame. The judge writes ``table.txt`` with the first delivered frame and
+       its status, the frames lost without a report, the ``SKIP`` and ``GAP`` reports, the state times
+       from the ``STATUS`` polls and the replayed noise ahead of the onset, taken from the first poll
+       in ESTIMATE.
    * - ``make model-yardstick``
      - The float model's BER curves and jitter ratios, into ``build/model/yardstick.json``
 

@@ -939,6 +939,7 @@ package bgm_tb_pkg;
       if (!seen_any) begin
         first_index = j;
         if (!align_onset) expected = j;
+        $display("[%0d] first delivered frame %0d, status %04h", rx.at, j, rx.user);
       end
       seen_any = 1;
       check_skip(rx, j);

@@ -111,8 +111,8 @@ make ci
 Individual targets: `make lint`, `make elab`, `make test`, `make unit-<name>`, `make top-<case>`,
 `make top-random-<seed>`, `make formal`, `make coverage`, `make mutants`, `make synth`, `make pnr`,
 `make gate-top` and `make gate-xreset`. The target runs `make top-acq`, `make top-falselock`,
-`make top-ber`, `make top-jitter`, `make top-recovery`, `make top-margins` and
-`make top-random SEEDS=N` sit outside `make ci`, and `make top-acq ACQ_SEEDS=1` runs a second set of
+`make top-ber`, `make top-jitter`, `make top-recovery`, `make top-margins`, `make top-onset-probe`
+(the first frames after the onset at 1 to 4 Mbps) and `make top-random SEEDS=N` sit outside `make ci`, and `make top-acq ACQ_SEEDS=1` runs a second set of
 acquisition seeds, drawn apart from the reference set. `make top-relock-missed`, also outside
 `make ci`, checks that the bench's relock rule refuses frames whose trailing marker was missed.
 
