@@ -289,12 +289,16 @@ top-margins: $(TOP_TB)
 	$(PYTHON) dv/tests/seeded.py judge $(BUILD)/top/$@ $(MARGIN_SEEDS) $(MARGIN_CASES)
 
 # The signal onset at 1, 2 and 4 Mbps at 0 to 450 bits before the first complete frame's marker, with
-# both frame lengths, both Eb/N0 ends and both estimate sizes. Every run must pass, and the judge
-# tabulates the first delivered frame, the frames lost and how they were reported, and the state
-# times into table.txt.
+# both frame lengths, both Eb/N0 ends and both estimate sizes. ONSET_SET=edge runs instead 4 Mbps at
+# 5 dB with 1,024-bit frames and markers close to the onset, into a folder of its own. Every run must
+# pass, and the judge writes the first delivered frame, the frames lost and how they were reported,
+# and the state times into table.txt.
+ONSET_SET  ?= sweep
+ONSET_DIR   = $(BUILD)/top/$@$(if $(filter-out sweep,$(ONSET_SET)),-$(ONSET_SET))
+
 top-onset-probe: $(TOP_TB)
-	rm -rf $(BUILD)/top/$@
-	$(PYTHON) dv/tests/onset_probe.py write $(BUILD)/top/$@ $(JOBS)
-	@ls -d $(BUILD)/top/$@/*/ | xargs -P $(JOBS) -I{} sh -c \
+	rm -rf $(ONSET_DIR)
+	$(PYTHON) dv/tests/onset_probe.py write $(ONSET_DIR) $(ONSET_SET) $(JOBS)
+	@ls -d $(ONSET_DIR)/*/ | xargs -P $(JOBS) -I{} sh -c \
 	  'cd {} && ../../obj/Vtb_bgm_top +verilator+rand+reset+2 +case=. > run.log 2>&1; echo $$? > run.rc'
-	$(PYTHON) dv/tests/onset_probe.py judge $(BUILD)/top/$@
+	$(PYTHON) dv/tests/onset_probe.py judge $(ONSET_DIR) $(ONSET_SET)

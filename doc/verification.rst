@@ -1820,7 +1820,9 @@ them in parallel and judges the logs.
        as its first delivered frame. The judge writes ``table.txt`` with the first delivered frame and
        its status, the frames lost without a report, the ``SKIP`` and ``GAP`` reports, the state times
        from the ``STATUS`` polls and the replayed noise ahead of the onset, taken from the first poll
-       in ESTIMATE.
+       in ESTIMATE. ``ONSET_SET=edge`` runs 17 runs at 4 Mbps and 5 dB instead, with 1,024-bit frames,
+       the marker 0 to 120 bits after the onset and four noise seeds per offset, two of them at the
+       Doppler edges, beside seed 1 of the reference acquisition set.
    * - ``make model-yardstick``
      - The float model's BER curves and jitter ratios, into ``build/model/yardstick.json``
 

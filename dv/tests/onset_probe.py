@@ -74,6 +74,31 @@ def variants():
     return runs
 
 
+def edge_variants():
+    """4 Mbps at 5 dB with 1,024-bit frames and the first marker up to 120 bits after the onset,
+    four noise seeds per offset with two of them at the Doppler edges, and seed 1 of the reference
+    acquisition set, which lost frame 1 without a report."""
+    rng = np.random.default_rng(77)
+    runs = [("acq_seed01", dict(targets.acq_cases(0))["seed01"])]
+    k = 0
+    for offset in (0, 40, 99, 120):
+        for s in range(4):
+            freq = [198e3, -198e3, float(rng.uniform(-200e3, 200e3)), float(rng.uniform(-200e3, 200e3))][s]
+            ramp = float(rng.uniform(-3e3, 3e3))
+            onset = round(RATES[4e6] + ONSET_STEP_BITS * (k % 7) / 4e6 * 1e6, 2)
+            runs.append(("edge4m_o%03d_s%d" % (offset, s), {
+                "seed": 7100 + k, "rate_bps": 4e6, "duration_us": 3600, "onset_us": onset, "ebn0_db": 5.0,
+                "phase_deg": float(rng.uniform(0, 360)), "timing_offset": float(rng.uniform(0, 1)),
+                "frame_len": 1024, "start_bit": (1024 - offset) % 1024, "est_points": 2048,
+                "freq_hz": freq, "ramp_hz_s": ramp, "bench": {"poll_us": 1},
+                "expect": {"exact_bits": 0, "first_frame_after_onset": True, "min_good_frames": 1}}))
+            k += 1
+    return runs
+
+
+SETS = {"sweep": variants, "edge": edge_variants}
+
+
 def render(sub, case):
     os.makedirs(sub, exist_ok=True)
     with open(os.path.join(sub, "case.json"), "w") as out:
@@ -82,10 +107,10 @@ def render(sub, case):
                    check=True, stdout=subprocess.DEVNULL)
 
 
-def write(folder, jobs):
+def write(folder, runs, jobs):
     os.makedirs(folder, exist_ok=True)
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        done = [pool.submit(render, os.path.join(folder, name), case) for name, case in variants()]
+        done = [pool.submit(render, os.path.join(folder, name), case) for name, case in runs]
         for future in done:
             future.result()
 
@@ -109,10 +134,12 @@ def state_times(text, onset):
     return seen
 
 
-def expected_first(folder, onset):
+def expected_first(folder, onset, rate):
+    """First frame that starts after the onset, and the bits from the onset to its marker."""
     with open(os.path.join(folder, "frames.txt")) as f:
         rows = [[int(x) for x in line.split()] for line in f]
-    return next(r[0] for r in rows if r[1] >= onset)
+    first = next(r for r in rows if r[1] >= onset)
+    return first[0], int((first[1] - onset) * rate / gmsk.F_CLK)
 
 
 def classify(folder):
@@ -138,10 +165,10 @@ def classify(folder):
             "first_status": int(first.group(2), 16) if first else None, "text": text}
 
 
-def judge(folder):
+def judge(folder, runs):
     rows = []
     failed = 0
-    for name, case in variants():
+    for name, case in runs:
         sub = os.path.join(folder, name)
         rate = case["rate_bps"]
         onset = int(round(case["onset_us"] * 1e-6 * gmsk.F_CLK))
@@ -165,8 +192,8 @@ def judge(folder):
         elif res["kind"] != "pass" and res["errors"]:
             other = next((e for e in res["errors"] if "lost with no reset" not in e), "")[:100]
         failed += res["kind"] != "pass"
-        rows.append((name, (case["frame_len"] - case["start_bit"]) % case["frame_len"], noise,
-                     expected_first(sub, onset), "-" if res["first"] is None else res["first"],
+        want, offset = expected_first(sub, onset, rate)
+        rows.append((name, offset, noise, want, "-" if res["first"] is None else res["first"],
                      "-" if res["first_status"] is None else "%04x" % res["first_status"], lost, reported,
                      clock("ESTIMATE"), clock("PULLIN"), clock("VERIFY"), clock("TRACK"),
                      "%.0f" % times["FRAME_LOCK"] if "FRAME_LOCK" in times else "-", res["kind"], other))
@@ -188,8 +215,8 @@ def judge(folder):
 
 
 if __name__ == "__main__":
-    action, folder = sys.argv[1], sys.argv[2]
+    action, folder, runs = sys.argv[1], sys.argv[2], SETS[sys.argv[3]]()
     if action == "write":
-        write(folder, int(sys.argv[3]) if len(sys.argv) > 3 else 1)
+        write(folder, runs, int(sys.argv[4]) if len(sys.argv) > 4 else 1)
     else:
-        sys.exit(0 if judge(folder) else 1)
+        sys.exit(0 if judge(folder, runs) else 1)
