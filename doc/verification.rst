@@ -1841,6 +1841,37 @@ must also show TRACK with all three locks at the last poll before the dropout, s
 acquiring fails rather than passing unmeasured. Each run goes on for twice the bound after the signal
 returns, plus one frame and its flag lag, so that a late return is still measured.
 
+Onset probe
+~~~~~~~~~~~
+
+Both sets of ``make top-onset-probe`` were run on the RTL of commit 4b0b505.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Set
+     - Result
+   * - ``sweep``
+     - 47 of 48 passed, and no frame after the onset was lost. Every run delivered the first frame
+       after the onset first, good in 15 runs and flagged in 33 (LOWQ in 25, NOTRACK in 23, OVR in 3).
+       The failing run, 1 Mbps at 30 dB with 512-bit frames and
+       the marker 300 bits after the onset, flagged frames 1 to 4 EXCURSION with correct bits and
+       delivered 1 good frame against 2. TRACK came 977 to 5,012 µs after the onset, and 116 to 351
+       bits of noise were replayed ahead of the onset.
+   * - ``edge``
+     - 14 of 17 passed. Frame 1 was lost in three runs, which are now the cases
+       ``onset_marker40_4m``, ``onset_acq_seed1_4m`` and ``onset_skip_4m``. In the first two the
+       replayed noise and the distance to the marker (185 plus 40 and 121 plus 99 bits) stay inside
+       the search margin of 260 bits, so no SKIP reports the loss. In the third, 185 plus 99 bits
+       pass it and frame 2 carries SKIP. 81 to 316 bits of noise were replayed ahead of the onset.
+
+The frame synchronizer section bounds the replayed noise by one presence window and the 16-sample
+allowance, which is 185 bits at the 5.6 samples per bit of these rates. The probe reads up to 351 bits,
+because the presence decision can come less than one window after the onset while the mark lies two
+windows and 16 samples before it. With that much noise a search that finds the first marker late in a
+512-bit frame would pass the margin with nothing lost. No such run was made.
+
 Acquisition seed sets
 ~~~~~~~~~~~~~~~~~~~~~
 

@@ -187,6 +187,11 @@ Data integrity
   for). SKIP reports a frame passed over in the first search after a settle pass only when the search
   runs past FRAME_LEN plus the margin of 2^(PRES_CFG.WINDOW − 2) + 4 bits (260 at reset). Every other
   search reports any pass over FRAME_LEN.
+- `make top-onset-probe ONSET_SET=edge` (4 Mbps, 5 dB, 1,024-bit frames, the marker 0 to 120 bits
+  after the onset) lost frame 1 in 3 of 17 runs, twice without a report and once with SKIP on
+  frame 2. The cases `onset_marker40_4m`, `onset_acq_seed1_4m` (seed 1 of `make top-acq`) and
+  `onset_skip_4m` hold them. The 48 runs of `make top-onset-probe` at 1, 2 and 4 Mbps with 512- and
+  2,048-bit frames lost no frame.
 - No flag covers a carrier phase error at the start of a delivery pass. Before the NCO took the held
   frequency's error out of its restart, `blank_raw_50us_29m_s2` started a delivery pass 44 degrees off
   and sent 3 wrong raw bits without a flag, and a probe of about 120 variants at 20 to 45 Mbps found
