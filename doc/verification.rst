@@ -1857,7 +1857,7 @@ Both sets of ``make top-onset-probe`` were run on the RTL of commit 4b0b505.
        after the onset first, good in 15 runs and flagged in 33 (LOWQ in 25, NOTRACK in 23, OVR in 3).
        The failing run, 1 Mbps at 30 dB with 512-bit frames and
        the marker 300 bits after the onset, flagged frames 1 to 4 EXCURSION with correct bits and
-       delivered 1 good frame against 2. TRACK came 977 to 5,012 µs after the onset, and 116 to 351
+       delivered 1 good frame against 2. It is now the case ``onset_excursion_1m``. TRACK came 977 to 5,012 µs after the onset, and 116 to 351
        bits of noise were replayed ahead of the onset.
    * - ``edge``
      - 14 of 17 passed. Frame 1 was lost in three runs, which are now the cases

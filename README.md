@@ -191,7 +191,9 @@ Data integrity
   after the onset) lost frame 1 in 3 of 17 runs, twice without a report and once with SKIP on
   frame 2. The cases `onset_marker40_4m`, `onset_acq_seed1_4m` (seed 1 of `make top-acq`) and
   `onset_skip_4m` hold them. The 48 runs of `make top-onset-probe` at 1, 2 and 4 Mbps with 512- and
-  2,048-bit frames lost no frame.
+  2,048-bit frames lost no frame. One of them, now `onset_excursion_1m` (1 Mbps, 30 dB), flagged
+  frames 1 to 4 EXCURSION after both locks dropped 5 µs into TRACK and delivered 1 good frame
+  against 2.
 - No flag covers a carrier phase error at the start of a delivery pass. Before the NCO took the held
   frequency's error out of its restart, `blank_raw_50us_29m_s2` started a delivery pass 44 degrees off
   and sent 3 wrong raw bits without a flag, and a probe of about 120 variants at 20 to 45 Mbps found
