@@ -1865,6 +1865,19 @@ them in parallel and judges the logs.
    * - ``make top-margins``
      - ``loop_late_onset_1m`` and ``corner_quarter_rate_1m`` on 8 further seeds each (the case's seed
        plus k·7,919 for k = 1 to 8), with everything else as in the case file. All 16 runs must pass.
+   * - ``make top-onset-probe``
+     - The first frames after the signal onset at 1, 2 and 4 Mbps, in 48 runs written by
+       ``dv/tests/onset_probe.py``. The first complete frame's leading marker follows the onset by 0,
+       40, 120, 250, 300 or 450 bits, with 512- and 2,048-bit frames, Eb/N0 of 5 or 30 dB, offsets up
+       to ±200 kHz and ramps up to ±3 kHz/s. The estimate has 2,048 points, and 1,024 in half of the
+       4 Mbps runs. The onset moves through one presence window in seven steps, so the noise replayed
+       ahead of it covers its range. Every run must pass the bench with the first frame after the onset
+       as its first delivered frame. The judge writes ``table.txt`` with the first delivered frame and
+       its status, the frames lost without a report, the ``SKIP`` and ``GAP`` reports, the state times
+       from the ``STATUS`` polls and the replayed noise ahead of the onset, taken from the first poll
+       in ESTIMATE. ``ONSET_SET=edge`` runs 17 runs at 4 Mbps and 5 dB instead, with 1,024-bit frames,
+       the marker 0 to 120 bits after the onset and four noise seeds per offset, two of them at the
+       Doppler edges, beside seed 1 of the reference acquisition set.
    * - ``make model-yardstick``
      - The float model's BER curves and jitter ratios, into ``build/model/yardstick.json``
 
@@ -1882,6 +1895,37 @@ The recovery runs poll ``STATUS`` every 5 µs, which is the resolution of the re
 must also show TRACK with all three locks at the last poll before the dropout, so a seed that is still
 acquiring fails rather than passing unmeasured. Each run goes on for twice the bound after the signal
 returns, plus one frame and its flag lag, so that a late return is still measured.
+
+Onset probe
+~~~~~~~~~~~
+
+Both sets of ``make top-onset-probe`` were run on the RTL of commit 4b0b505.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Set
+     - Result
+   * - ``sweep``
+     - 47 of 48 passed, and no frame after the onset was lost. Every run delivered the first frame
+       after the onset first, good in 15 runs and flagged in 33 (LOWQ in 25, NOTRACK in 23, OVR in 3).
+       The failing run, 1 Mbps at 30 dB with 512-bit frames and
+       the marker 300 bits after the onset, flagged frames 1 to 4 EXCURSION with correct bits and
+       delivered 1 good frame against 2. It is now the case ``onset_excursion_1m``. TRACK came 977 to 5,012 µs after the onset, and 116 to 351
+       bits of noise were replayed ahead of the onset.
+   * - ``edge``
+     - 14 of 17 passed. Frame 1 was lost in three runs, which are now the cases
+       ``onset_marker40_4m``, ``onset_acq_seed1_4m`` and ``onset_skip_4m``. In the first two the
+       replayed noise and the distance to the marker (185 plus 40 and 121 plus 99 bits) stay inside
+       the search margin of 260 bits, so no SKIP reports the loss. In the third, 185 plus 99 bits
+       pass it and frame 2 carries SKIP. 81 to 316 bits of noise were replayed ahead of the onset.
+
+The frame synchronizer section bounds the replayed noise by one presence window and the 16-sample
+allowance, which is 185 bits at the 5.6 samples per bit of these rates. The probe reads up to 351 bits,
+because the presence decision can come less than one window after the onset while the mark lies two
+windows and 16 samples before it. With that much noise a search that finds the first marker late in a
+512-bit frame would pass the margin with nothing lost. No such run was made.
 
 Acquisition seed sets
 ~~~~~~~~~~~~~~~~~~~~~

@@ -111,8 +111,8 @@ make ci
 Individual targets: `make lint`, `make elab`, `make test`, `make unit-<name>`, `make top-<case>`,
 `make top-random-<seed>`, `make formal`, `make coverage`, `make mutants`, `make synth`, `make pnr`,
 `make gate-top` and `make gate-xreset`. The target runs `make top-acq`, `make top-falselock`,
-`make top-ber`, `make top-jitter`, `make top-recovery`, `make top-margins` and
-`make top-random SEEDS=N` sit outside `make ci`, and `make top-acq ACQ_SEEDS=1` runs a second set of
+`make top-ber`, `make top-jitter`, `make top-recovery`, `make top-margins`, `make top-onset-probe`
+(the first frames after the onset at 1 to 4 Mbps) and `make top-random SEEDS=N` sit outside `make ci`, and `make top-acq ACQ_SEEDS=1` runs a second set of
 acquisition seeds, drawn apart from the reference set. `make top-relock-missed`, also outside
 `make ci`, checks that the bench's relock rule refuses frames whose trailing marker was missed.
 
@@ -188,6 +188,13 @@ Data integrity
   the margin, and a complete first frame whose marker lies late in its frame carries SKIP. In seed
   8721 of `make top-margins` (`loop_late_onset_1m`, presence 81 samples after the onset) frame 1
   came out with SKIP this way.
+- `make top-onset-probe ONSET_SET=edge` (4 Mbps, 5 dB, 1,024-bit frames, the marker 0 to 120 bits
+  after the onset) lost frame 1 in 3 of 17 runs, twice without a report and once with SKIP on
+  frame 2. The cases `onset_marker40_4m`, `onset_acq_seed1_4m` (seed 1 of `make top-acq`) and
+  `onset_skip_4m` hold them. The 48 runs of `make top-onset-probe` at 1, 2 and 4 Mbps with 512- and
+  2,048-bit frames lost no frame. One of them, now `onset_excursion_1m` (1 Mbps, 30 dB), flagged
+  frames 1 to 4 EXCURSION after both locks dropped 5 µs into TRACK and delivered 1 good frame
+  against 2.
 - No flag covers a carrier phase error at the start of a delivery pass. Before the NCO took the held
   frequency's error out of its restart, `blank_raw_50us_29m_s2` started a delivery pass 44 degrees off
   and sent 3 wrong raw bits without a flag, and a probe of about 120 variants at 20 to 45 Mbps found
