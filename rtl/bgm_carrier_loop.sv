@@ -233,11 +233,13 @@ module bgm_carrier_loop
   // start closed and the output starts at zero.
   bgm_car_corr_t corr_r;
   bgm_car_corr_t corr_nxt;
+  logic coast_r, coast_late_r;  // absent, unlike the hold gates never primed
 
   always_comb begin
     corr_nxt.phase = zero_phase_r ? '0 : sat_word(scaled_p_r);
     corr_nxt.dfreq = zero_integ_r ? '0 : sat_freq(scaled_i_r);
     corr_nxt.dramp = zero_ramp_r ? '0 : sat_ramp(scaled_3_r);
+    corr_nxt.coast = coast_late_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -248,6 +250,8 @@ module bgm_carrier_loop
       zero_phase_r <= 1'b1;
       zero_integ_r <= 1'b1;
       zero_ramp_r <= 1'b1;
+      coast_r <= 1'b0;
+      coast_late_r <= 1'b0;
       corr_r <= '0;
     end else if (i_nco_valid) begin
       hold_phase_r <= line_head.hold_phase;
@@ -256,6 +260,8 @@ module bgm_carrier_loop
       zero_phase_r <= hold_phase_r;
       zero_integ_r <= hold_integ_r;
       zero_ramp_r <= hold_ramp_r;
+      coast_r <= line_head.hold_phase;
+      coast_late_r <= coast_r;
       corr_r <= corr_nxt;
     end
   end

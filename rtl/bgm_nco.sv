@@ -63,6 +63,7 @@ module bgm_nco
       .i_corr_phase(i_corr.phase),
       .i_corr_dfreq(i_corr.dfreq),
       .i_corr_dramp(i_corr.dramp),
+      .i_corr_coast(i_corr.coast),
       .i_est_load  (i_est_load),
       .i_est_freq  (i_est_freq),
       .i_nco_scale (nco_scale_r),

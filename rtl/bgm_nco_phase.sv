@@ -12,6 +12,7 @@ module bgm_nco_phase
     input  logic signed [   PHASE_W-1:0] i_corr_phase,
     input  logic signed [          47:0] i_corr_dfreq,
     input  logic signed [          39:0] i_corr_dramp,
+    input  logic                         i_corr_coast,  // no signal in HOLD
     input  logic                         i_est_load,
     input  logic signed [          31:0] i_est_freq,
     input  logic        [          31:0] i_nco_scale,
@@ -223,6 +224,62 @@ module bgm_nco_phase
 
   assign busy = (load_r != LD_IDLE);
 
+  // SMOOTHED FREQUENCY
+  // In track at 90 Mbit/s the loop integrator wanders by about 2 kHz RMS, and after a loss the
+  // loop runs on noise for up to some 460 bits until the present flag falls. F_ext at the first
+  // absent sample is therefore a poor word to coast on. The coast takes instead the mean of F_ext
+  // over the two blocks of 2^SMOOTH_LOG2 samples before the newest complete block, so those
+  // blocks end at least 1,024 bits before the coast starts. Every word write restarts the blocks,
+  // and until three blocks are complete the coast keeps F_ext.
+  localparam int SMOOTH_LOG2 = 12;  // 1,024 bits at four samples per bit
+  localparam int SMOOTH_DROP = 16;  // F_ext fraction bits left out of the sums
+  localparam int MEAN_W = FREQ_EXT_W - SMOOTH_DROP;
+  localparam int SUM_W = MEAN_W + SMOOTH_LOG2;
+
+  typedef logic signed [MEAN_W-1:0] mean_t;
+
+  logic signed [SUM_W-1:0] block_sum_r;
+  logic signed [SUM_W-1:0] block_sum;
+  logic [SMOOTH_LOG2-1:0] block_count_r;
+  logic [1:0] blocks_r;  // complete blocks since the last restart, up to 3
+  logic block_end;
+  mean_t mean_new_r;  // newest complete block
+  mean_t mean_mid_r;
+  mean_t coast_word_r;  // mean of the two blocks before the newest
+  logic coast_prev_r;
+  logic coast_load;
+  logic smooth_restart;
+
+  assign block_sum = block_sum_r + SUM_W'(freq_r >>> SMOOTH_DROP);
+  assign block_end = i_valid && block_count_r == '1;
+  assign coast_load = i_valid && i_corr_coast && !coast_prev_r && blocks_r == 2'd3;
+  assign smooth_restart = coast_load || i_held_load || write_rescale || write_est;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || smooth_restart) begin
+      block_sum_r <= '0;
+      block_count_r <= '0;
+      blocks_r <= '0;
+    end else if (i_valid) begin
+      block_sum_r <= block_end ? '0 : block_sum;
+      block_count_r <= block_count_r + 1'b1;
+      if (block_end && blocks_r != 2'd3) blocks_r <= blocks_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (block_end) begin
+      mean_new_r <= mean_t'(block_sum >>> SMOOTH_LOG2);
+      mean_mid_r <= mean_new_r;
+      coast_word_r <= mean_t'(((MEAN_W + 1)'(mean_new_r) + (MEAN_W + 1)'(mean_mid_r)) >>> 1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) coast_prev_r <= 1'b0;
+    else if (i_valid) coast_prev_r <= i_corr_coast;
+  end
+
   // STATE UPDATE
   always_comb begin
     phase_nxt = phase_r;
@@ -241,6 +298,7 @@ module bgm_nco_phase
       phase_nxt = phase_now;
       prev_settle_nxt = i_settle;
       freq_nxt = freq_r + freq_t'(ramp_t'(ramp_r >>> RAMP_FRAC_W)) + freq_t'(i_corr_dfreq);
+      if (coast_load) freq_nxt = {coast_word_r, SMOOTH_DROP'(0)};
       ramp_nxt = ramp_r + ramp_t'(i_corr_dramp);
       if (i_rewind && !pass2) begin
         replay_nxt = phase_now;

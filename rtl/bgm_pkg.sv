@@ -115,6 +115,7 @@ package bgm_pkg;
     logic signed [PHASE_W-1:0] phase;  // proportional phase step, 2^-32 turn
     logic signed [47:0] dfreq;  // frequency increment, 2^-24 frequency LSB
     logic signed [39:0] dramp;  // ramp increment, 2^-8 ramp LSB
+    logic coast;  // from a sample without signal in HOLD
   } bgm_car_corr_t;
 
   // CONTROLLER STATES

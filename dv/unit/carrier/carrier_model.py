@@ -247,6 +247,7 @@ class Carrier:
         kp = lc.kp_track if gear else lc.kp_pull
         ki = lc.ki_track if gear else lc.ki_pull
         absent = freeze and (not bit(out_f, F_PRESENT) or self.quiet)
+        self.coast = int(bool(absent))
         phase = 0 if absent else scale(err, kp, 32)
         hold = absent or bit(out_f, F_SETTLE)
         dfreq = 0 if hold else scale(err, ki, 48)

@@ -160,7 +160,7 @@ def main():
             probe_all.append(probe)
             c0_exp.append(f"{seg} {ci & 0xFFFF} {cq & 0xFFFF} {fl}")
             corr_exp.append(f"{seg} {corr[0] & 0xFFFFFFFF:x} {corr[1] & (2**48 - 1):x} "
-                            f"{corr[2] & (2**40 - 1):x}")
+                            f"{corr[2] & (2**40 - 1):x} {model.coast}")
             if probe is not None:
                 probe_exp.append(f"{seg} {probe & 0xFFFF}")
             if lock is not None:

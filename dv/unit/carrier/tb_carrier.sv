@@ -133,6 +133,8 @@ module tb_carrier;
   int c0_seg[$], c0_i[$], c0_q[$], c0_flags[$];
   int corr_seg[$], probe_seg[$], probe_val[$], lock_seg[$], lock_val[$];
   longint corr_phase[$], corr_freq[$], corr_ramp[$];
+  int corr_coast[$];
+  int coast_marks = 0;  // open-loop corrections marked as coasting
 
   task automatic read_expected();
     int fd;
@@ -152,8 +154,9 @@ module tb_carrier;
     fd = $fopen({dir, "/exp_corr.txt"}, "r");
     void'($fscanf(fd, "%d", count));
     repeat (count) begin
-      void'($fscanf(fd, "%d %h %h %h", s, p, f, r));
+      void'($fscanf(fd, "%d %h %h %h %d", s, p, f, r, a));
       corr_seg.push_back(s);
+      corr_coast.push_back(a);
       corr_phase.push_back(p);
       corr_freq.push_back(f);
       corr_ramp.push_back(r);
@@ -203,6 +206,7 @@ module tb_carrier;
       void'(corr_phase.pop_front());
       void'(corr_freq.pop_front());
       void'(corr_ramp.pop_front());
+      void'(corr_coast.pop_front());
       lost++;
     end
     if (lost > MAX_LOST_CORR) $fatal(1, "%0d corrections lost at a reset or clear", lost);
@@ -259,19 +263,23 @@ module tb_carrier;
       if (corr_seg.size() == 0) $fatal(1, "unexpected correction");
       if (corr_seg[0] != segment) $fatal(1, "correction from an earlier segment");
       if (corr.phase != 32'(corr_phase[0]) || corr.dfreq != 48'(corr_freq[0]) ||
-          corr.dramp != 40'(corr_ramp[0]))
+          corr.dramp != 40'(corr_ramp[0]) || corr.coast != corr_coast[0][0])
         $fatal(
             1,
-            "correction %0d: got %h %h %h, expected %h %h %h",
+            "correction %0d: got %h %h %h %b, expected %h %h %h %b",
             corr_count,
             corr.phase,
             corr.dfreq,
             corr.dramp,
+            corr.coast,
             32'(corr_phase[0]),
             48'(corr_freq[0]),
-            40'(corr_ramp[0])
+            40'(corr_ramp[0]),
+            corr_coast[0][0]
         );
+      if (corr.coast) coast_marks++;
       void'(corr_seg.pop_front());
+      void'(corr_coast.pop_front());
       void'(corr_phase.pop_front());
       void'(corr_freq.pop_front());
       void'(corr_ramp.pop_front());
@@ -378,8 +386,9 @@ module tb_carrier;
           probe_seg.size(),
           lock_due.size()
       );
-    $display("carrier: %0d samples, %0d C0, %0d corrections, %0d probes, %0d lock checks", rows,
-             c0_count, corr_count, probe_count, lock_count);
+    if (coast_marks == 0) $fatal(1, "no open-loop correction marked as coasting");
+    $display("carrier: %0d samples, %0d C0, %0d corrections (%0d coasting), %0d probes, %0d lock checks",
+             rows, c0_count, corr_count, coast_marks, probe_count, lock_count);
     $display("closed loop: %0d samples, NCO phase and C0 flags bit-true", loop_rows);
     $display("TEST PASSED");
     $finish;
@@ -491,9 +500,11 @@ module tb_carrier;
         corr   = applied.pop_front();
         source = row - 1 - LOOP_DELAY;
         if (source >= 10 && freeze_hist[source] && absent_hist[source-10]) begin
-          if (corr != '0) $fatal(1, "%s: correction at sample %0d from an absent signal", file,
-                                 row - 1);
+          if (corr.phase != '0 || corr.dfreq != '0 || corr.dramp != '0 || !corr.coast)
+            $fatal(1, "%s: correction at sample %0d from an absent signal", file, row - 1);
           coasted++;
+        end else if (source >= 10 && corr.coast && !freeze_hist[source]) begin
+          $fatal(1, "%s: coast mark at sample %0d outside HOLD", file, row - 1);
         end
         ramp = ramp + 64'(corr.dramp);
         freq  = freq + 64'(corr.dfreq) + (ramp >>> 8);

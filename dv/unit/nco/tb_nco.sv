@@ -77,6 +77,14 @@ module tb_nco;
   bit m_split_valid;
   int unsigned exp_phase_q[$];
   bgm_bb_smp_t exp_in_q[$];
+  longint m_block_sum;  // smoothed frequency for the coast
+  int m_in_block;
+  int m_blocks;
+  longint m_mean_new;
+  longint m_mean_mid;
+  longint m_coast_word;
+  bit m_coast_prev;
+  int m_coast_loads;
   longint m_scale;
   longint m_ratio;
 
@@ -102,7 +110,15 @@ module tb_nco;
     m_split_valid = 0;
     exp_phase_q.delete();
     exp_in_q.delete();
+    m_coast_prev = 1'b0;
+    smooth_restart();
   endtask
+
+  function automatic void smooth_restart();
+    m_block_sum = 0;
+    m_in_block = 0;
+    m_blocks = 0;
+  endfunction
 
   function automatic void model_sample(bgm_bb_smp_t s);
     bgm_car_corr_t c;
@@ -135,7 +151,26 @@ module tb_nco;
     end
     m_phase = now;
     m_prev_settle = s.flags.settle;
-    m_freq = wrap(m_freq + (m_ramp >>> 8) + longint'(c.dfreq), 56);
+    // The first coasting correction loads the mean of the two blocks before the newest one
+    if (c.coast && !m_coast_prev && m_blocks == 3) begin
+      m_freq = wrap(m_coast_word <<< 16, 56);
+      m_coast_loads++;
+      smooth_restart();
+    end else begin
+      m_block_sum += m_freq >>> 16;
+      if (m_in_block == 4095) begin
+        m_coast_word = (m_mean_new + m_mean_mid) >>> 1;
+        m_mean_mid = m_mean_new;
+        m_mean_new = m_block_sum >>> 12;
+        m_block_sum = 0;
+        m_in_block = 0;
+        if (m_blocks < 3) m_blocks++;
+      end else begin
+        m_in_block++;
+      end
+      m_freq = wrap(m_freq + (m_ramp >>> 8) + longint'(c.dfreq), 56);
+    end
+    m_coast_prev = c.coast;
     m_ramp = wrap(m_ramp + longint'(c.dramp), 40);
     exp_phase_q.push_back(now);
     exp_in_q.push_back(s);
@@ -144,6 +179,7 @@ module tb_nco;
   function automatic void model_est(longint value);
     m_freq = wrap(value * m_scale, 56);
     m_ramp = 0;
+    smooth_restart();
   endfunction
 
   function automatic void model_rescale();
@@ -154,6 +190,7 @@ module tb_nco;
     ratio_sq = longint'((128'(m_ratio) * 128'(m_ratio)) >> 30);
     product  = 128'(m_ramp) * 128'(ratio_sq);
     m_ramp   = wrap(longint'(product >>> 30), 40);
+    smooth_restart();
   endfunction
 
   // OUTPUT CHECKER
@@ -268,6 +305,33 @@ module tb_nco;
   task automatic drain();
     repeat (12) @(negedge clk);
     if (exp_phase_q.size() != 0) $fatal(1, "%0d samples never came out", exp_phase_q.size());
+  endtask
+
+  // Loop stand-in for HOLD. The integral wanders around a fixed word, and each sample either
+  // carries a random phase and frequency correction or coasts with zero corrections.
+  task automatic send_coast(int count, bit coast, longint centre);
+    for (int k = 0; k < count; k++) begin
+      bgm_bb_smp_t s;
+      s = '0;
+      s.i = 16'sd12000;
+      s.q = 16'sd3000;
+      s.flags.present = !coast;
+      @(negedge clk);
+      corr = '0;
+      corr.coast = coast;
+      if (!coast) begin
+        corr.phase = 32'($signed($urandom_range(0, 2 ** 21)) - 2 ** 20);
+        corr.dfreq = 48'((centre - m_freq) >>> 6) + 48'($signed($urandom_range(0, 2 ** 31)) - 2 ** 30);
+      end
+      in_valid = 1'b1;
+      in_smp   = s;
+      @(posedge clk);
+      model_sample(s);
+      @(negedge clk);
+      in_valid = 1'b0;
+      repeat ($urandom_range(0, 2)) @(negedge clk);
+    end
+    corr = '0;
   endtask
 
   // Word loads are multiplied over many clocks, so wait until the unit is idle again.
@@ -551,6 +615,44 @@ module tb_nco;
     end
     lead = '0;
     file_corr = 1'b0;
+
+    // Coast on the smoothed frequency
+    // Fewer than three blocks after a word write the coast keeps F_ext. Later the first coasting
+    // sample loads the mean of the two blocks before the newest, which restarts the blocks.
+    begin
+      longint centre, last_word, spread;
+      int loads;
+      file_corr = 1'b1;
+      reset_mid_traffic(1'b1);
+      rcfg.nco_scale = 32'd87004;
+      load_cfg();
+      load_est(31'd98765);
+      load_ramp(32'sd3);
+      centre = m_freq;
+      loads = m_coast_loads;
+      send_coast(9000, 1'b0, centre);
+      send_coast(300, 1'b1, centre);
+      drain();
+      check_words();
+      if (m_coast_loads != loads) $fatal(1, "coast loaded within three blocks of a word write");
+      send_coast(13000, 1'b0, centre);
+      last_word = m_freq;
+      send_coast(400, 1'b1, centre);
+      drain();
+      check_words();
+      if (m_coast_loads != loads + 1) $fatal(1, "no coast load after three blocks");
+      spread = (last_word - m_freq) >>> 24;
+      if (spread == 0) $fatal(1, "coast load equal to the last word, the stimulus cannot tell");
+      $display("coast: smoothed word %0d LSB from the last loop word, %0d from the centre",
+               spread, (m_freq - centre) >>> 24);
+      send_coast(6000, 1'b0, centre);
+      send_coast(200, 1'b1, centre);
+      send_coast(2000, 1'b0, centre);
+      drain();
+      check_words();
+      if (m_coast_loads != loads + 1) $fatal(1, "coast loaded within three blocks of the last load");
+      file_corr = 1'b0;
+    end
 
     // Spectral purity
     reset_mid_traffic(1'b0);
