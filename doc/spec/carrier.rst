@@ -290,6 +290,9 @@ Each gain is K = mant·2^(24 − shift). For every input sample the unit emits
    * - ``dramp``
      - sat40(floor(e·K3))
      - R_ext LSB (2^-64 turn per sample per sample), added to R_ext
+   * - ``coast``
+     - 1 on an absent sample in HOLD, else 0
+     - flag
 
 Kp and Ki are the pull-in or track pair chosen by ``i_gear``. ``dramp`` is zero unless ``car_ramp_en``
 is set. On a sample with ``flags.settle`` ``dfreq`` and ``dramp`` are zero and ``phase`` is kept. On an
@@ -309,7 +312,8 @@ selects there. A sample is absent when
 where ``flags.present`` is the flag of the C0 output sample (its centre tap) and Q is the level-floor
 verdict of the lock detector (L/2^window < 256, see Lock detector). On an absent sample:
 
-- the correction is zero, so the NCO coasts on F_ext and R_ext,
+- the correction is zero and carries ``coast``, so the NCO coasts on R_ext and on a mean of F_ext
+  taken before the loss (NCO section),
 - the arm parity statistic S, M and the warm-up count are left as they are and the parity does not
   change,
 - the excursion references (E, D, a, b and n) are left as they are. The verdict compares the held D
@@ -332,6 +336,9 @@ detector in REACQUIRE leaves it. In ``corner_quarter_rate_1m`` (250 kHz at 1 Mbi
 dropout) the NCO stayed within 300 Hz of the held −49,989 Hz from the return through HOLD and
 REACQUIRE, with carrier lock low, until the estimate after ``TO_REACQ`` loaded 200 kHz. Only an
 estimate finds such a step.
+
+The ``coast`` flag passes the two gain stages beside the gates of the fields, but it is cleared by reset and
+``i_clear`` where the gates start closed, so the primed corrections never carry it.
 
 ``flags.present`` travels with the samples, so the rule acts on the presence of the sample the loop
 works on, however far the reader lags the writer. Q covers a signal that is gone while the flag is
@@ -749,8 +756,9 @@ bit-true NumPy model in ``carrier_model.py``, written from this section.
 * Open loop (12,000 samples at 7 dB with a 90° step, a noise-only stretch and a full-scale burst):
   ``o_c0`` with all its flags, every ``o_err`` and the lock level after every strobe match the model
   exactly. ``i_nco_valid`` follows ``i_valid``, the first K corrections after reset and every
-  ``i_clear`` must be zero, and every later ``o_corr`` must equal the model's correction of the sample
-  K samples before. After the stimulus 29 more NCO samples empty the line, which leaves the
+  ``i_clear`` must be zero, and every later ``o_corr``, ``coast`` included, must equal the model's
+  correction of the sample K samples before. About 1,900 of them carry ``coast``, and the bench fails
+  without one. After the stimulus 29 more NCO samples empty the line, which leaves the
   corrections of the last three samples in the gain stages. Modes, gears, freeze, settle, the ramp path, saturation, an epoch with new
   taps, gains and excursion settings, ``i_cfg_load``, a reset in mid-traffic and two ``i_clear``
   pulses are covered, one of them while lock is held. The second and third tap tables are a modified
@@ -825,7 +833,8 @@ bit-true NumPy model in ``carrier_model.py``, written from this section.
        unchanged
      - 16,800
      - B_L·T = 0.005, track gains, HOLD from the dropout on
-     - every correction from an absent sample is zero (4,000 checked by the bench), no excursion or
+     - every correction from an absent sample is zero with ``coast`` set (4,000 checked by the bench),
+       ``coast`` clear outside HOLD, no excursion or
        parity flag, lock at the end, loop frequency within 200 Hz and the phase error within 30° over
        the last 1,200 bits (16 Hz and 2.8°)
    * - the same at 4 Mbit/s with the carrier moving by 5 kHz over the dropout

@@ -191,8 +191,8 @@ can lag the writer after a rewind or under output backpressure. HOLD then judges
 the same samples.
 
 - ``o_freeze`` is high in HOLD. On samples whose present flag is low the loop updates, the arm-parity
-  decision and the slip detectors are frozen, the NCO coasts on frequency plus ramp and the Farrow on
-  its rate. On samples with the flag high the loops run with their track detectors and gains, so a
+  decision and the slip detectors are frozen, the NCO coasts on ramp plus a mean frequency taken
+  before the loss (NCO section, Coast) and the Farrow on its rate. On samples with the flag high the loops run with their track detectors and gains, so a
   carrier that moved or stepped during a dropout can relock in HOLD.
 - HOLD returns to TRACK only with both locks and ``i_present`` high. A carrier lock set again by noise
   therefore cannot take the controller back to TRACK.
@@ -237,7 +237,10 @@ the new ratio from the flagged sample before the controller sees the epoch at th
 carries its relative rate correction across the epoch itself.
 
 The load restores the frequency of the HOLD entry and so undoes the ramp that the NCO coasted on in
-HOLD. At 3 kHz/s and three hold timeouts of 300 µs that is 2.7 Hz.
+HOLD. At 3 kHz/s and three hold timeouts of 300 µs that is 2.7 Hz. The held word is F_ext at the step,
+not the mean that the NCO coasts on. At 90 Mbit/s the loop has then often run on noise for a few
+microseconds, so the word can be several kilohertz off. It is loaded back only at a hold timeout or a
+rate epoch, and REACQUIRE pulls in from it with the pull-in gains.
 
 A step from TRACK to REACQUIRE (rate epoch or false lock) takes the held state and loads nothing.
 After a rate epoch the NCO rescales its own words, which are the held ones, and after a false lock it

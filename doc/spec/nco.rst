@@ -110,6 +110,32 @@ arrive while the previous one is still being multiplied, which an assertion chec
 one edge, an estimate load wins over a rescale, which wins over ``i_ramp_load``, which wins over the
 sample update.
 
+Coast
+^^^^^
+
+In HOLD the carrier unit marks each correction made from a sample without signal (``coast``), and the
+NCO coasts on F_ext and R_ext from the first such sample on. F_ext as the loop leaves it is a poor word
+to coast on at high bit rates. In track at 90 Mbit/s and 10 dB the loop integrator wanders by about
+2 kHz RMS, and after a loss the loop keeps running on noise until the present flag falls, 0.7 to 1.8
+presence windows later (up to about 460 bits). In the 90 Mbit/s cases of ``make top-recovery`` F_ext
+at the first coasting sample was up to 15 kHz off the channel, and 1.25 kHz alone turns the carrier by
+45° over a 100 µs dropout.
+
+The NCO therefore keeps block means of F_ext over 4,096 input samples (1,024 bits). A block mean is the
+sum of F_ext >>> 16 over the block, shifted right by 12. At the first sample whose correction has
+``coast`` set after one without it, and with three blocks complete since the last restart, F_ext[55:16]
+is written with (M2 + M3) >>> 1 and F_ext[15:0] with zeros, where M2 and M3 are the means of the two
+blocks before the newest complete one. They end at least 1,024 bits before the coast starts, ahead of
+the noise. Otherwise F_ext is kept. The write replaces the sample's own F_ext update, and the phase is
+untouched. Reset, ``i_clear``, every write of F_ext by a load and the coast write itself restart the
+blocks, so a coast less than three blocks after one of them keeps F_ext.
+
+Over the 2,048 bits the mean lies within 131 Hz RMS of the channel (473 Hz at most) in the same cases,
+against 2.1 kHz for F_ext. A Doppler ramp moves the mean by the ramp times the age of the blocks, about
+6 Hz at 3 kHz/s and 1 Mbit/s, which turns the carrier by 0.2° over 100 µs. The lag of 1,024 bits
+assumes that the present flag falls within that many bits of the loss, which holds for the presence
+windows of the detector section. The means cost about 190 flip-flops, a 52-bit adder and a 41-bit adder.
+
 NCO_SCALE = round(2^24·150e3/R) for bit rate R, for example 629,146 at 4 Mbps and 251,658 at 10 Mbps.
 NCO_SCALE and RATE_RATIO are loaded during reset, on ``i_cfg_load`` and when an input sample carries
 ``flags.epoch``.
@@ -201,9 +227,9 @@ Latency
 Verification
 ^^^^^^^^^^^^
 
-``make unit-nco`` runs ``dv/unit/nco``. The bench holds its own model of the phase, F_ext and R_ext,
-written from this section, drives a new random correction on every clock and checks the phase of every
-sample exactly and every derotated value against floating point. ``gen.py`` computes the expected rewind step-back with an
+``make unit-nco`` runs ``dv/unit/nco``. The bench holds its own model of the phase, F_ext, R_ext and
+the coast means, written from this section, drives a new random correction on every clock and checks
+the phase of every sample exactly and every derotated value against floating point. ``gen.py`` computes the expected rewind step-back with an
 integer model of F_ext and R_ext, and the phase of every sample around 32 delivery restarts (head
 starts 0 to 7 at four rates) with a NumPy model of the restart rule above. The proof runs with
 ``sby -f -d build/formal_nco formal/nco/nco.sby`` from the repository root. Its harness counts up
@@ -243,6 +269,10 @@ to seven settle samples itself and keeps ``i_lead`` within them.
        11,570 settle samples, head starts 0 and 7
      - 1°
      - 0.00° for both
+   * - coast after 9,000 samples (fewer than three blocks), after 13,000 more, and 6,000 samples
+       after that coast, with F_ext pulled to a fixed word under random corrections and random gaps
+     - model
+     - F_ext kept, mean loaded, F_ext kept, phase of every sample exact
    * - SFDR, 4,096-point Blackman-Harris DFT of a full-scale tone
      - 70 dBc
      - 72.2 dBc
