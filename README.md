@@ -148,7 +148,7 @@ earlier RTL are not repeated here. Layout results name their own copies in `syn/
 | Acquisition, 16 seeds at 4 Mbps, 5 dB, ±200 kHz, 2,048 points | carrier and timing lock within 2.5 ms in 15 of 16, no bit lost | 14 of 16 (not met). TRACK 1,864 to 2,019 µs after the onset. Seed 1 loses frame 1 without a report, seed 6 locks 0.134 bit off (band 0.125) | `make top-acq` |
 | Acquisition, second seed set | as above | 15 of 16 (met). TRACK 1,852 to 2,153 µs after the onset. Seed 5 delivers frame 2 first | `make top-acq ACQ_SEEDS=1` |
 | Lock status on 2 ms of noise, 16 seeds, with the `STATUS` poll | no lock declared | 16 of 16 (met). No lock declared, and `STATUS.CAR_LOCK` and `STATUS.TIM_LOCK` read 0 in every poll | `make top-falselock` |
-| Recovery after a 100 µs dropout, 16 seeds at 1, 4, 10 and 90 Mbps | lock and frame sync within 0.5 ms, every frame over the dropout flagged | not met: 15, 16, 16 and 5 of 16. Worst return 545.3, 264.2, 218.2 and 178.1 µs. The 11 seeds at 90 Mbps return in time with the frames flagged but count a carrier slip, against `CNT_SLIP` 0 in the set | `make top-recovery` |
+| Recovery after a 100 µs dropout, 16 seeds at 1, 4, 10 and 90 Mbps | lock and frame sync within 0.5 ms, every frame over the dropout flagged | not met: 15, 16, 16 and 16 of 16. Worst return 545.3, 264.2, 198.1 and 92.7 µs. 1 Mbps seed 15 ends its dropout 1.9 bits into a frame marker, so the first good frame comes one frame later | `make top-recovery` |
 | Phase jitter in track, 1, 10 and 90 Mbps at 5, 7 and 10 dB | variance within twice the bound | met: 1.28 to 1.79 times the bound (1.79 at 1 Mbps and 5 dB) | `make top-jitter` |
 | BER at 10 and 90 Mbps, 200 kHz, 3 kHz/s, 200,000 bits per point | 10^-3 within 0.5 dB of the float model | met: 10^-3 at 7.45 dB at 10 Mbps and 7.41 dB at 90 Mbps, 0.16 and 0.27 dB above the model (7.29 and 7.14 dB), 229,824 to 301,920 bits per point | `make top-ber` |
 | Margins of two 1 Mbps cases, 8 seeds each | all pass | 3 of 16 (not met) | `make top-margins` |
@@ -268,14 +268,13 @@ Missed targets and checks
   lost inside the search margin after the replay mark with no report, as in `doppler_1m`; the RTL of
   commit 7515602 gives the same run. In seed 6 the timing error at the first lock is +0.134 bit,
   outside the band of ±0.125 bit. The second set (`make top-acq ACQ_SEEDS=1`) meets it with 15 of 16.
-- Recovery (`make top-recovery`, 16 seeds at each rate): not met. At 4 and 10 Mbps all 16 seeds pass
-  (worst return 264.2 and 218.2 µs). At 1 Mbps seed 15 returns after 545.3 µs against 500 µs. At
-  90 Mbps every seed returns within 178.1 µs with the frames over the dropout flagged, but in 11 of
-  16 the carrier comes back in another quadrant after the 100 µs dropout. The frame synchronizer
-  reports it (SLIP with the new rotation and PARITY, one count in `CNT_SLIP`), and the frames after it
-  are good, but the target set requires `CNT_SLIP` to stay 0 over a clean dropout. By reading,
-  the held frequency is the loop's word at the HOLD entry, and an error of 1.25 kHz in it turns the
-  carrier by 45 degrees over the 100 µs of the dropout.
+- Recovery (`make top-recovery`, 16 seeds at each rate): not met. At 4, 10 and 90 Mbps all 16 seeds
+  pass (worst return 264.2, 198.1 and 92.7 µs), with `CNT_SLIP` 0. At 1 Mbps seed 15 returns after
+  545.3 µs against 500 µs. Its locks are back in TRACK about 18 µs after the return and frame lock
+  never falls, but the dropout ends 689 samples (1.9 bits) after the marker of frame 7 starts. Frame 7
+  spans the dropout and must be flagged, so the relock is shown by the marker of frame 8, which ends
+  542.1 µs after the return at 512-bit frames. No receiver can show it sooner on this seed, as in
+  `dropout_markers_1m`.
 - Margins (`make top-margins`, `loop_late_onset_1m` and `corner_quarter_rate_1m` on 8 seeds each):
   3 of 16, against 16. Frame 1 is lost with no report in two runs (one of them loses frames 1 and 2
   with no SKIP), is delivered flagged in others, and `corner_quarter_rate_1m` relocks too late for its
