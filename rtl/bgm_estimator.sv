@@ -42,8 +42,13 @@ module bgm_estimator
   } est_state_e;
 
   // FRONT
+  // Samples flagged ovr enter the front as missing ones. A clipped square spreads many times the
+  // line's energy over the band, and the AGC clips for tens of microseconds after a strong onset.
+  logic front_in_valid;
   logic front_valid;
   bgm_est_cplx_t front_data;
+
+  assign front_in_valid = i_valid && !i_smp.flags.ovr;
 
   bgm_est_front u_front (
       .i_clk  (i_clk),
@@ -51,7 +56,7 @@ module bgm_estimator
       .i_clear(i_clear),
       .i_shift(i_cfg.est_shift),
       .i_dlog2(i_cfg.dlog2),
-      .i_valid(i_valid),
+      .i_valid(front_in_valid),
       .i_i    (i_smp.i),
       .i_q    (i_smp.q),
       .o_valid(front_valid),

@@ -98,6 +98,13 @@ Every input sample z = I + jQ is squared and scaled to 16 bits: real part (I² �
 part (2IQ) >> 9, with arithmetic shifts. With the AGC at a complex RMS of 512 LSB the squared signal has
 a mean magnitude near 512, and the square of a full-scale input cannot exceed 16,384.
 
+A sample flagged ``ovr`` enters the front end as a missing sample, so a zero goes into the integrators
+in its place. A clipped sample squares to a point far from the square of the signal. After a strong
+onset the AGC still holds the gain it set on noise and clips until its attack has taken the gain down.
+In ``make top-doppler_1m`` that lasts about 12 µs, and the dumps of that time reach about 30 times the
+usual magnitude. Left in, such values raise the mean far more than the line, and the first window of
+that case fails the threshold at 30 dB. The dumps that lose samples this way only lose a little gain.
+
 The shift NCO accumulates ``est_shift`` on every clock, valid or not, starting from zero after reset or
 ``i_clear``. The sample that arrives in clock t (counted from there) is multiplied by cos θ − j sin θ,
 where θ is the top 8 bits of t · ``est_shift`` in units of 2π/256. The sine and cosine come from the
@@ -134,7 +141,10 @@ Collection stops while the transform runs, because the FFT overwrites the buffer
 
 The lead covers the presence latency. The controller keeps ``i_collect`` high through the cycle of
 the ``i_start`` that ends PRESENCE, so the window of an acquisition begins ``est_lead`` values before
-the presence decision and overlaps it.
+the presence decision and overlaps it. The lead is counted in values at 1.2 MS/s, so a lead of 128
+spans 107 µs at every rate. At 1 Mbps it can reach back past the onset into noise and into the
+clipping of the AGC after the onset. The noise at the AGC target costs the window little, and the
+clipped samples are left out by the front end.
 
 FFT
 ^^^
@@ -378,6 +388,10 @@ the bit-true NumPy model ``est_model.py``, which was written from this section. 
   clamping leaves empty;
 - the lead: 256 values, a lead clamped to the 49 values collected with the start pulse in the cycle of a
   buffer write, a lead of 2,047 over a wrapped buffer, and in-track reruns with no lead;
+- a 1 Mbps onset at 30 dB, 17 µs before the start, with a lead of 128 values that reaches 90 µs back
+  into noise and an AGC gain that clips the first samples of the signal and then eases back. The case
+  generator requires the model's estimate to be valid, and to be invalid with the clipped samples left
+  in;
 - reset in the middle of a transform, a start in the first cycle after reset, and ``i_clear`` in the
   middle of collection;
 - the time from the last window value to ``o_done`` against the table above.

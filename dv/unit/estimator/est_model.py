@@ -35,12 +35,15 @@ def twiddle(k):
 
 
 # FRONT: SQUARE, SHIFT, CIC
-def front(i_in, q_in, valid, est_shift, dlog2):
+def front(i_in, q_in, valid, est_shift, dlog2, ovr=None):
     """Per-clock inputs from the first clock after reset. Returns every CIC dump value
-    (index j closes input clocks 300j..300j+299), warm-up dumps included."""
+    (index j closes input clocks 300j..300j+299), warm-up dumps included. Samples flagged
+    ovr count as missing."""
     i_in = np.asarray(i_in, dtype=np.int64)
     q_in = np.asarray(q_in, dtype=np.int64)
     valid = np.asarray(valid, dtype=bool)
+    if ovr is not None:
+        valid = valid & ~np.asarray(ovr, dtype=bool)
     t = np.arange(len(i_in), dtype=np.int64)
     sq_r = (i_in * i_in - q_in * q_in) >> SQ_SHIFT
     sq_i = (2 * i_in * q_in) >> SQ_SHIFT
@@ -224,6 +227,24 @@ def agc_input(rate, dlog2, n_smp, fd, ramp, ebn0_db, seed, signal=True, rms=512.
     i_q = np.clip(np.round(z.real), -2048, 2047).astype(np.int64)
     q_q = np.clip(np.round(z.imag), -2048, 2047).astype(np.int64)
     return i_q, q_q
+
+
+def agc_onset(rate, dlog2, n_smp, onset, fd, ramp, ebn0_db, tau_s, seed, rms=512.0):
+    """Noise at the AGC target up to sample onset, then the signal with the gain that held the
+    noise, easing back to the target with time constant tau_s. Returns I, Q and the clip flags."""
+    fs = F_CLK / 2**dlog2
+    noise_i, noise_q = agc_input(rate, dlog2, n_smp, fd, ramp, ebn0_db, seed + 1000, signal=False, rms=rms)
+    i_q, q_q = agc_input(rate, dlog2, n_smp, fd, ramp, ebn0_db, seed, rms=rms)
+    n0 = fs / rate / 10 ** (ebn0_db / 10)
+    excess = np.sqrt((1.0 + n0) / n0) - 1.0
+    t = (np.arange(n_smp) - onset) / fs
+    gain = 1.0 + excess * np.exp(-np.maximum(t, 0.0) / tau_s)
+    i_f = np.where(t < 0, noise_i, np.round(i_q * gain))
+    q_f = np.where(t < 0, noise_q, np.round(q_q * gain))
+    ovr = (i_f > 2047) | (i_f < -2048) | (q_f > 2047) | (q_f < -2048)
+    i_f = np.clip(i_f, -2048, 2047).astype(np.int64)
+    q_f = np.clip(q_f, -2048, 2047).astype(np.int64)
+    return i_f, q_f, ovr
 
 
 def shift_word(rate):

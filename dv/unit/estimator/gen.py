@@ -21,7 +21,8 @@ def edge_midpoint(n, sign):
     return sign * k * bin_hz / 2
 
 
-# Each case: rate, dlog2, log2n, fd, signal, seed, collect cycle (-1 = never), start cycle, lead
+# Each case: rate, dlog2, log2n, fd, signal, seed, collect cycle (-1 = never), start cycle, lead,
+# and for an onset out of noise its cycle, Eb/N0 and AGC time constant
 CASES = [
     dict(name="r4_edge_pos", rate=4e6, dlog2=4, log2n=11, fd=edge_midpoint(2048, 1), signal=True,
          seed=1, collect=150 + 300 * 6, start=150 + 300 * 300, lead=256),
@@ -50,6 +51,11 @@ CASES = [
     # The line sits in bin 0, which only the replay of bins 0 and 1 after the negative half searches.
     dict(name="zero_offset", rate=10e6, dlog2=3, log2n=10, fd=0.0, signal=True,
          seed=11, collect=-1, start=150 + 300 * 3, lead=0),
+    # A 30 dB onset 17 us before the start, with the AGC still clipping at the start and the lead
+    # reaching 90 us back into noise. The clipped samples must be left out of the window.
+    dict(name="r1_clipped_onset", rate=1e6, dlog2=6, log2n=10, fd=143.7e3, signal=True,
+         seed=12, collect=150 + 300 * 4, start=150 + 300 * 420, lead=128,
+         onset=150 + 300 * 400, ebn0=30.0, tau=14e-6),
 ]
 
 
@@ -65,18 +71,31 @@ def run_case(c):
     j0 = j_start - lead
     n_clk = (j0 + n + 1) * 300 + 16
     n_smp = (n_clk - PHASE0) // d + 1
-    i_q, q_q = M.agc_input(c["rate"], c["dlog2"], n_smp, c["fd"], 3e3, 5.0, c["seed"], c["signal"])
+    if "onset" in c:
+        onset = (c["onset"] - PHASE0) // d
+        i_q, q_q, ovr = M.agc_onset(c["rate"], c["dlog2"], n_smp, onset, c["fd"], 3e3, c["ebn0"], c["tau"],
+                                    c["seed"])
+    else:
+        i_q, q_q = M.agc_input(c["rate"], c["dlog2"], n_smp, c["fd"], 3e3, 5.0, c["seed"], c["signal"])
+        ovr = np.zeros(n_smp, bool)
     if c.get("zero"):  # every metric ties, so the lowest position must win
         i_q = np.zeros_like(i_q)
         q_q = np.zeros_like(q_q)
     ic, qc, v = M.per_clock(i_q, q_q, c["dlog2"], PHASE0)
-    y_r, y_i = M.front(ic, qc, v, M.shift_word(c["rate"]), c["dlog2"])
+    ovr_clk = np.zeros(len(v), bool)
+    ovr_clk[PHASE0::d] = ovr[: len(ovr_clk[PHASE0::d])]
+    y_r, y_i = M.front(ic, qc, v, M.shift_word(c["rate"]), c["dlog2"], ovr_clk)
     assert len(y_r) >= j0 + n
     lo, hi = c.get("bins", M.bins_for(n))
     r = M.estimate(y_r[j0 : j0 + n], y_i[j0 : j0 + n], lo, hi, THRESH)
+    if "onset" in c:
+        # The case is only of use while the clipped samples would spoil the estimate.
+        assert ovr[onset:].any() and r["valid"], c["name"]
+        raw_r, raw_i = M.front(ic, qc, v, M.shift_word(c["rate"]), c["dlog2"])
+        assert not M.estimate(raw_r[j0 : j0 + n], raw_i[j0 : j0 + n], lo, hi, THRESH)["valid"], c["name"]
     t_mid = (j0 + n / 2) * 300 / M.F_CLK
     f_true = c["fd"] + 3e3 * t_mid if c["signal"] else 0.0
-    return i_q, q_q, r, f_true, lead, lo, hi
+    return i_q, q_q, ovr, r, f_true, lead, lo, hi
 
 
 def fft_cases(out):
@@ -120,10 +139,10 @@ def main():
     fft_cases(out)
     lines = []
     for idx, c in enumerate(CASES):
-        i_q, q_q, r, f_true, lead, lo, hi = run_case(c)
+        i_q, q_q, ovr, r, f_true, lead, lo, hi = run_case(c)
         with open(out / f"case{idx}_in.txt", "w") as f:
-            for a, b in zip(i_q, q_q):
-                f.write(f"{a & 0xFFF:03x} {b & 0xFFF:03x}\n")
+            for a, b, o in zip(i_q, q_q, ovr):
+                f.write(f"{a & 0xFFF:03x} {b & 0xFFF:03x} {int(o)}\n")
         lines.append(
             f"{idx} {1 << c['dlog2']} {c['dlog2']} {c['log2n'] - 10} {M.shift_word(c['rate'])} "
             f"{c['collect']} {c['start']} {c['lead']} {lo} {hi} {THRESH} {PHASE0} {len(i_q)} "

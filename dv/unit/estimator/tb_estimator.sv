@@ -197,6 +197,7 @@ module tb_estimator;
   longint window_end;
   logic [11:0] si[];
   logic [11:0] sq[];
+  bit si_ovr[];
 
   task automatic load_cases();
     int fd;
@@ -235,8 +236,11 @@ module tb_estimator;
     fd = open_file($sformatf("case%0d_in.txt", c.idx));
     si = new[c.n_smp];
     sq = new[c.n_smp];
+    si_ovr = new[c.n_smp];
     for (int k = 0; k < c.n_smp; k++) begin
-      if ($fscanf(fd, "%h %h", si[k], sq[k]) != 2) $fatal(1, "short sample file");
+      int ovr;
+      if ($fscanf(fd, "%h %h %d", si[k], sq[k], ovr) != 3) $fatal(1, "short sample file");
+      si_ovr[k] = (ovr != 0);
     end
     $fclose(fd);
   endtask
@@ -273,6 +277,7 @@ module tb_estimator;
         smp_valid = 1'b1;
         smp.i     = signed'(si[next]);
         smp.q     = signed'(sq[next]);
+        smp.flags.ovr = si_ovr[next];
         next++;
       end
       collect = (c.collect_at >= 0) && (t >= c.collect_at);
