@@ -371,11 +371,13 @@ acquisition at 1 Mbps.
        ``acq_pullin_1m`` now lasts 1,661 µs instead of about 1,770 µs, and TRACK comes 2.39 ms after
        the onset. An earlier fix that kept the fill in the estimator made ``doppler_1m``,
        ``review_reacquire_dropout_4m`` and ``review_commit_pullin_4m`` fail. With this one the last
-       two pass, while the first estimate of ``doppler_1m`` is judged invalid and TRACK comes late
-       after the restart. Controller and estimator sections.
+       two pass. The estimator leaves samples flagged ``ovr`` out, so the first estimate of
+       ``doppler_1m`` is valid even though its lead covers the clipping of the AGC after the onset.
+       That case still fails, on a lock-detector drop just after TRACK that flags frames 1 and 2.
+       Controller and estimator sections.
      - ``make unit-acq_ctrl`` (collection with the start that ends PRESENCE, none with a delayed
-       start), ``make top-acq_pullin_1m``, ``make top-loop_residual_1m`` and ``make top-doppler_1m``
-       (all three failing)
+       start), ``make top-acq_pullin_1m`` and ``make top-loop_residual_1m`` (passing), and
+       ``make top-doppler_1m`` (failing)
    * - A2
      - ``loop_late_onset_1m`` and ``corner_quarter_rate_1m`` passed or failed with one step of the DC
        corner, and each ran on its own seed only.

@@ -239,15 +239,17 @@ Data integrity
 Missed targets and checks
 
 - Estimate lead (design review A1): the lead applies, and `review_reacquire_dropout_4m` and
-  `review_commit_pullin_4m` pass with it, but `doppler_1m` fails: its first estimate is judged invalid,
-  and the restart brings TRACK 2.33 ms after the onset against 2 ms. This was the second attempt
-  at the lead.
+  `review_commit_pullin_4m` pass with it. The first estimate of `doppler_1m` is valid (the estimator
+  leaves clipped samples out) and TRACK comes 1.44 ms after the onset, but the case fails on its
+  good frames (2 against 3). Within a few microseconds of TRACK the carrier and timing lock detectors
+  drop for 10 to 20 µs, and frames 1 and 2, delivered from the ring, carry NOTRACK. With no lead the
+  same drop flags frame 1 only and the case passes.
 - 1 Mbps recovery at a quarter-rate residual: in `corner_quarter_rate_1m` a 250 kHz carrier step with a
   300 µs dropout leaves the held word (the carrier before the step) on the quarter-rate false-lock
   point, so neither HOLD nor REACQUIRE moves the NCO, and TRACK returns only through a new estimate
-  at 5.45 ms, with 2 good frames in the run against 3. A controller that went from the HOLD timeout
-  straight to ESTIMATE reached TRACK at 4.83 ms, still with 2 good frames (tried in a copy, not built).
-  The case passed on the coverage build of the last CI run, whose random initial state differs.
+  at 5.45 ms. The case passes with 3 good frames only because its first TRACK follows the first
+  estimate. A controller that went from the HOLD timeout straight to ESTIMATE reached TRACK at
+  4.83 ms (tried in a copy, not built).
 - `handover_dropout_track_45m`: a dropout 10 µs into TRACK, before the first frame lock, leaves no
   flywheel position, and a new search of three 8,192-bit markers gives frame lock 540 µs after the
   return against 500 µs.
@@ -282,6 +284,8 @@ Missed targets and checks
   (one of them frames 1 and 2) with no report, because the restart moved the mark past their markers.
   With the mark kept, those five deliver frame 1 and still fail on the lock time of the restart and,
   in `corner_quarter_rate_1m`, on its good frames after the dropout. The full target was not rerun.
+  Seeds 0 and 3 of `loop_late_onset_1m` take the first estimate and reach TRACK 1.30 and 1.17 ms after the onset, but frame 1 carries NOTRACK (with SKIP
+  on seed 0) from the lock drop after TRACK described above, against `first_frame_good`.
 - CI time: 1 h 44 min on 2 cores (commit 8d84595), past the 90 minutes at which the cases that run
   longer than their checks need must be shortened, 48 minutes on 6 cores for this RTL, and
   33 minutes on 8 idle cores for the earlier RTL of commit f140b15, past the half hour aimed at.
@@ -294,8 +298,7 @@ Missed targets and checks
 
 Failing cases (`dv/known_issues.txt`)
 
-- `doppler_1m`, `corner_quarter_rate_1m`, `handover_dropout_track_45m` and `dropout_markers_1m`, each
-  above.
+- `doppler_1m`, `handover_dropout_track_45m` and `dropout_markers_1m`, each above.
 
 Weaknesses found by review, probes and reading
 
