@@ -20,7 +20,8 @@ module bgm_ted
     output logic               o_sq_present,
     output logic signed [15:0] o_sq_re,
     output logic signed [15:0] o_sq_im,
-    output logic        [15:0] o_sq_mag       // abs(r[n])
+    output logic        [15:0] o_sq_mag,      // abs(r[n])
+    output logic               o_sq_bad       // r[n] overdriven or near the clip level
 );
 
   localparam int SQ_SHIFT = 15;  // squared sample scaled back to 16 bits
@@ -165,6 +166,10 @@ module bgm_ted
   assign mag_re = sq_r.re[R_W-1] ? -(R_W + 1)'(sq_r.re) : (R_W + 1)'(sq_r.re);
   assign mag_im = sq_r.im[R_W-1] ? -(R_W + 1)'(sq_r.im) : (R_W + 1)'(sq_r.im);
   assign hot = (R_W + 2)'(mag_re) + (R_W + 2)'(mag_im) >= (R_W + 2)'(HOT_LEVEL);
+
+  always_ff @(posedge i_clk) begin
+    o_sq_bad <= ovr_r[1] || hot;
+  end
 
   // GARDNER TERMS
   // A term that touches a clipped or overdriven sample is set to zero. The AGC overshoots at a

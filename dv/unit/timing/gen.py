@@ -242,8 +242,10 @@ C0_DEFAULT = np.array([0, 5, 49, 265, 978, 2639, 5476, 9155, 12807, 15438, 16384
 C0_DEFAULT = np.concatenate([C0_DEFAULT, C0_DEFAULT[-2::-1]])
 np.savetxt(OUT / "c0_taps_default.txt", C0_DEFAULT, fmt="%d")
 AMP_TARGET = 512.0
-write_loop("loop_target", AMP_TARGET, *stable_zero(amp=AMP_TARGET, coef=C0_DEFAULT, shift=15), coef=C0_DEFAULT,
-           shift=15)
+target_zero = stable_zero(amp=AMP_TARGET, coef=C0_DEFAULT, shift=15)
+write_loop("loop_target", AMP_TARGET, *target_zero, coef=C0_DEFAULT, shift=15)
+write_loop("loop_replay_target", AMP_TARGET, *target_zero, coef=C0_DEFAULT, shift=15,
+           blt_track=BLT_TRACK_RECEIVER)
 
 # ACTIVE-ARM DETECTOR
 # Integer C0 samples with the carrier removed at three timing offsets, fed straight to a second

@@ -71,8 +71,9 @@ module tb_timing;
   int hold_hi[2] = '{-1, -1};
   int ovr_lo = -1;  // input samples in [ovr_lo, ovr_hi) carry ovr
   int ovr_hi = -1;
-  int loud_lo = -1;  // input samples in [loud_lo, loud_hi) are 2.5 times louder
+  int loud_lo = -1;  // input samples in [loud_lo, loud_hi) are loud_gain / 2 times louder
   int loud_hi = -1;
+  int loud_gain = 5;
   int absent_lo = -1;  // input samples in [absent_lo, absent_hi) are flagged without signal
   int absent_hi = -1;
   int blank_lo = -1;  // input samples in [blank_lo, blank_hi) are zeros
@@ -83,14 +84,21 @@ module tb_timing;
   int taken_hist[6];
   int cycle = 0;
 
+  // The AGC output saturates at the ring width
+  function automatic int ring_limit(int value);
+    if (value > 2 ** (RING_W - 1) - 1) return 2 ** (RING_W - 1) - 1;
+    if (value < -(2 ** (RING_W - 1))) return -(2 ** (RING_W - 1));
+    return value;
+  endfunction
+
   function automatic bgm_ring_smp_t ring_entry(int k);
     bgm_ring_smp_t s;
     s   = '0;
     s.i = RING_W'(in_i[order[k]]);
     s.q = RING_W'(in_q[order[k]]);
     if (order[k] >= loud_lo && order[k] < loud_hi) begin
-      s.i = RING_W'(5 * in_i[order[k]] / 2);
-      s.q = RING_W'(5 * in_q[order[k]] / 2);
+      s.i = RING_W'(ring_limit(loud_gain * in_i[order[k]] / 2));
+      s.q = RING_W'(ring_limit(loud_gain * in_q[order[k]] / 2));
     end
     // Reads under the replay hold come before the onset, so the loop cannot settle on them. The
     // onset lies ONSET_LEAD reads before the end of the hold, as the presence decision point
@@ -547,6 +555,26 @@ module tb_timing;
   // run the track loop at the bandwidth of the receiver.
   localparam int CHECK_AFTER_HOLD = 1000;
   localparam int REPLAY_MARKS[4] = '{9002, 9004, 9005, 9008};
+
+  localparam int LOUD_AFTER_HOLD = 170;  // overshoot reads after the hold, about 37 bits
+
+  // Delivery strobes from 1000 to 1200 reads after the hold of a long settle pass
+  task automatic long_settle_check(string name, int settle);
+    real sum;
+    int count;
+    sum   = 0.0;
+    count = 0;
+    foreach (strobe_err[k]) begin
+      if (strobe_src[k] >= 16000 + settle + 1000 && strobe_src[k] < 16000 + settle + 1200) begin
+        sum += fabs(strobe_err[k]);
+        count++;
+      end
+    end
+    $display("%s: %0d escape jumps in it, delivery strobes %.3f bit off on average after the hold",
+             name, settle_jumps, sum / count);
+    if (settle_jumps != 1) $fatal(1, "no escape jump in the %s", name);
+    if (sum / count > 0.1) $fatal(1, "delivery pass starts off centre after the %s", name);
+  endtask
 
   // Samples and settings of a closed-loop case, with the pull-in gains loaded. The track gains
   // go back to the caller, which loads them at its own time.
@@ -1078,7 +1106,8 @@ module tb_timing;
       .o_sq_strobe(),
       .o_sq_re    (),
       .o_sq_im    (),
-      .o_sq_mag   ()
+      .o_sq_mag   (),
+      .o_sq_bad   ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -1196,24 +1225,24 @@ module tb_timing;
 
     // A settle pass that runs on 800 reads past its hold, as at 1 Mbps, must take the jump there
     // and hand the delivery pass a centred strobe from its first bit after the hold.
-    begin
-      real sum;
-      int count;
-      settle_jumps = 0;
-      loop_case("loop_replay", REPLAY_MARKS[0], 1800, 1'b0, 1000);
-      sum   = 0.0;
-      count = 0;
-      foreach (strobe_err[k]) begin
-        if (strobe_src[k] >= 16000 + 1800 + 1000 && strobe_src[k] < 16000 + 1800 + 1200) begin
-          sum += fabs(strobe_err[k]);
-          count++;
-        end
-      end
-      $display("long settle pass: %0d escape jumps in it, delivery strobes %.3f bit off on average after the hold",
-               settle_jumps, sum / count);
-      if (settle_jumps != 1) $fatal(1, "no escape jump in a long settle pass");
-      if (sum / count > 0.1) $fatal(1, "delivery pass starts off centre after a long settle pass");
-    end
+    settle_jumps = 0;
+    loop_case("loop_replay", REPLAY_MARKS[0], 1800, 1'b0, 1000);
+    long_settle_check("long settle pass", 1800);
+
+    // At the receiver level the AGC overshoot at the onset reaches past the decision point and
+    // saturates the squared samples. The overdriven bits there must not hide the half-bit point
+    // from the check.
+    load_taps("c0_taps_default.txt", 15);
+    settle_jumps = 0;
+    loud_gain = 8;
+    loud_lo = REPLAY_MARKS[0] + 1000 - ONSET_LEAD;
+    loud_hi = REPLAY_MARKS[0] + 1000 + LOUD_AFTER_HOLD;
+    loop_case("loop_replay_target", REPLAY_MARKS[0], 2000, 1'b0, 1000);
+    loud_lo = -1;
+    loud_hi = -1;
+    loud_gain = 5;
+    load_taps("c0_taps.txt", 14);
+    long_settle_check("long settle pass after an overshoot", 2000);
 
     // Ring at the AGC target through the default C0 taps, the level of the full receiver
     load_taps("c0_taps_default.txt", 15);
