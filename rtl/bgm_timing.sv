@@ -313,10 +313,7 @@ module bgm_timing
   // whose mid-bit sum exceeds 1.25 times its strobe sum starts a jump towards the centre.
   // On the GMSK C0 output the ratio of the two sums is 0.62 at the stable zero and 1.67 at the
   // unstable one. The two sums go as cos and sin of pi times the strobe error, so the sign of
-  // their product gives the direction of the jump, and a ratio above 1.5 a longer jump.
-  // A bit with an overdriven sample is left out of the sums. The AGC overshoot after an onset
-  // clips the squares at 16 bits, where both sums read alike, and at ten times the normal level
-  // it would set the ratio of the first replay block to about 1.0.
+  // their product gives the direction of the jump, and a ratio above 2 a longer jump.
   localparam int LINE_BITS = 8;  // bits per coherent sum
   localparam int LINE_GROUPS = 8;  // coherent sums per decision
   localparam int LINE_W = 16 + $clog2(LINE_BITS) + 1;
@@ -328,8 +325,6 @@ module bgm_timing
 
   logic signed [15:0] mid_re_r[2];
   logic signed [15:0] mid_im_r[2];
-  logic [1:0] mid_bad_r;
-  logic escape_bad_r;  // bit left out of the line sums
   logic [1:0] escape_fill_r;
   logic escape_on;
   logic escape_take;
@@ -355,7 +350,7 @@ module bgm_timing
   logic signed [2*(LINE_W-CROSS_SHIFT)-1:0] cross_im_r;
   logic signed [CROSS_W-1:0] block_cross_r;
   logic late_r;  // strobe after the bit centre
-  logic far;  // mid-bit sum above 1.5 times the strobe sum
+  logic far;  // mid-bit sum above twice the strobe sum
   logic [BLOCK_W:0] far_level_r;
   logic [BLOCK_W-1:0] block_off_r;
   logic block_done_r;
@@ -378,8 +373,8 @@ module bgm_timing
   // once its replay hold has ended, whatever the loop and lock, and a jump there keeps the lock
   // level. A jump in the settle pass is carried into the start of the delivery pass, whose first
   // bits then need no jump. At 5 dB one block exceeds the ratio at a centred strobe in 1 to 4 %
-  // of cases, so the replay jump needs two blocks in a row or one above 1.5, and the check ends
-  // after them or at the end of the settle pass.
+  // of cases, so the replay jump needs two blocks in a row, and the check ends after them or at
+  // the end of the settle pass.
   logic replay_check_r;
   logic replay_first_r;  // the first replay block was over the ratio
   logic replay_hold_r;
@@ -412,8 +407,8 @@ module bgm_timing
       replay_check_r <= 1'b1;
       replay_first_r <= 1'b0;
     end else if (replay_judge) begin
-      replay_check_r <= over && !far && !replay_first_r;
-      replay_first_r <= over && !far && !replay_first_r;
+      replay_check_r <= over && !replay_first_r;
+      replay_first_r <= over && !replay_first_r;
     end
   end
 
@@ -428,7 +423,6 @@ module bgm_timing
       mid_im_r[0] <= sq_im;
       mid_re_r[1] <= mid_re_r[0];
       mid_im_r[1] <= mid_im_r[0];
-      mid_bad_r   <= {mid_bad_r[0], sq_bad};
     end
   end
 
@@ -455,7 +449,6 @@ module bgm_timing
 
   always_ff @(posedge i_clk) begin
     if (escape_take) begin
-      escape_bad_r <= sq_bad || mid_bad_r[1];
       sign_r   <= parity_r;
       on_re_r  <= sq_re;
       on_im_r  <= sq_im;
@@ -476,7 +469,7 @@ module bgm_timing
       line_on_im_r  <= '0;
       line_off_re_r <= '0;
       line_off_im_r <= '0;
-    end else if (escape_strobe_r && !escape_bad_r) begin
+    end else if (escape_strobe_r) begin
       line_on_re_r  <= signed_add(line_on_re_r, on_re_r, sign_r);
       line_on_im_r  <= signed_add(line_on_im_r, on_im_r, sign_r);
       line_off_re_r <= signed_add(line_off_re_r, off_re_r, sign_r);
@@ -490,9 +483,9 @@ module bgm_timing
       group_end_r <= 1'b0;
       group_add_r <= 1'b0;
     end else begin
-      group_end_r <= escape_strobe_r && !escape_bad_r && line_bits_r == '1;
+      group_end_r <= escape_strobe_r && line_bits_r == '1;
       group_add_r <= group_end_r;
-      if (escape_strobe_r && !escape_bad_r) begin
+      if (escape_strobe_r) begin
         line_bits_r <= line_bits_r + 1'b1;
       end
     end
@@ -538,7 +531,7 @@ module bgm_timing
   always_ff @(posedge i_clk) begin
     if (block_done_r) begin
       on_level_r  <= (BLOCK_W + 1)'(block_on_r) + (BLOCK_W + 1)'(block_on_r >> 2);
-      far_level_r <= (BLOCK_W + 1)'(block_on_r) + (BLOCK_W + 1)'(block_on_r >> 1);
+      far_level_r <= (BLOCK_W + 1)'(block_on_r) << 1;
       off_sum_r   <= block_off_r;
       late_r      <= block_cross_r > 0;
     end
@@ -554,10 +547,9 @@ module bgm_timing
 
   assign over = (BLOCK_W + 1)'(off_sum_r) > on_level_r;
   assign far = (BLOCK_W + 1)'(off_sum_r) > far_level_r;
-  assign jump_start = escape_judge_r && escape_on && over &&
-      (pull_in_check || replay_first_r || (replay_check_r && far));
+  assign jump_start = escape_judge_r && escape_on && over && (pull_in_check || replay_first_r);
 
-  // Jump of 7/16 bit (7/4 ratio) above 1.5 times the strobe sum, else of 5/16 bit (5/4 ratio)
+  // Jump of 7/16 bit (7/4 ratio) above twice the strobe sum, else of 5/16 bit (5/4 ratio)
   logic jump_early_r;
   logic [33:0] ratio_quarter;
 
@@ -687,7 +679,7 @@ module bgm_timing
 
   a_jump_pull_in :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    jump_start |-> pull_in_check || replay_first_r || replay_check_r)
+    jump_start |-> pull_in_check || replay_first_r)
   else $error("half-bit jump outside the pull-in and replay checks");
 
   a_jump_step :

@@ -219,13 +219,7 @@ mid-bit samples, each with the sign (−1)^k of bit k:
    S_on = Σ (−1)^k·r[n_k],   S_off = Σ (−1)^k·r[n_k − 2]
 
 Eight such pairs form a block of 64 bits, summed as abs(Re S) + abs(Im S). The carrier phase is
-the same for both sums, so the test needs no carrier lock. A bit whose r[n] or r[n − 2] is flagged
-``ovr`` or has abs(Re r) + abs(Im r) ≥ 2^14, the limit of the detector below, is left out of both
-sums and does not count towards the eight bits of a sum. The AGC overshoot at an onset reaches up to
-about 30 bits past the presence decision point at 1 Mbps (``make top-margins``, loop_late_onset_1m).
-Its squares clip at 16 bits, where the strobe and mid-bit samples have about the same size, and
-because they are ten times the normal level they set the block ratio to about 1.0 whatever the
-strobe error. On the C0 output of the unit test's
+the same for both sums, so the test needs no carrier lock. On the C0 output of the unit test's
 NumPy replica the ratio of the mid-bit block sum to the strobe block sum is 0.62 at the stable zero,
 1.0 a quarter bit from it and 1.67 at the unstable zero. A block whose mid-bit sum exceeds 1.25
 times its strobe sum starts a jump towards the bit centre.
@@ -234,11 +228,9 @@ With τ the strobe error in bits, S_on goes as cos(πτ) and S_off as sin(πτ),
 Re{S_off·conj(S_on)} has the sign of τ. The unit sums it over the block, on the line sums cut to
 their top 12 bits, and moves the strobe earlier when the sum is positive and later otherwise. A
 block over the ratio has its strobe at least 0.29 bit off. Where the mid-bit sum also exceeds
-1.5 times the strobe sum the jump is 7/16 bit (1.75·FARROW_RATIO input samples), otherwise 5/16 bit
-(1.25·FARROW_RATIO), which leaves the strobe within about 0.1 bit of the centre. The mean block
-ratio of the replica is 1.16 at 0.3 bit, 1.51 at 0.4 bit and 1.79 at 0.5 bit, and a clean block
-never reaches 2 below 0.35 bit, so a level of twice the strobe sum would leave most strobes near the
-half-bit point 0.15 to 0.2 bit off on the other side. The jump used to be half a bit, always earlier. From 0.3 bit off that left the strobe
+twice the strobe sum (0.35 bit or more) the jump is 7/16 bit (1.75·FARROW_RATIO input samples),
+otherwise 5/16 bit (1.25·FARROW_RATIO), which leaves the strobe within about 0.09 bit of the
+centre. The jump used to be half a bit, always earlier. From 0.3 bit off that left the strobe
 0.2 bit off on the other side, and in ``top-acq_pullin_1m`` the pull-in loop then needed three
 more half windows (384 µs) to pass the phase test. The jump is added to the correction p of
 successive outputs in steps of 2^27 (an eighth of an input sample), within the ±2^29 limit of p,
@@ -259,9 +251,8 @@ off, timing lock fell on the first window after the decision point and returned 
 and frames 1 and 2 came out flagged NOTRACK. So each time ``i_replay_hold`` falls, the unit arms a
 replay check, which judges blocks on the pass then read whatever the detector and lock level.
 Because the replay check can act on a locked loop, its jump needs two blocks in a row over the
-ratio, or one block over 1.5 times the strobe sum. At 5 dB and a centred strobe, 2 of 5,460 blocks
-of the replica with noise exceed 1.5, against 24 over the ratio. The check ends with the jump, with
-the second block, with the first one under the ratio, or with the last sample of a settle pass. A jump in the settle pass is part of its net correction, so the delivery
+ratio, and the check ends with the second block, with the first one under it, or with the last
+sample of a settle pass. A jump in the settle pass is part of its net correction, so the delivery
 pass starts from the corrected strobe, and its own check then finds the strobe centred. The check
 needs two blocks (128 bits) after the hold. In ``top-acq_pullin_1m`` the settle pass ended about
 40 bits after its hold and started 0.38 bit off, mostly on noise before the onset, so the delivery
@@ -518,9 +509,11 @@ each window is:
 - Locked, lock is dropped when m < off, or when λ ≤ 3 in this window and in the window before it.
 
 A sample flagged ``ovr`` or with abs(Re r) + abs(Im r) ≥ 2^14 enters U, L and A as zero. The AGC
-overshoot after an onset reaches past the presence decision point, so the first window of a settle
-pass starts on it, and its clipped squares would set the phase of the lines. A window that is all
-zeros counts as weak, so a long overdriven stretch drops lock after two windows as a dropout does.
+overshoot after an onset reaches up to about 30 bits past the presence decision point at 1 Mbps
+(``make top-margins``, loop_late_onset_1m), so the first window of a settle pass starts on it, and
+its clipped squares, ten times the normal level, would set the phase of the lines. A window that
+is all zeros counts as weak, so a long overdriven stretch drops lock after two windows as a dropout
+does.
 
 The levels are the parameters ``STRENGTH_ON`` (6) and ``STRENGTH_HOLD`` (3). The sums are shifted down
 by window + 2 bits before the products, and the strength tests are made as
@@ -902,7 +895,9 @@ and an epoch loads a ratio 1.25 times larger. The rate offset relative to the ra
 same before and after within 1e-7. Kept in input samples, it would change by a fifth (4e-5). Copies
 of the RTL without the coasting, without the lock hold on samples without signal, with the loop
 held on samples with signal, without the rescale, and with the replay check ended at once in a
-settle pass each made the bench fail.
+settle pass each made the bench fail. So did a copy that takes overdriven samples into the lock window, on a
+settle pass whose first 37 bits after the hold run at four times the receiver level and saturate
+the C0 output.
 
 Three further checks stand apart from the loop:
 

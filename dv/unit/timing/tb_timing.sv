@@ -280,6 +280,7 @@ module tb_timing;
   int jumps = 0;
   int jumps_before;
   real settle_start;  // strobe error at the start of the last settle pass
+  logic lock_settle;  // lock level at the end of the last settle pass
   int jumps_near_centre = 0;
   int pops;
   int corr_checked;
@@ -718,6 +719,7 @@ module tb_timing;
     rate_p1_start = real'(rate) / FRAC;
     wait (rd_pos >= p2_start - 4);
     rate_p1_end = real'(rate) / FRAC;
+    lock_settle = lock;
     wait (rd_pos >= order_len - 8);
     repeat (50) @(posedge clk);
     track_positions = 1'b0;
@@ -1243,6 +1245,21 @@ module tb_timing;
     loud_gain = 5;
     load_taps("c0_taps.txt", 14);
     long_settle_check("long settle pass after an overshoot", 2000);
+
+    // The same overshoot on a settle pass that starts near the centre, with a full lock window
+    // after the hold. Its clipped squares must not drop the lock that the delivery pass takes on.
+    load_taps("c0_taps_default.txt", 15);
+    loud_gain = 8;
+    loud_lo = REPLAY_MARKS[2] + 1000 - ONSET_LEAD;
+    loud_hi = REPLAY_MARKS[2] + 1000 + LOUD_AFTER_HOLD;
+    loop_case("loop_replay_target", REPLAY_MARKS[2], 2600, 1'b0, 1000);
+    loud_lo = -1;
+    loud_hi = -1;
+    loud_gain = 5;
+    load_taps("c0_taps.txt", 14);
+    $display("settle pass after an overshoot from %.3f bit: lock %0b at its end", settle_start,
+             lock_settle);
+    if (!lock_settle) $fatal(1, "timing lock dropped by an overshoot after the decision point");
 
     // Ring at the AGC target through the default C0 taps, the level of the full receiver
     load_taps("c0_taps_default.txt", 15);

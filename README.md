@@ -328,9 +328,8 @@ Weaknesses found by review, probes and reading
   strobe at the half-bit point when the signal returned, and the carrier did not relock before
   `TO_REACQ`. No unit test starts the square-law loop at the half-bit point, and only
   `top-doppler_1m` exercises it. Its logic sits in `bgm_timing`, which is in no layout unit.
-- The replay check needs two 64-bit blocks in a row over the ratio, or one over 1.5 times the strobe
-  sum, so at 5 dB it catches a delivery pass at the half-bit point in only about half of the
-  rewinds. A pass that starts 0.25 to
+- The replay check needs two 64-bit blocks in a row over the ratio, so at 5 dB it catches a delivery
+  pass at the half-bit point in only about a quarter of the rewinds. A pass that starts 0.25 to
   0.4 bit off is left to the track loop, which needs several hundred bits. A mark at the oldest
   sample has no replay hold and gets no check. The pass-1 start phase itself is arbitrary, because
   the reader's jump is not a whole number of bits.
