@@ -254,6 +254,7 @@ module bgm_timing
   logic signed [15:0] sq_re;
   logic signed [15:0] sq_im;
   logic [15:0] sq_mag;
+  logic sq_bad;
 
   bgm_ted u_ted (
       .i_clk       (i_clk),
@@ -273,7 +274,8 @@ module bgm_timing
       .o_sq_present(sq_present),
       .o_sq_re     (sq_re),
       .o_sq_im     (sq_im),
-      .o_sq_mag    (sq_mag)
+      .o_sq_mag    (sq_mag),
+      .o_sq_bad    (sq_bad)
   );
 
   always_ff @(posedge i_clk) begin
@@ -627,6 +629,17 @@ module bgm_timing
     end
   end
 
+  // Overdriven samples enter the window as zeros. The AGC overshoot at an onset reaches past the
+  // presence decision point, and its clipped squares would otherwise set the line phase of the
+  // first window of a settle pass.
+  logic signed [15:0] lock_re;
+  logic signed [15:0] lock_im;
+  logic [15:0] lock_mag;
+
+  assign lock_re  = sq_bad ? '0 : sq_re;
+  assign lock_im  = sq_bad ? '0 : sq_im;
+  assign lock_mag = sq_bad ? '0 : sq_mag;
+
   assign lock_clear = i_clear || track_start || (jump_end && !track_r);
   assign lock_hold  = i_replay_hold || (i_hold && !sq_present);
   // The gear term keeps lock low from the first clock of IDLE, PRESENCE and ESTIMATE, one clock
@@ -641,9 +654,9 @@ module bgm_timing
       .i_hold  (lock_hold),
       .i_short (!acquired_r),
       .i_strobe(sq_strobe),
-      .i_re    (sq_re),
-      .i_im    (sq_im),
-      .i_mag   (sq_mag),
+      .i_re    (lock_re),
+      .i_im    (lock_im),
+      .i_mag   (lock_mag),
       .i_cfg   (lock_cfg_r),
       .o_lock  (lock_raw)
   );

@@ -508,6 +508,13 @@ each window is:
 - Unlocked, lock is set when m ≥ on and λ > 6.
 - Locked, lock is dropped when m < off, or when λ ≤ 3 in this window and in the window before it.
 
+A sample flagged ``ovr`` or with abs(Re r) + abs(Im r) ≥ 2^14 enters U, L and A as zero. The AGC
+overshoot after an onset reaches up to about 30 bits past the presence decision point at 1 Mbps
+(``make top-margins``, loop_late_onset_1m), so the first window of a settle pass starts on it, and
+its clipped squares, ten times the normal level, would set the phase of the lines. A window that
+is all zeros counts as weak, so a long overdriven stretch drops lock after two windows as a dropout
+does.
+
 The levels are the parameters ``STRENGTH_ON`` (6) and ``STRENGTH_HOLD`` (3). The sums are shifted down
 by window + 2 bits before the products, and the strength tests are made as
 (abs(U)² + abs(L)²) > 2·STRENGTH_ON·A²/N and (abs(U)² + abs(L)²) ≤ 2·STRENGTH_HOLD·A²/N on the reduced
@@ -888,7 +895,9 @@ and an epoch loads a ratio 1.25 times larger. The rate offset relative to the ra
 same before and after within 1e-7. Kept in input samples, it would change by a fifth (4e-5). Copies
 of the RTL without the coasting, without the lock hold on samples without signal, with the loop
 held on samples with signal, without the rescale, and with the replay check ended at once in a
-settle pass each made the bench fail.
+settle pass each made the bench fail. So did a copy that takes overdriven samples into the lock window, on a
+settle pass whose first 37 bits after the hold run at four times the receiver level and saturate
+the C0 output.
 
 Three further checks stand apart from the loop:
 
