@@ -14,7 +14,8 @@ PNR_UNITS     ?= bgm_cond_front bgm_cic bgm_decim_hb1 bgm_decim_hb2 bgm_decim_co
                  bgm_presence bgm_est_front bgm_fft bgm_est_peak bgm_replay bgm_farrow_control \
                  bgm_farrow_arm bgm_ted bgm_timing_loop bgm_timing_lock bgm_timing_fifo_19 bgm_nco_phase \
                  bgm_sincos bgm_derotator bgm_c0_fold bgm_c0_products bgm_c0_sum bgm_costas \
-                 bgm_phase_lock bgm_carrier_loop bgm_detector bgm_framesync bgm_output bgm_acq_ctrl bgm_regs
+                 bgm_phase_lock bgm_carrier_loop bgm_detector bgm_framesync bgm_framesync_margin bgm_output \
+                 bgm_acq_ctrl bgm_regs
 PNR_WORK      := $(abspath $(BUILD))/pnr
 PNR_JOBS      ?= 4
 PNR_CORES     ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) )))

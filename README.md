@@ -16,7 +16,8 @@ through an APB4 register port and one level interrupt. Four instances are meant 
 
 - Decimation by 1 to 64 in powers of two to 4 to 8 samples per bit, then a cubic Farrow to exactly four.
 - Square-and-DFT coarse frequency estimate (1,024 to 4,096 points in SRAM) that sets the NCO before
-  pull-in, with half-bin search and droop equalization.
+  pull-in, with half-bin search and droop equalization. Samples that the AGC clips, as it does for
+  some microseconds after a strong onset, enter the estimate as missing samples.
 - 65,536-sample replay ring, written from signal presence and replayed at the first lock with a two-pass
   rewind from one target, handing over to live samples without a gap. The settle pass runs one
   timing-lock window past the later of the target and the presence decision point, and the lock
@@ -29,8 +30,8 @@ through an APB4 register port and one level interrupt. Four instances are meant 
   clear, and a level floor drops it on exact zeros or any other input too weak to judge.
 - Timing loop on the C0 output: a squared-signal Gardner detector in pull-in and an active-arm Gardner
   detector from verify on, with a lock detector that sets lock on the timing phase and line strength
-  and drops it on a failed phase test or on two weak windows in a row. A `TIM_LOCK_CFG` write with a
-  window below 8 is refused with PSLVERR.
+  and drops it on a failed phase test or on two weak windows in a row. Overdriven samples enter the
+  lock window as zeros. A `TIM_LOCK_CFG` write with a window below 8 is refused with PSLVERR.
 - Staged loop handover: the carrier keeps its every-sample detector until VERIFY, and the timing loop
   moves to its active-arm detector, with its rate restarted from nominal, only after a pull-in window
   has passed the lock tests. Until the first timing lock both windows are half windows. Timing lock
@@ -60,7 +61,8 @@ through an APB4 register port and one level interrupt. Four instances are meant 
   a missed marker leaves undelivered is reported by ABORT on the frame before it, and a gap outside
   any frame is reported on the next one. A search that passes over more delivered bits than a frame
   sets SKIP on the next frame, counts in `CNT_FRAME_SKIP` and raises the `FRAME_SKIP` interrupt. The
-  replay's noise margin is added only to the first search after a settle pass.
+  replay's noise margin is added only to the first search after a settle pass, in bits at the
+  samples per bit that `FARROW_RATIO` sets.
 - Raw mode with the same late-flag reach as framed mode: each beat waits for the 256 bits after it
   and carries every flag raised on them.
 - A lost replay head is counted in `CNT_HEAD_LOST` and reported by GAP on the first frame delivered
@@ -68,11 +70,13 @@ through an APB4 register port and one level interrupt. Four instances are meant 
 - Acquisition controller (presence, estimate, pull-in, verify, track, hold, reacquire), every state
   bounded by a programmable timeout, with one fallback from VERIFY to REACQUIRE per estimate, two per
   rate change, and a verify frequency check rescaled at a rate change. After a failed estimate with
-  presence still high a new estimate starts at once, at most twice in a row. The estimate window
-  begins its programmed lead before the presence decision.
+  presence still high a new estimate starts at once, at most twice in a row, and keeps the mark taken
+  at the onset. The estimate window begins its programmed lead before the presence decision.
 - HOLD with running loops. The frequency, ramp and timing rate of the HOLD entry are kept as the held
   state. On samples without signal both loops, the arm-parity decision and the excursion references
-  stop, and the NCO and the Farrow coast. On samples with signal the loops run with their track
+  stop, and the Farrow coasts on its rate and the NCO on the mean frequency of two blocks of 1,024
+  bits that end at least 1,024 bits before the coast, so that the loop's last steps on noise before
+  the present flag falls are left out. On samples with signal the loops run with their track
   detectors, so a carrier that moved or stepped during a dropout relocks in HOLD. HOLD returns to
   TRACK only with both locks and the present flag, its timer restarts at a presence rise at most
   twice, and a hold that does not relock enters REACQUIRE from the held state.
@@ -83,7 +87,8 @@ through an APB4 register port and one level interrupt. Four instances are meant 
 - `STATUS.CAR_LOCK` and `STATUS.TIM_LOCK` read 0 in every state before PULLIN, and timing lock is
   not reported over samples without signal in HOLD.
 - Shadowed configuration applied at a frame boundary and carried through the datapath as epochs.
-- 32-bit saturating counters, W1C interrupt status and a clean close path for soft reset and disable.
+- 32-bit saturating counters, W1C interrupt status and a clean close path for soft reset and disable,
+  which also ends when a soft reset is written while the block is disabled.
 - APB read data and error returned from registers, with FREQ_FRAC latched by the FREQ read.
 
 ## Layout
@@ -129,9 +134,9 @@ check after a hold, the octant function, the rewind lead, the NCO and Farrow res
 bench changes that came with them. On 8 otherwise idle cores the last measured run, on commit f140b15
 of the earlier RTL, passed in 33 minutes (test and coverage 1,887 s, formal 296 s, mutants 66 s).
 
-`.ci/run` on a clean clone of commit 4bba624, whose RTL and tests are those of this README, with an
-empty HOME on 6 cores (`taskset -c 2-7`, with a layout run held to the other two) passed in 48
-minutes: test and coverage took 2,761 s, formal 488 s beside them, and the mutants 74 s after.
+`.ci/run` on a clean clone of commit 98d3822, whose RTL and tests are those of this README, with an
+empty HOME on 8 cores shared with layout runs, a synthesis and the target runs, passed in 55 minutes:
+test and coverage took 3,206 s, formal 515 s beside them, and the mutants 79 s after.
 
 `make synth` takes the full-size design, while `make pnr` lays out every unit of `bgm_top` one by one,
 or by its sub-units, from the same configuration and SDC in `syn/`, because the full design is far
@@ -145,21 +150,21 @@ earlier RTL are not repeated here. Layout results name their own copies in `syn/
 
 | Measure | Requirement | Result | Target |
 | --- | --- | --- | --- |
-| Acquisition, 16 seeds at 4 Mbps, 5 dB, ±200 kHz, 2,048 points | carrier and timing lock within 2.5 ms in 15 of 16, no bit lost | 14 of 16 (not met). TRACK 1,864 to 2,019 µs after the onset. Seed 1 loses frame 1 without a report, seed 6 locks 0.134 bit off (band 0.125) | `make top-acq` |
-| Acquisition, second seed set | as above | 15 of 16 (met). TRACK 1,852 to 2,153 µs after the onset. Seed 5 delivers frame 2 first | `make top-acq ACQ_SEEDS=1` |
+| Acquisition, 16 seeds at 4 Mbps, 5 dB, ±200 kHz, 2,048 points | carrier and timing lock within 2.5 ms in 15 of 16, no bit lost | 14 of 16 (not met). TRACK 1,864 to 2,019 µs after the onset. Seed 1 misses the marker of frame 1 and reports its loss with SKIP on frame 2, seed 6 locks 0.134 bit off (band 0.125) | `make top-acq` |
+| Acquisition, second seed set | as above | 15 of 16 (met). TRACK 1,852 to 2,153 µs after the onset. Seed 5 delivers frame 2 first and locks 0.126 bit off | `make top-acq ACQ_SEEDS=1` |
 | Lock status on 2 ms of noise, 16 seeds, with the `STATUS` poll | no lock declared | 16 of 16 (met). No lock declared, and `STATUS.CAR_LOCK` and `STATUS.TIM_LOCK` read 0 in every poll | `make top-falselock` |
 | Recovery after a 100 µs dropout, 16 seeds at 1, 4, 10 and 90 Mbps | lock and frame sync within 0.5 ms, every frame over the dropout flagged | not met: 15, 16, 16 and 16 of 16. Worst return 545.3, 264.2, 198.1 and 92.7 µs. 1 Mbps seed 15 ends its dropout 1.9 bits into a frame marker, so the first good frame comes one frame later | `make top-recovery` |
 | Phase jitter in track, 1, 10 and 90 Mbps at 5, 7 and 10 dB | variance within twice the bound | met: 1.28 to 1.79 times the bound (1.79 at 1 Mbps and 5 dB) | `make top-jitter` |
 | BER at 10 and 90 Mbps, 200 kHz, 3 kHz/s, 200,000 bits per point | 10^-3 within 0.5 dB of the float model | met: 10^-3 at 7.45 dB at 10 Mbps and 7.41 dB at 90 Mbps, 0.16 and 0.27 dB above the model (7.29 and 7.14 dB), 229,824 to 301,920 bits per point | `make top-ber` |
-| Margins of two 1 Mbps cases, 8 seeds each | all pass | 3 of 16 (not met) | `make top-margins` |
-| Default test suite | all pass | 179 of 182 pass (17 unit tests, 153 directed and 12 random top-level cases). The 3 failing cases and `corner_quarter_rate_1m`, which fails on the plain build and passed on the coverage build of this run, are listed in `dv/known_issues.txt` | `make test` |
-| Hand-written RTL line and branch coverage | 90 % | 98.2 % of lines and 97.5 % of branches, with the three generated constant tables excluded (each with its reason in `dv/coverage/exclusions.txt`). All 32 cover points of the test plan hit | `make coverage` |
+| Margins of two 1 Mbps cases, 8 seeds each | all pass | 3 of 16 (not met). No frame lost. Frame 1 of every `loop_late_onset_1m` run is flagged, and five `corner_quarter_rate_1m` runs relock too late for their good frames | `make top-margins` |
+| Default test suite | all pass | 183 of 190 pass (18 unit tests, 160 directed and 12 random top-level cases), on the coverage builds of the `.ci/run` below. The 7 failing cases are listed in `dv/known_issues.txt` | `make test` |
+| Hand-written RTL line and branch coverage | 90 % | 98.3 % of lines and 97.5 % of branches, with the three generated constant tables excluded (each with its reason in `dv/coverage/exclusions.txt`). All 32 cover points of the test plan hit | `make coverage` |
 | Formal proofs | all proved | All 9 tasks pass: acq_ctrl bounds proved unbounded (23 assertions, HOLD within three hold timeouts), NCO continuity by induction at depth 4 (12 assertions), ring order by induction at depth 3 (46 assertions, the read-slot property and the rewind lead among them) and bounded at depth 32, ring data bounded at depth 24, epoch carry at 4-bit indices proved unbounded and bounded at depth 24, covers reached | `make formal` |
 | Mutants | 30, at most two waived | 29 killed, 1 waived (M07, equivalent after reset, `dv/mutants/waivers.tsv`). Rows whose lines moved point at the moved lines | `make mutants` |
-| Synthesis of the full block | no negative setup slack at WC and BC, area aim 470,000 cells | 423,873 cells and 34 macros, setup +730.1 ps (WC) and +1,033.4 ps (BC) before placement | `make synth` |
+| Synthesis of the full block | no negative setup slack at WC and BC, area aim 470,000 cells | 427,117 cells and 34 macros, setup +617.2 ps (WC) and +1,033.4 ps (BC) before placement | `make synth` |
 | Netlist from X | control outputs known after reset | passes | `make gate-xreset` |
 | Netlist top-level case | passes | not run on this RTL | `make gate-top` |
-| Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | 16 of 31 units pass on the sources of this RTL (not met, see `syn/README.rst`) | `make pnr` |
+| Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | 25 of 32 units pass on the logic of this RTL (not met, see `syn/README.rst`) | `make pnr` |
 
 ## Limits
 
@@ -173,10 +178,11 @@ earlier RTL are not repeated here. Layout results name their own copies in `syn/
 
 Each item is a missed target, a weakness found by a test, a probe, a review or by reading, or a part not
 yet built. Failing test cases are listed with their reasons in `dv/known_issues.txt`, and the review
-and later cases are in `doc/design_review.rst`. The block is not ready for release: 15 of the 31 layout
-units have no pass on this RTL, a complete first frame can carry a false SKIP after a fast presence
-decision, the acquisition, recovery
-and margin targets are not met, and the CI on 2 cores runs past its aim.
+and later cases are in `doc/design_review.rst`. The block is not ready for release: 7 of the 32 layout
+units have no pass on this RTL, a first frame lost within the search margin of the delivery start is
+not reported, the ring still loses frame 1 when the search misses its marker in the first bits of a
+delivery pass, the acquisition, recovery and margin targets are not met, and the CI on 2 cores runs
+past its aim.
 
 Data integrity
 
@@ -189,12 +195,19 @@ Data integrity
   8721 of `make top-margins` (`loop_late_onset_1m`, presence 81 samples after the onset) frame 1
   came out with SKIP this way.
 - `make top-onset-probe ONSET_SET=edge` (4 Mbps, 5 dB, 1,024-bit frames, the marker 0 to 120 bits
-  after the onset) lost frame 1 in 3 of 17 runs, twice without a report and once with SKIP on
-  frame 2. The cases `onset_marker40_4m`, `onset_acq_seed1_4m` (seed 1 of `make top-acq`) and
-  `onset_skip_4m` hold them. The 48 runs of `make top-onset-probe` at 1, 2 and 4 Mbps with 512- and
-  2,048-bit frames lost no frame. One of them, now `onset_excursion_1m` (1 Mbps, 30 dB), flagged
-  frames 1 to 4 EXCURSION after both locks dropped 5 µs into TRACK and delivered 1 good frame
-  against 2.
+  after the onset) lost frame 1 in 3 of 17 runs on the RTL of commit 4b0b505, twice without a report.
+  The cases `onset_marker40_4m`, `onset_acq_seed1_4m` (seed 1 of `make top-acq`) and `onset_skip_4m`
+  hold them. On this RTL all three report the loss with SKIP on frame 2, but frame 1 is still lost,
+  because the search misses its marker in the first bits of the delivery pass. The 48 runs of
+  `make top-onset-probe` at 1, 2 and 4 Mbps with 512- and 2,048-bit frames lost no frame on that RTL
+  and were not run again. One of them, now `onset_excursion_1m` (1 Mbps, 30 dB), flags frames 1 to 4
+  EXCURSION after both locks drop 5 µs into TRACK and delivers 1 good frame against 2.
+- After a strong onset the AGC output sits at full scale for 12 to 26 µs (1 Mbps, 30 dB), about
+  30 bits past the presence decision point. The estimator and the timing lock window leave these
+  samples out, but the replay check still reads them (its first block read a ratio of 1.0 at 0.45 bit
+  off in `loop_late_onset_1m` with seed 16640), and the carrier lock falls about 24 bits after the
+  decision point, so the delivery pass starts with both locks low and its first frames carry NOTRACK.
+  The AGC's own attack was not changed.
 - No flag covers a carrier phase error at the start of a delivery pass. Before the NCO took the held
   frequency's error out of its restart, `blank_raw_50us_29m_s2` started a delivery pass 44 degrees off
   and sent 3 wrong raw bits without a flag, and a probe of about 120 variants at 20 to 45 Mbps found
@@ -268,12 +281,13 @@ Missed targets and checks
 - Lock loss while the reader drains: the lock-loss bound counts from the clock at which the first
   affected sample reaches the loops (controller and timing sections), and a loss is acted on only
   once the reader passes the write index of the VERIFY to TRACK step.
-- Layout (`make pnr`): 16 of the 31 layout units pass on the sources of this RTL (see
-  `syn/README.rst`): 14 on copy 7515602 this round, and `bgm_agc` and `bgm_farrow_arm` on copy
-  6169cf5. Seven units passed only on earlier RTL and have not been laid out again. `bgm_timing_lock`,
-  `bgm_framesync`, `bgm_detector`, `bgm_est_front`, `bgm_carrier_loop`, `bgm_fft`, `bgm_replay` and
-  `bgm_regs` have not passed on any RTL (each stopped twice, by hand or by the kernel's memory killer,
-  with the best figures in `syn/README.rst`).
+- Layout (`make pnr`): 25 of the 32 layout units pass on the logic of this RTL (see
+  `syn/README.rst`), 9 of them laid out this round: `bgm_regs` (its first pass), `bgm_detector`
+  (its first pass), `bgm_nco_phase` with its coast (setup slack +49.3 ps at WC, the least of any
+  unit), `bgm_ted`, `bgm_framesync_margin`, `bgm_timing_loop`, `bgm_phase_lock`, `bgm_decim_comp`
+  and `bgm_farrow_control`. `bgm_acq_ctrl` passed only on earlier RTL. `bgm_timing_lock`,
+  `bgm_framesync`, `bgm_est_front`, `bgm_carrier_loop`, `bgm_fft` and `bgm_replay` have not passed on
+  any RTL, with the best figures in `syn/README.rst`.
 - `make gate-top` was not run on this RTL (its build and case take about an hour and a half).
 - Acquisition, reference set (`make top-acq`): 14 of 16, against 15 (not met). In seed 1 the marker of
   frame 1, 98 bits after the onset, is missed, and frame 2, the first delivered, carries SKIP. In seed 6 the timing error at the first lock is +0.134 bit,
@@ -286,16 +300,18 @@ Missed targets and checks
   542.1 µs after the return at 512-bit frames. No receiver can show it sooner on this seed, as in
   `dropout_markers_1m`.
 - Margins (`make top-margins`, `loop_late_onset_1m` and `corner_quarter_rate_1m` on 8 seeds each):
-  3 of 16, against 16, before the estimate restart kept the onset mark. Five runs then lost frame 1
-  (one of them frames 1 and 2) with no report, because the restart moved the mark past their markers.
-  With the mark kept, those five deliver frame 1 and still fail on the lock time of the restart and,
-  in `corner_quarter_rate_1m`, on its good frames after the dropout. The full target was not rerun.
-  Seeds 0 and 3 of `loop_late_onset_1m` take the first estimate and reach TRACK 1.30 and 1.17 ms after the onset, but frame 1 carries NOTRACK (with SKIP
-  on seed 0) from the lock drop after TRACK described above, against `first_frame_good`.
+  3 of 16, against 16. No frame is lost, with or without a report. All 8 `loop_late_onset_1m` runs
+  deliver frame 1 flagged (NOTRACK and LOWQ from the lock drop after a strong onset, described under
+  Data integrity, or a false SKIP from a noise lead longer than the margin), one of them with 2 good
+  frames against 3. Five `corner_quarter_rate_1m` runs relock too late after the dropout and deliver
+  0 or 2 good frames against 3 (HOLD 400 to 570 µs, REACQUIRE about 500 µs, then a new estimate).
+  Before the estimate restart kept the onset mark, five of these runs lost frame 1 (one of them
+  frames 1 and 2) without a report.
 - CI time: 1 h 44 min on 2 cores (commit 8d84595), past the 90 minutes at which the cases that run
-  longer than their checks need must be shortened, 48 minutes on 6 cores for this RTL, and
-  33 minutes on 8 idle cores for the earlier RTL of commit f140b15, past the half hour aimed at.
-  The 8-core figure was not measured again on this RTL. Twenty-one directed cases were cut to a few frames past
+  longer than their checks need must be shortened, 55 minutes for this RTL on 8 cores shared with
+  layout and target runs, 48 minutes on 6 cores for the RTL of commit 4bba624, and 33 minutes on
+  8 idle cores for the earlier RTL of commit f140b15, past the half hour aimed at. Neither the
+  2-core nor the idle 8-core figure was measured again on this RTL. Twenty-one directed cases were cut to a few frames past
   their last check (the model draws their stimulus for the old length, so what they check is
   unchanged), which saves about 2 % of the suite's CPU time. The other directed cases already end at
   or near a check bound, and each random scenario's length is its recovery bound plus three frames.
@@ -308,6 +324,29 @@ Failing cases (`dv/known_issues.txt`)
 
 Weaknesses found by review, probes and reading
 
+- The NCO coasts on its block mean only once three blocks of 1,024 bits have passed since the last
+  frequency load or coast, so a second dropout within 3,072 bits of a coast coasts on the integrator
+  word. The mean's lag of 1,024 bits assumes that the present flag falls within 1,024 bits of a loss,
+  which holds for the recommended presence windows. The held frequency that REACQUIRE starts from is
+  still the integrator word at the HOLD entry. At 1 Mbps the present flag does not fall within a
+  100 µs dropout, so the loops run through it.
+- The search margin bounds the replay's noise lead by one presence window and 16 samples, but a
+  presence decision less than a window after a strong onset gives a longer lead (up to about 350
+  bits read in `make top-onset-probe`), so a first frame whose marker lies late in its frame can
+  carry a false SKIP.
+- The long jump of the replay check needs a block ratio of twice the strobe sum, which the model that
+  the check was set from reaches only near 0.5 bit (mean ratio 1.16 at 0.3 bit, 1.51 at 0.4 and 1.79
+  at 0.5), so a strobe 0.45 to 0.5 bit off is often left 0.15 to 0.2 bit off on the other side. No
+  unit test fails on the replay check's handling of overdriven samples.
+- The estimator's blanking is only as good as the AGC's clip flag. After the clipping ends the AGC
+  overshoot leaves a few unflagged values at 2 to 10 times the normal amplitude.
+- The two one-cycle resets of `hw_reset_one_cycle_90m` are placed by time, with a STATUS check that
+  fails the case if TRACK and frame lock are not held before each. No assertion checks `o_tvalid` in
+  the first cycle with `i_rst_n` low.
+- The datapath assertions of `bgm_c0_arm`, `bgm_derotator`, `bgm_farrow_arm`, `bgm_sincos` and
+  `bgm_c0_products` have no reset term, because those pipelines have no reset. The operand records of
+  the check in `bgm_acq_ctrl_mul` have no reset either, and a new start recaptures them before any
+  result is checked.
 - Wide adds in series on feedback paths in `bgm_nco_phase` (two 32-bit adds, and a three-input
   56-bit add), `bgm_farrow_control` (three adds of 34 bits or more chained from the rate integrator),
   `bgm_ted` and `bgm_costas` (three-input adds), found by reading. Synthesis meets timing, and the
