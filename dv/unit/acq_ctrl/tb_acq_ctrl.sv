@@ -1304,21 +1304,26 @@ module tb_acq_ctrl;
     nco_freq = '0;
   endtask
 
-  // MARK KEPT THROUGH A FADE
-  // Presence falls and rises again after the mark was set, in ESTIMATE and in REACQUIRE after a
-  // verify fallback. The mark and its decision point stay. Once TRACK is left the mark is clear,
-  // and a presence rise in REACQUIRE sets it again.
-  task automatic mark_through_fade();
+  // Enable at a ring index, raise presence and expect the mark of that rise
+  task automatic mark_at_presence(input logic [INDEX_W-1:0] index);
     presence = 1'b0;
     set_lock(1'b0);
-    wr_index = 40'd20000;
-    rd_index = 40'd20000;
+    wr_index = index;
+    rd_index = index;
     enable   = 1'b1;
     wait_state(ST_PRESENCE, 5);
     step(3);
     presence = 1'b1;
     wait_state(ST_ESTIMATE, 3);
     expect_pulse("mark_set", mark_set);
+  endtask
+
+  // MARK KEPT THROUGH A FADE
+  // Presence falls and rises again after the mark was set, in ESTIMATE and in REACQUIRE after a
+  // verify fallback. The mark and its decision point stay. Once TRACK is left the mark is clear,
+  // and a presence rise in REACQUIRE sets it again.
+  task automatic mark_through_fade();
+    mark_at_presence(40'd20000);
 
     // fade in ESTIMATE
     step(2);
@@ -1387,16 +1392,7 @@ module tb_acq_ctrl;
   // The first estimate after a presence rise fails with presence still high. The restart keeps
   // the mark and decision point of the rise, so the replay is held up to that point.
   task automatic restart_keeps_mark();
-    presence = 1'b0;
-    set_lock(1'b0);
-    wr_index = 40'd30000;
-    rd_index = 40'd30000;
-    enable   = 1'b1;
-    wait_state(ST_PRESENCE, 5);
-    step(3);
-    presence = 1'b1;
-    wait_state(ST_ESTIMATE, 3);
-    expect_pulse("mark_set", mark_set);
+    mark_at_presence(40'd30000);
     wr_index = 40'd31000;
     rd_index = 40'd31000;
     run_estimate(1'b0, '0);
