@@ -164,7 +164,7 @@ earlier RTL are not repeated here. Layout results name their own copies in `syn/
 | Synthesis of the full block | no negative setup slack at WC and BC, area aim 470,000 cells | 427,117 cells and 34 macros, setup +617.2 ps (WC) and +1,033.4 ps (BC) before placement | `make synth` |
 | Netlist from X | control outputs known after reset | passes | `make gate-xreset` |
 | Netlist top-level case | passes | not run on this RTL | `make gate-top` |
-| Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | 25 of 32 units pass on the logic of this RTL (not met, see `syn/README.rst`) | `make pnr` |
+| Unit layouts | every net routed, no DRC violation, no negative slack at WC and BC | 26 of 32 units pass on the logic of this RTL (not met, see `syn/README.rst`) | `make pnr` |
 
 ## Limits
 
@@ -178,7 +178,7 @@ earlier RTL are not repeated here. Layout results name their own copies in `syn/
 
 Each item is a missed target, a weakness found by a test, a probe, a review or by reading, or a part not
 yet built. Failing test cases are listed with their reasons in `dv/known_issues.txt`, and the review
-and later cases are in `doc/design_review.rst`. The block is not ready for release: 7 of the 32 layout
+and later cases are in `doc/design_review.rst`. The block is not ready for release: 6 of the 32 layout
 units have no pass on this RTL, a first frame lost within the search margin of the delivery start is
 not reported, the ring still loses frame 1 when the search misses its marker in the first bits of a
 delivery pass, the acquisition, recovery and margin targets are not met, and the CI on 2 cores runs
@@ -281,13 +281,12 @@ Missed targets and checks
 - Lock loss while the reader drains: the lock-loss bound counts from the clock at which the first
   affected sample reaches the loops (controller and timing sections), and a loss is acted on only
   once the reader passes the write index of the VERIFY to TRACK step.
-- Layout (`make pnr`): 25 of the 32 layout units pass on the logic of this RTL (see
-  `syn/README.rst`), 9 of them laid out this round: `bgm_regs` (its first pass), `bgm_detector`
-  (its first pass), `bgm_nco_phase` with its coast (setup slack +49.3 ps at WC, the least of any
+- Layout (`make pnr`): 26 of the 32 layout units pass on the logic of this RTL (see
+  `syn/README.rst`), 10 of them laid out this round: `bgm_regs`, `bgm_detector` and
+  `bgm_carrier_loop` (each its first pass), `bgm_nco_phase` with its coast (setup slack +49.3 ps at WC, the least of any
   unit), `bgm_ted`, `bgm_framesync_margin`, `bgm_timing_loop`, `bgm_phase_lock`, `bgm_decim_comp`
   and `bgm_farrow_control`. `bgm_acq_ctrl` passed only on earlier RTL. `bgm_timing_lock`,
-  `bgm_framesync`, `bgm_est_front`, `bgm_carrier_loop`, `bgm_fft` and `bgm_replay` have not passed on
-  any RTL, with the best figures in `syn/README.rst`.
+  `bgm_framesync`, `bgm_est_front`, `bgm_fft` and `bgm_replay` have not passed on any RTL, with the best figures in `syn/README.rst`.
 - `make gate-top` was not run on this RTL (its build and case take about an hour and a half).
 - Acquisition, reference set (`make top-acq`): 14 of 16, against 15 (not met). In seed 1 the marker of
   frame 1, 98 bits after the onset, is missed, and frame 2, the first delivered, carries SKIP. In seed 6 the timing error at the first lock is +0.134 bit,
